@@ -128,9 +128,12 @@ reservation of ``res(n) = min(n, rob_beats)`` slots.
 
 R2. The read tag comes from the read free list (filled ``0 .. rd_tags-1`` at reset) and its entry
 records ARID, ARLEN, the epoch and the local-error flag, as in W2; the tag joins the read list of
-its ID. ``s_axi_arready`` is high when a read tag is free, the AR clock-crossing queue has space,
+its ID. ``s_axi_arready`` is a function of registers only: an AR is first taken into a two-entry
+register slice (``s_axi_arready`` high while the slice has space), and the request at the slice
+head is accepted (tag allocated) when a read tag is free, the AR clock-crossing queue has space,
 and either the read will be answered locally (link not usable or rule error: no reservation needed)
-or the unreserved slot count is at least ``res(n)``. The reservation is taken at the AR handshake.
+or the unreserved slot count is at least ``res(n)``. The reservation is taken at that acceptance,
+one aclk cycle or more after the AR handshake; requests leave the slice in AR order.
 Because reservations are taken in AR order and freed as beats are returned, an AR waits only for
 earlier reads, which always complete: no deadlock.
 
@@ -207,12 +210,18 @@ response and the user field. They wait for RSP_HDR (B) and RSP_DATA (R) credits 
 ``m_axi_bready`` and ``m_axi_rready`` are high while their clock-crossing queue has space, so a
 credit stall backpressures the completer fabric and nothing else.
 
-M4. The manager port keeps, per write tag value and per read tag value (256 each), an *issued* bit
-with the epoch of issue, set at the AW/AR handshake and cleared at the B handshake or the last R
+M4. The manager port keeps, per write tag value and per read tag value, an *issued* bit with the
+epoch of issue, set at the AW/AR handshake and cleared at the B handshake or the last R
 beat. A response from ``m_axi`` whose tag's issued entry belongs to an older epoch is taken and
 discarded (never sent). A request of the current epoch whose tag value is still issued from an older
 epoch waits at the head of its queue until that old response has come back; this is the only
-cross-epoch wait.
+cross-epoch wait. The tables hold this die's tag counts (``cfg.wr_tags`` and ``cfg.rd_tags``
+entries, not the 256 values of the tag field): the two dies of a pair with equal ``axi_data_w``
+have equal tag counts (the shipped configurations tie the tag counts to the data width, and a pair
+of unequal widths sends no message, E7). A received AW or AR whose tag is not below the local tag
+count of its direction is a message error: it is dropped and counted (``ERR_MSG_RSVD``). A B or R
+on ``m_axi`` whose ID is not below the tag count was never issued and is discarded like a stale
+response.
 
 Bursts
 ------

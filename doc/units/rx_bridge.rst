@@ -59,7 +59,8 @@ Structure
    * - ``dnb_rx_w_issue``
      - m_axi W issue: W issue queue of AWLENs, beats behind their AW, zero-strobe completion
    * - ``dnb_rx_issue_table``
-     - manager-port issue table of one direction (256 tag values: issued, stale)
+     - manager-port issue table of one direction (``wr_tags`` or ``rd_tags`` tag values: issued,
+       stale)
    * - ``dnb_rx_tag_pick``
      - two-stage round-robin pick of one ready tag from a tag vector
    * - ``dnb_rx_b_return``
@@ -143,7 +144,8 @@ Demux and entries
 
 ``dnb_rx_lclk`` sorts the messages of each class by type: AW, W and AR of REQ, B and R of RSP,
 stream beats of STRM, each into the ingress buffer of its pool (index = ``dnb_pkg::pool_e``). A
-message of another type in a class is a message error. Each message is reduced to its *entry*,
+message of another type in a class, and an AW or AR whose tag is not below ``cfg.wr_tags`` or
+``cfg.rd_tags`` (rule M4), is a message error. Each message is reduced to its *entry*,
 the fields the aclk side needs: AW and AR keep their two units; a W beat keeps WSTRB (all ones when
 the message had no strobe units), WDATA and ``{WUSER, last, tag}``; a B keeps ``{BUSER, BRESP,
 tag}``; an R beat ``{RDATA, RUSER, RRESP, last, tag}``; a stream beat ``{TSTRB, TKEEP, TDATA,
@@ -251,7 +253,10 @@ makes its tag value stale, and no request of the new epoch is loaded before it h
 the stale flag is set before the next head is compared with it).
 
 ``dnb_rx_issue_table`` (one per direction) holds an issued flag and a stale flag per tag value
-(256). The AW (AR) handshake sets issued, and stale for an old request; ``trk.link_lost`` makes
+below the tag count of its direction (parameter ``TAGS``: ``cfg.wr_tags`` or ``cfg.rd_tags``; 64
+in Baseband-DFE, 8 in RF-control). The lclk half drops an AW or AR whose tag is not below that
+count as a message error (rule M4), so only the tag's low bits index the table. The AW (AR)
+handshake sets issued, and stale for an old request; ``trk.link_lost`` makes
 every issued entry stale; the TX bridge's completion report (``trk.mgr_b_done``, ``mgr_r_done``:
 the B handshake, the R handshake with RLAST, one cycle later) clears both. ``trk.mgr_wr_stale`` and
 ``mgr_rd_stale`` are the stale flags: the TX bridge discards responses of those IDs. A stale flag

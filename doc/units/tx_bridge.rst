@@ -112,9 +112,13 @@ Ports
    * - ``dnb_credit_if.dst credit_rx``
      - lclk
      - credit returns from the unpacker
-   * - ``dnb_link_if.proto link``
+   * - ``dnb_link_if.proto_in link``
      - lclk
-     - link status; the bridge drives ``link.proto_down_req`` (see "Resets")
+     - link status (read only; passed on to ``dnb_tx_lclk``)
+   * - ``dnb_link_if.proto_down link_down``
+     - lclk
+     - the bridge's one output of the link bundle, ``proto_down_req`` (see "Resets"); no
+       submodule receives this modport, so the net has one driver with the hierarchy kept
    * - events and error report
      - lclk
      - ``evt_credit_error``, ``evt_axi_rule_error``, ``evt_stream_drop`` (one-cycle pulses, the
@@ -154,12 +158,18 @@ AW and AR acceptance
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dnb_tx_ax_intake`` serves both channels. ``AWREADY`` = a write tag is free, the AW queue has
-space and the W intake queue has space (it always has while a tag is free). ``ARREADY`` = a read
-tag is free, the AR queue has space, and either the read is answered locally or the RX bridge
+space and the W intake queue has space (it always has while a tag is free); all three are
+registers or functions of registers. A read first enters a two-entry register slice
+(``dnb_skid_buffer``): ``ARREADY`` is the slice's registered ready (gated by the run flag), so it
+depends on no AR input. The read instance of the intake acts on the slice head: it takes it when a
+read tag is free, the AR queue has space, and either the read is answered locally or the RX bridge
 shows at least ``min(ARLEN + 1, rob_beats)`` unreserved reorder slots (rule R2; long reads, R3).
-ARREADY therefore depends combinationally on ARLEN, ARADDR, ARSIZE and ARBURST.
+The reservation compare and the rule check thus start from registers (the slice output and the
+RX bridge's free count) and cost one aclk cycle of read latency; the slice passes one read per
+cycle. ``WREADY`` (W intake queue not empty, buffer not full) and ``TREADY`` (stream queue space, or
+the link not usable) are functions of registers as well.
 
-At the handshake the tag is allocated. The AXI rule check of the chapter "Protocol layer" (rules
+At the handshake of the intake (for a read: the slice head taken) the tag is allocated. The AXI rule check of the chapter "Protocol layer" (rules
 1 to 5, lowest failing rule reported) runs on the handshake cycle. A request is *forwarded* when
 ``send_ok`` is high and no rule fails: its AW/AR message (2 units, every attribute, user and
 address zero-extended) is written into its queue on the handshake edge, and for a read the
@@ -298,9 +308,9 @@ Resets
 ``a_rst_n`` resets the aclk logic (tracker, buffers, intakes); ``l_rst_n`` the lclk logic
 (credits, merge, output registers); ``ax_rst_n`` and ``lx_rst_n`` every crossing cell and the aclk
 copy of the link status. While ``lx_rst_n`` is asserted and ``l_rst_n`` is not, the aclk side is in
-reset: the lclk side treats the link as not usable and drives ``link.proto_down_req`` (registered)
-so that the LSM takes the link down (rule E8). If the RX bridge also sees the crossing reset, only
-one of the two bridges may drive ``proto_down_req``; this bridge does.
+reset: the lclk side treats the link as not usable and drives ``link_down.proto_down_req``
+(registered) so that the LSM takes the link down (rule E8). If the RX bridge also sees the crossing
+reset, only one of the two bridges may drive ``proto_down_req``; this bridge does.
 
 Tracker and the per-ID order
 ----------------------------
@@ -507,8 +517,7 @@ from the specification separately. Nothing was synthesized or timed.
 Known limitations
 -----------------
 
-* ARREADY depends combinationally on ARLEN, ARADDR, ARSIZE and ARBURST (rule check and
-  reservation compare); AW and AR messages, the stream message and the rule checks are formed
+* AW and AR messages, the stream message and the rule checks are formed
   combinationally from the AXI inputs on the handshake cycle (a 12-bit add for the 4 KB rule, a
   128-bit AND for the keep and strobe compression). Not timed.
 * The queue writes assert valid only in cycles with the queue's ready high. There is no
@@ -521,7 +530,8 @@ Known limitations
   per pool per link up.
 * Event counts saturate (7 bits in aclk, 9 in lclk); counts are lost only if aclk runs far faster
   than lclk for long.
-* The manager-port stale flags are two 256-bit vectors from the RX bridge, looked up by BID/RID.
+* The manager-port stale flags are two vectors of ``wr_tags`` and ``rd_tags`` bits from the RX
+  bridge, looked up by BID/RID; an ID not below the tag count is discarded as stale.
 * The tail lookup compares the new ID with all busy tags (``wr_tags`` comparators of
   ``axi_id_w`` bits) instead of per-ID head and tail tables; the behaviour is that of rule T1.
 * A local or failed write's SLVERR waits for its beats to leave the write-data buffer, also when

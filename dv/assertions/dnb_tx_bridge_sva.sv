@@ -1,9 +1,9 @@
 // dnb_tx_bridge_sva: bound checker of the protocol TX bridge.
 //
 // Checks, in aclk: the AXI4 and AXI4-Stream handshake rules on every channel the bridge receives
-// (valid held until ready, payload stable while waiting); tag bookkeeping (an allocated tag was
-// free, outstanding tags never exceed the tag count and equal the busy flags, a release names a
-// busy head, head, failed and data-done flags only on busy tags); the reorder reservation never
+// (valid held until ready, payload stable while waiting); tag bookkeeping (a tag allocated by an
+// intake, for reads behind the AR register slice, was free, outstanding tags never exceed the tag
+// count and equal the busy flags, a release names a busy head, head, failed and data-done flags only on busy tags); the reorder reservation never
 // exceeds the unreserved slots. In lclk: every available-credit counter stays within 0 .. pool
 // and a credit is consumed only when available; class outputs hold while waiting (link usable)
 // and carry the unit count of their header; W beats never reach the packer before the AW of their
@@ -40,6 +40,7 @@ module dnb_tx_bridge_sva #(
     input logic rready,
     input logic [R_W-1:0] r_payload,
     input logic [dnb_pkg::clog2_min1(CFG.wr_tags)-1:0] wr_alloc_tag,
+    input logic rd_alloc_valid,
     input logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0] rd_alloc_tag,
     input logic [CFG.wr_tags-1:0] wr_busy,
     input logic [CFG.wr_tags-1:0] wr_head,
@@ -111,7 +112,8 @@ module dnb_tx_bridge_sva #(
   logic             ar_fire;
 
   assign aw_fire = awvalid && awready;
-  assign ar_fire = arvalid && arready;
+  // A read is allocated when the AR intake takes it from the register slice behind s_axi AR.
+  assign ar_fire = rd_alloc_valid;
 
   always_comb begin
     wr_busy_count = '0;
@@ -349,6 +351,7 @@ bind dnb_tx_bridge dnb_tx_bridge_sva #(
     .rready(m_axi_rready),
     .r_payload({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_ruser}),
     .wr_alloc_tag(wr_alloc_tag),
+    .rd_alloc_valid(rd_alloc_valid),
     .rd_alloc_tag(rd_alloc_tag),
     .wr_busy(trk.wr_busy),
     .wr_head(trk.wr_head),

@@ -7,7 +7,8 @@
 // answers every AXI request with SLVERR. partner_stack_id: the stack ID the partner accepts,
 // sent in every transmitted flit. proto_down_req (protocol layer to LSM): held while the protocol
 // layer's AXI-side state is in reset, so the link goes down and no old-epoch response can match a
-// new tag.
+// new tag. Modports: lsm (drives the status), proto_in (reads it), proto_down (drives
+// proto_down_req); every signal has exactly one driving modport.
 interface dnb_link_if;
   localparam int EPOCH_W = 4;
 
@@ -32,19 +33,9 @@ interface dnb_link_if;
       output partner_stack_id,
       input proto_down_req
   );
-  modport proto(
-      input link_up,
-      input credits_load,
-      input partner_pools,
-      input flit_fmt,
-      input epoch,
-      input width_mismatch,
-      input raw_mode,
-      input partner_stack_id,
-      output proto_down_req
-  );
-  // A second protocol-layer unit (the RX bridge) reads the link status but leaves
-  // proto_down_req to the TX bridge.
+  // Readers of the link status (the TX and RX bridges and their lclk halves). No protocol-layer
+  // modport both reads the status and drives proto_down_req, so that a unit passing its status
+  // port down to a submodule never makes that submodule a second driver of proto_down_req.
   modport proto_in(
       input link_up,
       input credits_load,
@@ -55,4 +46,6 @@ interface dnb_link_if;
       input raw_mode,
       input partner_stack_id
   );
+  // The one driver of proto_down_req in the protocol layer (the TX bridge top).
+  modport proto_down(output proto_down_req);
 endinterface

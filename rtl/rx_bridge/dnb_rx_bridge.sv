@@ -116,6 +116,7 @@ module dnb_rx_bridge #(
   localparam int B_Q_W = EW + dnb_rx_pkg::B_ENTRY_W;
   localparam int R_Q_W = EW + dnb_rx_pkg::r_entry_w(CFG.axi_data_w);
   localparam int S_Q_W = EW + dnb_rx_pkg::s_entry_w(CFG.axi_data_w);
+  localparam int WR_TAG_W = dnb_pkg::clog2_min1(CFG.wr_tags);
   localparam int RD_TAG_W = dnb_pkg::clog2_min1(CFG.rd_tags);
   localparam int SLOT_DW = CFG.axi_data_w + 2 + CFG.axi_user_w;
   localparam int MSG_CTX_W = dnb_rx_pkg::MSG_CTX_W;
@@ -139,85 +140,85 @@ module dnb_rx_bridge #(
   // Signals
   // ---------------------------------------------------------------------------------------------
   // Crossing queues: write side (lclk) and read side (aclk)
-  logic                                                                     aw_wr_valid;
-  logic                                                                     aw_wr_ready;
-  logic                   [              AX_Q_W-1:0]                        aw_wr_data;
-  logic                                                                     w_wr_valid;
-  logic                                                                     w_wr_ready;
-  logic                   [               W_Q_W-1:0]                        w_wr_data;
-  logic                                                                     ar_wr_valid;
-  logic                                                                     ar_wr_ready;
-  logic                   [              AX_Q_W-1:0]                        ar_wr_data;
-  logic                                                                     b_wr_valid;
-  logic                                                                     b_wr_ready;
-  logic                   [               B_Q_W-1:0]                        b_wr_data;
-  logic                                                                     r_wr_valid;
-  logic                                                                     r_wr_ready;
-  logic                   [               R_Q_W-1:0]                        r_wr_data;
-  logic                                                                     s_wr_valid;
-  logic                                                                     s_wr_ready;
-  logic                   [               S_Q_W-1:0]                        s_wr_data;
-  logic                                                                     aw_rd_valid;
-  logic                                                                     aw_rd_ready;
-  logic                   [              AX_Q_W-1:0]                        aw_rd_data;
-  logic                                                                     w_rd_valid;
-  logic                                                                     w_rd_ready;
-  logic                   [               W_Q_W-1:0]                        w_rd_data;
-  logic                                                                     ar_rd_valid;
-  logic                                                                     ar_rd_ready;
-  logic                   [              AX_Q_W-1:0]                        ar_rd_data;
-  logic                                                                     b_rd_valid;
-  logic                                                                     b_rd_ready;
-  logic                   [               B_Q_W-1:0]                        b_rd_data;
-  logic                                                                     r_rd_valid;
-  logic                                                                     r_rd_ready;
-  logic                   [               R_Q_W-1:0]                        r_rd_data;
-  logic                                                                     s_rd_valid;
-  logic                                                                     s_rd_ready;
-  logic                   [               S_Q_W-1:0]                        s_rd_data;
+  logic                                                                   aw_wr_valid;
+  logic                                                                   aw_wr_ready;
+  logic                   [            AX_Q_W-1:0]                        aw_wr_data;
+  logic                                                                   w_wr_valid;
+  logic                                                                   w_wr_ready;
+  logic                   [             W_Q_W-1:0]                        w_wr_data;
+  logic                                                                   ar_wr_valid;
+  logic                                                                   ar_wr_ready;
+  logic                   [            AX_Q_W-1:0]                        ar_wr_data;
+  logic                                                                   b_wr_valid;
+  logic                                                                   b_wr_ready;
+  logic                   [             B_Q_W-1:0]                        b_wr_data;
+  logic                                                                   r_wr_valid;
+  logic                                                                   r_wr_ready;
+  logic                   [             R_Q_W-1:0]                        r_wr_data;
+  logic                                                                   s_wr_valid;
+  logic                                                                   s_wr_ready;
+  logic                   [             S_Q_W-1:0]                        s_wr_data;
+  logic                                                                   aw_rd_valid;
+  logic                                                                   aw_rd_ready;
+  logic                   [            AX_Q_W-1:0]                        aw_rd_data;
+  logic                                                                   w_rd_valid;
+  logic                                                                   w_rd_ready;
+  logic                   [             W_Q_W-1:0]                        w_rd_data;
+  logic                                                                   ar_rd_valid;
+  logic                                                                   ar_rd_ready;
+  logic                   [            AX_Q_W-1:0]                        ar_rd_data;
+  logic                                                                   b_rd_valid;
+  logic                                                                   b_rd_ready;
+  logic                   [             B_Q_W-1:0]                        b_rd_data;
+  logic                                                                   r_rd_valid;
+  logic                                                                   r_rd_ready;
+  logic                   [             R_Q_W-1:0]                        r_rd_data;
+  logic                                                                   s_rd_valid;
+  logic                                                                   s_rd_ready;
+  logic                   [             S_Q_W-1:0]                        s_rd_data;
 
   // lclk half
-  logic                                                                     l_drain_ok;
-  logic                   [                     2:0]                        l_msg_errors;
-  logic                   [                     2:0]                        l_credit_errors;
-  logic                                                                     l_report_valid;
-  dnb_reg_pkg::err_code_e                                                   l_report_code;
-  logic                   [           MSG_CTX_W-1:0]                        l_report_context;
-  logic                   [  dnb_pkg::NUM_POOLS-1:0][  dnb_pkg::CREDIT_W:0] l_occupancy;
-  logic                   [  dnb_pkg::NUM_POOLS-1:0]                        l_overflow;
-  logic                   [  dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W-1:0] l_pending;
+  logic                                                                   l_drain_ok;
+  logic                   [                   2:0]                        l_msg_errors;
+  logic                   [                   2:0]                        l_credit_errors;
+  logic                                                                   l_report_valid;
+  dnb_reg_pkg::err_code_e                                                 l_report_code;
+  logic                   [         MSG_CTX_W-1:0]                        l_report_context;
+  logic                   [dnb_pkg::NUM_POOLS-1:0][  dnb_pkg::CREDIT_W:0] l_occupancy;
+  logic                   [dnb_pkg::NUM_POOLS-1:0]                        l_overflow;
+  logic                   [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W-1:0] l_pending;
 
   // aclk: manager port
-  logic                   [   dnb_rx_pkg::TAG_W-1:0]                        aw_head_tag;
-  logic                   [   dnb_rx_pkg::TAG_W-1:0]                        ar_head_tag;
-  logic                                                                     aw_side_ready;
-  logic                                                                     aw_fire;
-  logic                                                                     aw_fire_old;
-  logic                   [   dnb_rx_pkg::TAG_W-1:0]                        aw_fire_tag;
-  logic                   [                     7:0]                        aw_fire_len;
-  logic                                                                     ar_fire;
-  logic                                                                     ar_fire_old;
-  logic                   [   dnb_rx_pkg::TAG_W-1:0]                        ar_fire_tag;
-  logic                   [                     7:0]                        ar_fire_len;
-  logic                   [dnb_tx_pkg::MGR_TAGS-1:0]                        wr_stale;
-  logic                   [dnb_tx_pkg::MGR_TAGS-1:0]                        rd_stale;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        aw_head_tag;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        ar_head_tag;
+  logic                                                                   aw_side_ready;
+  logic                                                                   aw_fire;
+  logic                                                                   aw_fire_old;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        aw_fire_tag;
+  logic                   [                   7:0]                        aw_fire_len;
+  logic                                                                   ar_fire;
+  logic                                                                   ar_fire_old;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        ar_fire_tag;
+  logic                   [                   7:0]                        ar_fire_len;
+  logic                   [       CFG.wr_tags-1:0]                        wr_stale;
+  logic                   [       CFG.rd_tags-1:0]                        rd_stale;
 
   // aclk: requester side
-  logic                   [         CFG.wr_tags-1:0]                        b_arrived;
-  logic                                                                     b_slverr;
-  logic                                                                     b_msg_error;
-  logic                   [           MSG_CTX_W-1:0]                        b_msg_context;
-  logic                   [         CFG.rd_tags-1:0]                        rob_has_beat;
-  logic                   [         CFG.rd_tags-1:0]                        rob_reserved;
-  logic                                                                     rob_deq_valid;
-  logic                   [            RD_TAG_W-1:0]                        rob_deq_tag;
-  logic                                                                     rob_rsv_release;
-  logic                   [             SLOT_DW-1:0]                        rob_rdata;
-  logic                                                                     r_msg_error;
-  logic                   [           MSG_CTX_W-1:0]                        r_msg_context;
-  logic                                                                     r_slverr;
-  logic                   [         CFG.wr_tags-1:0]                        lost_wr;
-  logic                   [         CFG.rd_tags-1:0]                        lost_rd;
+  logic                   [       CFG.wr_tags-1:0]                        b_arrived;
+  logic                                                                   b_slverr;
+  logic                                                                   b_msg_error;
+  logic                   [         MSG_CTX_W-1:0]                        b_msg_context;
+  logic                   [       CFG.rd_tags-1:0]                        rob_has_beat;
+  logic                   [       CFG.rd_tags-1:0]                        rob_reserved;
+  logic                                                                   rob_deq_valid;
+  logic                   [          RD_TAG_W-1:0]                        rob_deq_tag;
+  logic                                                                   rob_rsv_release;
+  logic                   [           SLOT_DW-1:0]                        rob_rdata;
+  logic                                                                   r_msg_error;
+  logic                   [         MSG_CTX_W-1:0]                        r_msg_context;
+  logic                                                                   r_slverr;
+  logic                   [       CFG.wr_tags-1:0]                        lost_wr;
+  logic                   [       CFG.rd_tags-1:0]                        lost_rd;
 
   // ---------------------------------------------------------------------------------------------
   // lclk half: demux, ingress buffers, credit release
@@ -378,7 +379,7 @@ module dnb_rx_bridge #(
       .q_ready   (aw_rd_ready),
       .q_data    (aw_rd_data),
       .head_tag  (aw_head_tag),
-      .head_stale(wr_stale[aw_head_tag]),
+      .head_stale(wr_stale[aw_head_tag[WR_TAG_W-1:0]]),
       .side_ready(aw_side_ready),
       .ax_valid  (m_axi_awvalid),
       .ax_ready  (m_axi_awready),
@@ -434,7 +435,7 @@ module dnb_rx_bridge #(
       .q_ready   (ar_rd_ready),
       .q_data    (ar_rd_data),
       .head_tag  (ar_head_tag),
-      .head_stale(rd_stale[ar_head_tag]),
+      .head_stale(rd_stale[ar_head_tag[RD_TAG_W-1:0]]),
       .side_ready(1'b1),
       .ax_valid  (m_axi_arvalid),
       .ax_ready  (m_axi_arready),
@@ -455,7 +456,10 @@ module dnb_rx_bridge #(
       .fire_len  (ar_fire_len)
   );
 
-  dnb_rx_issue_table u_wr_table (
+  // Issue tables sized by the tag counts: the lclk half drops requests with larger tags.
+  dnb_rx_issue_table #(
+      .TAGS(CFG.wr_tags)
+  ) u_wr_table (
       .clk        (aclk),
       .rst_n      (a_rst_n),
       .link_lost  (trk.link_lost),
@@ -467,7 +471,9 @@ module dnb_rx_bridge #(
       .stale      (wr_stale)
   );
 
-  dnb_rx_issue_table u_rd_table (
+  dnb_rx_issue_table #(
+      .TAGS(CFG.rd_tags)
+  ) u_rd_table (
       .clk        (aclk),
       .rst_n      (a_rst_n),
       .link_lost  (trk.link_lost),
@@ -655,5 +661,10 @@ module dnb_rx_bridge #(
       (^trk.rd_alloc_tag) ^ trk.rd_promote_valid ^ (^trk.rd_promote_tag) ^ (^ar_fire_len) ^
       (^l_occupancy) ^ (^l_overflow) ^ (^l_pending) ^ link.credits_load ^ (^link.partner_pools) ^
       (^link.flit_fmt) ^ link.raw_mode ^ link.partner_stack_id;
+
+  // Head tags above the tag counts never reach the manager port (the lclk half drops them), so
+  // only the tag number's low bits index the issue tables.
+  (* maybe_unused *) logic unused_head_tags;
+  assign unused_head_tags = (^aw_head_tag) ^ (^ar_head_tag);
 
 endmodule

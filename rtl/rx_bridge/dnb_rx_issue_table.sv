@@ -1,7 +1,8 @@
 // dnb_rx_issue_table: manager-port issue table of one direction (writes or reads), per tag value.
 //
-// Function: one issued flag and one stale flag per tag value (256: the partner's tags are the
-//   m_axi IDs). The AW (AR) handshake sets issued, and sets stale when the request belongs to an
+// Function: one issued flag and one stale flag per tag value below TAGS (the partner's tags are
+//   the m_axi IDs and are below this die's tag count of the direction; the RX bridge drops a
+//   request with a larger tag as a message error, so no other value reaches the table). The AW (AR) handshake sets issued, and sets stale when the request belongs to an
 //   ended epoch; a link loss marks every issued entry stale; the completion report of the TX
 //   bridge (B handshake, or R handshake with RLAST, one cycle later) clears both. stale tells the
 //   TX bridge to discard the response and holds back a request of the new epoch that uses the
@@ -11,28 +12,30 @@
 // Handshakes: none; a completion never meets an issue of the same tag value (a tag value is
 //   issued again only after its completion has cleared it).
 // Reset: synchronous; nothing issued.
-module dnb_rx_issue_table (
+module dnb_rx_issue_table #(
+    parameter int unsigned TAGS = 64
+) (
     // Clock and reset (aclk)
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Link loss seen by aclk
-    input  logic                            link_lost,
+    input  logic                         link_lost,
     // Handshake on m_axi AW or AR
-    input  logic                            issue_valid,
-    input  logic [   dnb_rx_pkg::TAG_W-1:0] issue_tag,
-    input  logic                            issue_old,
+    input  logic                         issue_valid,
+    input  logic [dnb_rx_pkg::TAG_W-1:0] issue_tag,
+    input  logic                         issue_old,
     // Completion reported by the TX bridge
-    input  logic                            done_valid,
-    input  logic [   dnb_rx_pkg::TAG_W-1:0] done_tag,
+    input  logic                         done_valid,
+    input  logic [dnb_rx_pkg::TAG_W-1:0] done_tag,
     // Tag values issued in an older epoch
-    output logic [dnb_tx_pkg::MGR_TAGS-1:0] stale
+    output logic [             TAGS-1:0] stale
 );
 
-  localparam int unsigned TAGV = dnb_tx_pkg::MGR_TAGS;
+  localparam int unsigned TAGV = TAGS;
   localparam int TW = dnb_rx_pkg::TAG_W;
 
-  if (TAGV != (1 << TW)) begin : g_bad_tag_space
-    $error("dnb_rx_issue_table: manager tag space differs from the message tag field");
+  if ((TAGV < 1) || (TAGV > (1 << TW))) begin : g_bad_tag_space
+    $error("dnb_rx_issue_table: TAGS must be between 1 and the message tag field's range");
   end
 
   logic [TAGV-1:0] issued_q;

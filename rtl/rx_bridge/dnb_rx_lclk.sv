@@ -65,6 +65,8 @@ module dnb_rx_lclk #(
     output logic [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W-1:0] pending
 );
 
+  localparam int unsigned WR_TAGS = CFG.wr_tags;
+  localparam int unsigned RD_TAGS = CFG.rd_tags;
   localparam int NP = dnb_pkg::NUM_POOLS;
   localparam int UW = dnb_pkg::UNIT_W;
   localparam int DW = CFG.axi_data_w;
@@ -110,6 +112,8 @@ module dnb_rx_lclk #(
   dnb_pkg::msg_type_e [                             1:0]                      strm_type;
   logic               [                          NP-1:0][                1:0] match;
   logic               [                             1:0]                      req_other;
+  dnb_pkg::ax_hdr_t   [                             1:0]                      req_hdr;
+  logic               [                             1:0]                      req_tag_ok;
   logic               [                             1:0]                      rsp_other;
   logic               [                             1:0]                      strm_other;
 
@@ -173,15 +177,23 @@ module dnb_rx_lclk #(
       req_type[s] = dnb_pkg::msg_type_e'(req_rx.data[s][3:0]);
       rsp_type[s] = dnb_pkg::msg_type_e'(rsp_rx.data[s][3:0]);
       strm_type[s] = dnb_pkg::msg_type_e'(strm_rx.data[s][3:0]);
-      match[Q_AW][s] = req_rx.valid[s] && usable && (req_type[s] == dnb_pkg::MSG_AW);
+      // The completer side's issue tables hold this die's tag counts: an AW or AR with a larger
+      // tag (a partner with more tags) is a message error and is dropped.
+      req_hdr[s] = dnb_pkg::ax_hdr_t'(req_rx.data[s][UW-1:0]);
+      req_tag_ok[s] = (req_type[s] == dnb_pkg::MSG_AW) ? (32'(req_hdr[s].tag) < WR_TAGS) :
+          (req_type[s] == dnb_pkg::MSG_AR) ? (32'(req_hdr[s].tag) < RD_TAGS) : 1'b1;
+      match[Q_AW][s] = req_rx.valid[s] && usable && req_tag_ok[s] &&
+          (req_type[s] == dnb_pkg::MSG_AW);
       match[Q_W][s] = req_rx.valid[s] && usable && (req_type[s] == dnb_pkg::MSG_W);
-      match[Q_AR][s] = req_rx.valid[s] && usable && (req_type[s] == dnb_pkg::MSG_AR);
+      match[Q_AR][s] = req_rx.valid[s] && usable && req_tag_ok[s] &&
+          (req_type[s] == dnb_pkg::MSG_AR);
       match[Q_B][s] = rsp_rx.valid[s] && usable && (rsp_type[s] == dnb_pkg::MSG_B);
       match[Q_R][s] = rsp_rx.valid[s] && usable && (rsp_type[s] == dnb_pkg::MSG_R);
       match[Q_S][s] = strm_rx.valid[s] && usable && (strm_type[s] == dnb_pkg::MSG_STREAM);
       // The unpacker routes by class, so another type here is a message error.
       req_other[s] = req_rx.valid[s] && usable &&
-          !(req_type[s] inside {dnb_pkg::MSG_AW, dnb_pkg::MSG_W, dnb_pkg::MSG_AR});
+          (!req_tag_ok[s] ||
+           !(req_type[s] inside {dnb_pkg::MSG_AW, dnb_pkg::MSG_W, dnb_pkg::MSG_AR}));
       rsp_other[s] = rsp_rx.valid[s] && usable &&
           !(rsp_type[s] inside {dnb_pkg::MSG_B, dnb_pkg::MSG_R});
       strm_other[s] = strm_rx.valid[s] && usable && (strm_type[s] != dnb_pkg::MSG_STREAM);

@@ -424,6 +424,7 @@ module dnb_d2d_top #(
       .strm_msg          (u_strm_msg),
       .credit_rx         (u_credit_rx),
       .link              (u_link),
+      .link_down         (u_link),
       .evt_credit_error  (txb_credit_error),
       .evt_axi_rule_error(txb_axi_rule_error),
       .evt_stream_drop   (txb_stream_drop),

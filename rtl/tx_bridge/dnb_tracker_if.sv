@@ -4,8 +4,8 @@
 // buffer) and decides when a response returns. The tracker drives registers (link_lost and the
 // reservation excepted): an event of cycle n (allocation, release, link loss, last W beat) shows in
 // every vector from cycle n + 1, and the alloc, promote and done events of cycle n + 1 agree. A
-// vector bit of a free tag is 0. The reservation (rsv_*) is the AR handshake itself: the RX bridge
-// subtracts it on that edge. The full contract is in the unit chapter "Protocol TX bridge".
+// vector bit of a free tag is 0. The reservation (rsv_*) is the AR intake's acceptance of a read
+// (behind the AR register slice): the RX bridge subtracts it on that edge. The full contract is in the unit chapter "Protocol TX bridge".
 interface dnb_tracker_if #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 );
@@ -17,7 +17,6 @@ interface dnb_tracker_if #(
   localparam int LEN_W = 8;
   localparam int ROB_CNT_W = $clog2(CFG.rob_beats + 1);
   localparam int EPOCH_W = dnb_tx_pkg::EPOCH_W;
-  localparam int MGR_TAGS = dnb_tx_pkg::MGR_TAGS;
   localparam int MGR_TAG_W = dnb_tx_pkg::MGR_TAG_W;
 
   // aclk copy of the link status (crossing X7), to be used by both bridges for their epoch checks
@@ -65,9 +64,10 @@ interface dnb_tracker_if #(
   logic [ROB_CNT_W-1:0]            rsv_slots;
 
   // Manager port: responses from m_axi of requests issued in an older epoch are discarded; the
-  // TX bridge reports every m_axi B handshake and every R handshake with RLAST
-  logic [ MGR_TAGS-1:0]            mgr_wr_stale;
-  logic [ MGR_TAGS-1:0]            mgr_rd_stale;
+  // TX bridge reports every m_axi B handshake and every R handshake with RLAST. The partner's tags
+  // are below this die's tag counts (chapter "Protocol layer"), so one flag per local tag number
+  logic [  WR_TAGS-1:0]            mgr_wr_stale;
+  logic [  RD_TAGS-1:0]            mgr_rd_stale;
   logic                            mgr_b_done;
   logic [MGR_TAG_W-1:0]            mgr_b_done_tag;
   logic                            mgr_r_done;

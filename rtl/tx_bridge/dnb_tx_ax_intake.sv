@@ -8,9 +8,11 @@
 //   into the crossing queue (for a read this write is also the reservation). Otherwise the request
 //   is answered locally (tracker flags); a rule error also reports ERR_AXI_RULE.
 // Latency: the message is written on the edge of the handshake.
-// Handshakes: s_axi valid/ready (AxREADY of a read depends on ARLEN through rob_space_ok and on
-//   the address, length, size and burst through the rule check); the queue write is an enable of
-//   the handshake cycle and the queue's ready is a function of its registers, so it never waits.
+// Handshakes: valid/ready. ax_ready of a read depends on ARLEN through rob_space_ok and on the
+//   address, length, size and burst through the rule check, so the TX bridge feeds the read
+//   instance from a register slice and s_axi ARREADY stays a function of registers. The queue
+//   write is an enable of the handshake cycle and the queue's ready is a function of its
+//   registers, so it never waits.
 // Reset: no state; run holds AxREADY low while the domain is in reset.
 module dnb_tx_ax_intake #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,

@@ -10,12 +10,14 @@
 //   per-tag status and per-ID order; the link status crosses to aclk by handshake (X7), the aclk
 //   events back to lclk (X8).
 // Latency (empty buffers): s_axis or W handshake to queue write 1 aclk edge (W: 2 through the
-//   buffer bypass); crossing 3 to 4 lclk cycles to the head; 1 lclk cycle to the packer input.
-// Handshakes: AXI4 and AXI4-Stream valid/ready; ready outputs are functions of registers except
-//   ARREADY, which depends on ARLEN through the reorder reservation; dnb_msg_if toward the packer.
+//   buffer bypass, AR: 2 through the register slice); crossing 3 to 4 lclk cycles to the head;
+//   1 lclk cycle to the packer input.
+// Handshakes: AXI4 and AXI4-Stream valid/ready; every ready output is a function of registers
+//   (AR passes a register slice first, so the reorder reservation and the rule check of a read
+//   act on a registered request); dnb_msg_if toward the packer.
 // Resets: a_rst_n and l_rst_n for each domain's logic; ax_rst_n and lx_rst_n, the crossing resets
 //   (both domains' reset inputs ANDed and synchronized into aclk and lclk), for every crossing.
-//   link.proto_down_req asks the LSM to take the link down while the crossing reset is asserted.
+//   link_down.proto_down_req asks the LSM to take the link down while the crossing reset is on.
 module dnb_tx_bridge #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
@@ -94,8 +96,9 @@ module dnb_tx_bridge #(
            dnb_msg_if.src                                        strm_msg,
     // Credit returns from the flit unpacker
            dnb_credit_if.dst                                     credit_rx,
-    // Link status from the adapter LSM
-           dnb_link_if.proto                                     link,
+    // Link status from the adapter LSM, and the link-down request toward it
+           dnb_link_if.proto_in                                  link,
+           dnb_link_if.proto_down                                link_down,
     // Events (one-cycle pulses) and error report toward the register block (lclk)
     output logic                                                 evt_credit_error,
     output logic                                                 evt_axi_rule_error,
@@ -151,8 +154,8 @@ module dnb_tx_bridge #(
   logic                                                wiq_valid;
   logic                                                data_done_valid;
   logic [              WR_TAG_W-1:0]                   data_done_tag;
-  logic [  dnb_tx_pkg::MGR_TAGS-1:0]                   mgr_wr_stale;
-  logic [  dnb_tx_pkg::MGR_TAGS-1:0]                   mgr_rd_stale;
+  logic [           CFG.wr_tags-1:0]                   mgr_wr_stale;
+  logic [           CFG.rd_tags-1:0]                   mgr_rd_stale;
   logic                                                mgr_b_done;
   logic [ dnb_tx_pkg::MGR_TAG_W-1:0]                   mgr_b_done_tag;
   logic                                                mgr_r_done;
@@ -166,49 +169,71 @@ module dnb_tx_bridge #(
   logic [dnb_tx_pkg::RULE_CTX_W-1:0]                   w_rule_context;
   logic                                                a_stream_drop;
 
+  // AR register slice: the AR intake sees registered requests only
+  typedef struct packed {
+    logic [CFG.axi_id_w-1:0]   id;
+    logic [CFG.axi_addr_w-1:0] addr;
+    logic [7:0]                len;
+    logic [2:0]                size;
+    logic [1:0]                burst;
+    logic                      lock;
+    logic [3:0]                cache;
+    logic [2:0]                prot;
+    logic [3:0]                qos;
+    logic [3:0]                region;
+    logic [CFG.axi_user_w-1:0] user;
+  } ar_req_t;
+
+  ar_req_t                              ar_in;
+  ar_req_t                              ar_q;
+  logic                                 ar_slice_in_valid;
+  logic                                 ar_slice_in_ready;
+  logic                                 ar_q_valid;
+  logic                                 ar_q_ready;
+
   // Crossing queues: write side (aclk) and read side (lclk)
-  logic                                                aw_wr_valid;
-  logic                                                aw_wr_ready;
-  logic [                AX_E_W-1:0]                   aw_wr_data;
-  logic                                                w_wr_valid;
-  logic                                                w_wr_ready;
-  logic [                 W_E_W-1:0]                   w_wr_data;
-  logic                                                ar_wr_valid;
-  logic                                                ar_wr_ready;
-  logic [                AX_E_W-1:0]                   ar_wr_data;
-  logic                                                b_wr_valid;
-  logic                                                b_wr_ready;
-  logic [                 B_E_W-1:0]                   b_wr_data;
-  logic                                                r_wr_valid;
-  logic                                                r_wr_ready;
-  logic [                 R_E_W-1:0]                   r_wr_data;
-  logic                                                s_wr_valid;
-  logic                                                s_wr_ready;
-  logic [                 S_E_W-1:0]                   s_wr_data;
-  logic                                                aw_rd_valid;
-  logic                                                aw_rd_ready;
-  logic [                AX_E_W-1:0]                   aw_rd_data;
-  logic                                                w_rd_valid;
-  logic                                                w_rd_ready;
-  logic [                 W_E_W-1:0]                   w_rd_data;
-  logic                                                ar_rd_valid;
-  logic                                                ar_rd_ready;
-  logic [                AX_E_W-1:0]                   ar_rd_data;
-  logic                                                b_rd_valid;
-  logic                                                b_rd_ready;
-  logic [                 B_E_W-1:0]                   b_rd_data;
-  logic                                                r_rd_valid;
-  logic                                                r_rd_ready;
-  logic [                 R_E_W-1:0]                   r_rd_data;
-  logic                                                s_rd_valid;
-  logic                                                s_rd_ready;
-  logic [                 S_E_W-1:0]                   s_rd_data;
+  logic                                 aw_wr_valid;
+  logic                                 aw_wr_ready;
+  logic    [                AX_E_W-1:0] aw_wr_data;
+  logic                                 w_wr_valid;
+  logic                                 w_wr_ready;
+  logic    [                 W_E_W-1:0] w_wr_data;
+  logic                                 ar_wr_valid;
+  logic                                 ar_wr_ready;
+  logic    [                AX_E_W-1:0] ar_wr_data;
+  logic                                 b_wr_valid;
+  logic                                 b_wr_ready;
+  logic    [                 B_E_W-1:0] b_wr_data;
+  logic                                 r_wr_valid;
+  logic                                 r_wr_ready;
+  logic    [                 R_E_W-1:0] r_wr_data;
+  logic                                 s_wr_valid;
+  logic                                 s_wr_ready;
+  logic    [                 S_E_W-1:0] s_wr_data;
+  logic                                 aw_rd_valid;
+  logic                                 aw_rd_ready;
+  logic    [                AX_E_W-1:0] aw_rd_data;
+  logic                                 w_rd_valid;
+  logic                                 w_rd_ready;
+  logic    [                 W_E_W-1:0] w_rd_data;
+  logic                                 ar_rd_valid;
+  logic                                 ar_rd_ready;
+  logic    [                AX_E_W-1:0] ar_rd_data;
+  logic                                 b_rd_valid;
+  logic                                 b_rd_ready;
+  logic    [                 B_E_W-1:0] b_rd_data;
+  logic                                 r_rd_valid;
+  logic                                 r_rd_ready;
+  logic    [                 R_E_W-1:0] r_rd_data;
+  logic                                 s_rd_valid;
+  logic                                 s_rd_ready;
+  logic    [                 S_E_W-1:0] s_rd_data;
 
   // lclk signals
-  logic                                                l_rule_report_valid;
-  logic [dnb_tx_pkg::RULE_CTX_W-1:0]                   l_rule_report_context;
-  logic [                       1:0]                   l_stream_drops;
-  logic                                                proto_down_q;
+  logic                                 l_rule_report_valid;
+  logic    [dnb_tx_pkg::RULE_CTX_W-1:0] l_rule_report_context;
+  logic    [                       1:0] l_stream_drops;
+  logic                                 proto_down_q;
 
   // ---------------------------------------------------------------------------------------------
   // aclk: ready outputs stay low while the domain is in reset
@@ -255,8 +280,8 @@ module dnb_tx_bridge #(
       .rd_alloc_ready    (rd_alloc_ready),
       .rd_alloc_tag      (rd_alloc_tag),
       .rd_alloc_valid    (rd_alloc_valid),
-      .rd_alloc_id       (s_axi_arid),
-      .rd_alloc_len      (s_axi_arlen),
+      .rd_alloc_id       (ar_q.id),
+      .rd_alloc_len      (ar_q.len),
       .rd_alloc_local    (rd_alloc_local),
       .rd_alloc_failed   (rd_alloc_failed),
       .rd_forward        (ar_wr_valid),
@@ -309,6 +334,38 @@ module dnb_tx_bridge #(
 
   assign wiq_valid = wr_alloc_valid;
 
+  // ARREADY from registers only: the reservation of reorder space depends on ARLEN and the rule
+  // check on the address, length, size and burst, so the AR intake decides on the request held in
+  // this two-entry slice (one aclk cycle of latency, one request per cycle).
+  always_comb begin
+    ar_in.id          = s_axi_arid;
+    ar_in.addr        = s_axi_araddr;
+    ar_in.len         = s_axi_arlen;
+    ar_in.size        = s_axi_arsize;
+    ar_in.burst       = s_axi_arburst;
+    ar_in.lock        = s_axi_arlock;
+    ar_in.cache       = s_axi_arcache;
+    ar_in.prot        = s_axi_arprot;
+    ar_in.qos         = s_axi_arqos;
+    ar_in.region      = s_axi_arregion;
+    ar_in.user        = s_axi_aruser;
+    s_axi_arready     = a_run_q && ar_slice_in_ready;
+    ar_slice_in_valid = s_axi_arvalid && s_axi_arready;
+  end
+
+  dnb_skid_buffer #(
+      .WIDTH($bits(ar_req_t))
+  ) u_ar_slice (
+      .clk      (aclk),
+      .rst_n    (a_rst_n),
+      .in_valid (ar_slice_in_valid),
+      .in_ready (ar_slice_in_ready),
+      .in_data  (ar_in),
+      .out_valid(ar_q_valid),
+      .out_ready(ar_q_ready),
+      .out_data (ar_q)
+  );
+
   dnb_tx_ax_intake #(
       .CFG    (CFG),
       .IS_READ(1'b1)
@@ -316,19 +373,19 @@ module dnb_tx_bridge #(
       .run         (a_run_q),
       .send_ok     (a_send_ok),
       .epoch       (a_epoch),
-      .ax_valid    (s_axi_arvalid),
-      .ax_ready    (s_axi_arready),
-      .ax_id       (s_axi_arid),
-      .ax_addr     (s_axi_araddr),
-      .ax_len      (s_axi_arlen),
-      .ax_size     (s_axi_arsize),
-      .ax_burst    (s_axi_arburst),
-      .ax_lock     (s_axi_arlock),
-      .ax_cache    (s_axi_arcache),
-      .ax_prot     (s_axi_arprot),
-      .ax_qos      (s_axi_arqos),
-      .ax_region   (s_axi_arregion),
-      .ax_user     (s_axi_aruser),
+      .ax_valid    (ar_q_valid),
+      .ax_ready    (ar_q_ready),
+      .ax_id       (ar_q.id),
+      .ax_addr     (ar_q.addr),
+      .ax_len      (ar_q.len),
+      .ax_size     (ar_q.size),
+      .ax_burst    (ar_q.burst),
+      .ax_lock     (ar_q.lock),
+      .ax_cache    (ar_q.cache),
+      .ax_prot     (ar_q.prot),
+      .ax_qos      (ar_q.qos),
+      .ax_region   (ar_q.region),
+      .ax_user     (ar_q.user),
       .tag_ready   (rd_alloc_ready),
       .tag         (dnb_pkg::TAG_FIELD_W'(rd_alloc_tag)),
       .alloc_valid (rd_alloc_valid),
@@ -600,6 +657,6 @@ module dnb_tx_bridge #(
     end
   end
 
-  assign link.proto_down_req = proto_down_q;
+  assign link_down.proto_down_req = proto_down_q;
 
 endmodule

@@ -44,7 +44,7 @@ module dnb_tx_lclk #(
     dnb_msg_if.src strm_msg,
     // Credit returns and link status
     dnb_credit_if.dst credit_rx,
-    dnb_link_if.proto link,
+    dnb_link_if.proto_in link,
     // AXI rule reports from aclk
     input logic rule_report_valid,
     input logic [dnb_tx_pkg::RULE_CTX_W-1:0] rule_report_context,

@@ -12,9 +12,9 @@ package dnb_tx_pkg;
   localparam int AX_UNITS = 2;
   localparam int B_UNITS = 1;
 
-  // Manager-port tag space: m_axi IDs are the partner's 8-bit tags.
+  // Manager-port ID width: m_axi IDs are the partner's tags in the 8-bit message tag field; the
+  // tables behind them are sized by the tag counts of the configuration.
   localparam int MGR_TAG_W = dnb_pkg::TAG_FIELD_W;
-  localparam int MGR_TAGS = 1 << MGR_TAG_W;
 
   // Data units and strobe (keep) units of one beat of the given AXI data width.
   function automatic int beat_units(int axi_data_w);

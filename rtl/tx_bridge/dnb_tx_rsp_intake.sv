@@ -35,8 +35,8 @@ module dnb_tx_rsp_intake #(
     input  logic                                                                m_axi_rlast,
     input  logic [                                          CFG.axi_user_w-1:0] m_axi_ruser,
     // Manager port issue table: tags issued in an older epoch
-    input  logic [                                    dnb_tx_pkg::MGR_TAGS-1:0] mgr_wr_stale,
-    input  logic [                                    dnb_tx_pkg::MGR_TAGS-1:0] mgr_rd_stale,
+    input  logic [                                             CFG.wr_tags-1:0] mgr_wr_stale,
+    input  logic [                                             CFG.rd_tags-1:0] mgr_rd_stale,
     output logic                                                                mgr_b_done,
     output logic [                                   dnb_tx_pkg::MGR_TAG_W-1:0] mgr_b_done_tag,
     output logic                                                                mgr_r_done,
@@ -51,8 +51,15 @@ module dnb_tx_rsp_intake #(
     output logic [dnb_tx_pkg::entry_w(dnb_tx_pkg::r_units(CFG.axi_data_w))-1:0] r_fifo_data
 );
 
+  localparam int unsigned WR_TAGS = CFG.wr_tags;
+  localparam int unsigned RD_TAGS = CFG.rd_tags;
+  localparam int WR_TAG_W = dnb_pkg::clog2_min1(CFG.wr_tags);
+  localparam int RD_TAG_W = dnb_pkg::clog2_min1(CFG.rd_tags);
+
   dnb_pkg::rb_hdr_t                             b_hdr;
   dnb_pkg::rb_hdr_t                             r_hdr;
+  logic                                         b_stale;
+  logic                                         r_stale;
   logic                                         b_fire;
   logic                                         r_fire;
   logic                                         r_last_fire;
@@ -61,14 +68,21 @@ module dnb_tx_rsp_intake #(
   logic             [dnb_tx_pkg::MGR_TAG_W-1:0] b_done_tag_q;
   logic             [dnb_tx_pkg::MGR_TAG_W-1:0] r_done_tag_q;
 
+  // The stale flags cover the tag values this bridge issues (below the tag counts); a BID or RID
+  // above them was never issued and is discarded like a stale response.
+  always_comb begin
+    b_stale = (32'(m_axi_bid) >= WR_TAGS) || mgr_wr_stale[m_axi_bid[WR_TAG_W-1:0]];
+    r_stale = (32'(m_axi_rid) >= RD_TAGS) || mgr_rd_stale[m_axi_rid[RD_TAG_W-1:0]];
+  end
+
   always_comb begin
     m_axi_bready = run && b_fifo_ready;
     m_axi_rready = run && r_fifo_ready;
     b_fire       = m_axi_bvalid && m_axi_bready;
     r_fire       = m_axi_rvalid && m_axi_rready;
     r_last_fire  = r_fire && m_axi_rlast;
-    b_fifo_valid = b_fire && send_ok && !mgr_wr_stale[m_axi_bid];
-    r_fifo_valid = r_fire && send_ok && !mgr_rd_stale[m_axi_rid];
+    b_fifo_valid = b_fire && send_ok && !b_stale;
+    r_fifo_valid = r_fire && send_ok && !r_stale;
   end
 
   always_comb begin

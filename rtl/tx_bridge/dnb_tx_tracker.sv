@@ -46,8 +46,8 @@ module dnb_tx_tracker #(
     output logic [CFG.wr_tags-1:0] wr_failed,
     output logic [CFG.wr_tags-1:0][CFG.axi_id_w-1:0] wr_id,
     // Manager-port reports
-    output logic [dnb_tx_pkg::MGR_TAGS-1:0] mgr_wr_stale,
-    output logic [dnb_tx_pkg::MGR_TAGS-1:0] mgr_rd_stale,
+    output logic [CFG.wr_tags-1:0] mgr_wr_stale,
+    output logic [CFG.rd_tags-1:0] mgr_rd_stale,
     input logic mgr_b_done,
     input logic [dnb_tx_pkg::MGR_TAG_W-1:0] mgr_b_done_tag,
     input logic mgr_r_done,
