@@ -5,7 +5,7 @@
 // counted in cycles of the sending die's aclk (the testbench's aclk is about 500 MHz: die A
 // 1.96 ns, die B 2.04 ns by default), over the window from the 64th W handshake to the last but
 // 64th. It prints "THROUGHPUT dir=A->B beats_per_cycle=... target=0.900" per direction and
-// "THROUGHPUT RESULT: MET" or "MISSED"; a miss is reported, not failed. For reference it also
+// "THROUGHPUT RESULT: MET" or "MISSED"; the target has been met, so a miss fails the test. It also
 // prints the rate of W handshakes at the receiving die's manager port over the same beats, per
 // lclk cycle (the measurement of the chapter "Latency and throughput budget") and the window's
 // cycles in which the DUT stalled an offered beat. The scoreboard checks every write's data,
@@ -184,8 +184,12 @@ class dnb_wr_4k_throughput_test extends dnb_traffic_test_base;
            ), 0);
       if (rate < TARGET) met = 1'b0;
     end
-    if (met) $display("THROUGHPUT RESULT: MET");
-    else $display("THROUGHPUT RESULT: MISSED");
+    if (met) begin
+      $display("THROUGHPUT RESULT: MET");
+    end else begin
+      $display("THROUGHPUT RESULT: MISSED");
+      fail($sformatf("W beats per cycle below the target %0.3f", TARGET));
+    end
   endtask
 
 endclass
