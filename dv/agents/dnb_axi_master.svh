@@ -15,7 +15,8 @@
 // end_cycle filled; both get the object given to put(). Cycles are cycles of the port's clock
 // counted from the start of run(). One clocked loop samples every handshake of the edge (responses
 // first) and then drives the next values. A reset of the port after its first release with
-// transactions pending fails the test (reset under traffic is not supported by this agent).
+// transactions pending fails the test, unless allow_reset is set: then every transaction put and
+// not completed is dropped without a response (counted in abandoned).
 class dnb_axi_master extends dnb_component;
 
   // Knobs
@@ -30,6 +31,7 @@ class dnb_axi_master extends dnb_component;
   int w_lead_pct = 50;
   int bready_pct = 100;
   int rready_pct = 100;
+  bit allow_reset = 1'b0;
 
   dnb_pkg::cfg_t cfg;
   s_axi_vif_t vif;
@@ -42,6 +44,7 @@ class dnb_axi_master extends dnb_component;
   longint reads_done = 0;
   longint w_beats = 0;
   longint r_beats = 0;
+  longint abandoned = 0;
 
   protected dnb_axi_listener request_listeners[$];
   protected dnb_axi_listener done_listeners[$];
@@ -145,7 +148,10 @@ class dnb_axi_master extends dnb_component;
       cycle++;
       if (vif.rst_n !== 1'b1) begin
         if (released && (busy() || aw_valid_q || w_valid_q || ar_valid_q)) begin
-          fail("port reset with transactions pending (reset under traffic is not supported)");
+          if (!allow_reset) begin
+            fail("port reset with transactions pending (reset under traffic is not supported)");
+          end
+          forget_all();
         end
         vif.drive_idle_mst();
         aw_valid_q = 1'b0;
@@ -160,6 +166,25 @@ class dnb_axi_master extends dnb_component;
       end
     end
   endtask
+
+  // Reset under traffic (allow_reset): everything put and not completed is dropped.
+  protected function void forget_all();
+    abandoned += pending();
+    wr_q.delete();
+    w_q.delete();
+    rd_q.delete();
+    wr_pend.delete();
+    rd_pend.delete();
+    wr_outstanding = 0;
+    rd_outstanding = 0;
+    aw_cur = null;
+    w_cur = null;
+    ar_cur = null;
+    w_beat = 0;
+    aw_gap = 0;
+    w_gap = 0;
+    ar_gap = 0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Handshakes of the edge just passed. Responses are handled before the requests of the same

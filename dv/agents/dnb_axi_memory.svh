@@ -11,11 +11,15 @@
 // order across IDs. Reads: after r_lat_min..r_lat_max cycles the R beats of a burst are returned
 // from the memory (read when the beat is presented; unwritten bytes read init_byte(address)), with
 // random gaps (r_gap_pct, 1..r_gap_max cycles), bursts of different IDs interleaved when
-// r_interleave is set; a completed read is published to the read listeners. The agent fails the
-// test on a WLAST not on beat AWLEN, a strobe outside the beat's byte lanes, a burst that breaks
-// the AXI4 rules (check_rules), or, with check_unique_ids, an AWID or ARID reused while
-// outstanding. Cycles count the port's clock from the start of run(). A reset of the port after
-// its first release with transactions pending fails the test.
+// r_interleave is set; the read's response is chosen once per burst, or per beat when
+// r_resp_per_beat is set; a completed read is published to the read listeners. While hold_b or
+// hold_r is set no new B or R beat is presented (a stalled completer: requests stay outstanding).
+// The agent fails the test on a WLAST not on beat AWLEN, a strobe outside the beat's byte lanes, a
+// burst that breaks the AXI4 rules (check_rules), or, with check_unique_ids, an AWID or ARID
+// reused while outstanding. Cycles count the port's clock from the start of run(). A reset of the
+// port after its first release with transactions pending fails the test, unless allow_reset is
+// set: then every accepted request is forgotten (counted in abandoned) and the memory keeps its
+// contents.
 class dnb_axi_memory extends dnb_component;
 
   typedef struct {
@@ -43,6 +47,10 @@ class dnb_axi_memory extends dnb_component;
   bit exokay = 1'b0;
   bit check_rules = 1'b1;
   bit check_unique_ids = 1'b0;
+  bit r_resp_per_beat = 1'b0;
+  bit hold_b = 1'b0;
+  bit hold_r = 1'b0;
+  bit allow_reset = 1'b0;
 
   dnb_pkg::cfg_t cfg;
   m_axi_vif_t vif;
@@ -54,6 +62,7 @@ class dnb_axi_memory extends dnb_component;
   longint reads = 0;
   longint w_beats = 0;
   longint r_beats = 0;
+  longint abandoned = 0;
 
   protected bit [7:0] mem[bit [AXI_ADDR_W-1:0]];
   protected dnb_axi_listener listeners[$];
@@ -212,7 +221,10 @@ class dnb_axi_memory extends dnb_component;
       cycle++;
       if (vif.rst_n !== 1'b1) begin
         if (released && (pending() != 0 || aw_wq.size() != 0)) begin
-          fail("port reset with transactions pending (reset under traffic is not supported)");
+          if (!allow_reset) begin
+            fail("port reset with transactions pending (reset under traffic is not supported)");
+          end
+          forget_all();
         end
         vif.drive_idle_slv();
         awready_q = 1'b0;
@@ -227,6 +239,20 @@ class dnb_axi_memory extends dnb_component;
       end
     end
   endtask
+
+  // Reset under traffic (allow_reset): every accepted request is dropped without a response.
+  protected function void forget_all();
+    abandoned += pending();
+    aw_wq.delete();
+    b_pend.delete();
+    r_pend.delete();
+    wr_ids.delete();
+    rd_ids.delete();
+    wr_pending = 0;
+    rd_pending = 0;
+    r_cur = -1;
+    r_gap = 0;
+  endfunction
 
   protected function void sample ();
     if (b_valid_q && vif.slv_cb.bready === 1'b1) b_done();
@@ -375,7 +401,7 @@ class dnb_axi_memory extends dnb_component;
     // B
     if (!b_valid_q) begin
       int id;
-      id = pick(b_pend);
+      id = hold_b ? -1 : pick(b_pend);
       if (id >= 0) begin
         dnb_axi_txn t;
         t = b_pend[id][0].t;
@@ -392,6 +418,7 @@ class dnb_axi_memory extends dnb_component;
       int id;
       id = -1;
       if (r_gap > 0) r_gap--;
+      else if (hold_r) id = -1;
       else if (!r_interleave && r_cur >= 0) id = r_cur;
       else id = pick(r_pend);
       if (id >= 0) begin
@@ -420,7 +447,7 @@ class dnb_axi_memory extends dnb_component;
     u = random_user();
     // The beat is recorded now; it counts as returned at its handshake (r_done).
     t.data.push_back(d);
-    if (n > 0) t.resp.push_back(t.resp[0]);
+    if (n > 0) t.resp.push_back(r_resp_per_beat ? choose_resp(t) : t.resp[0]);
     t.ruser.push_back(u);
     vif.slv_cb.rid   <= MAXI_ID_W'(t.id);
     vif.slv_cb.rdata <= d;

@@ -9,11 +9,15 @@ class dnb_axis_source extends dnb_component;
   // Knobs
   int gap_pct = 0;
   int gap_max = 4;
+  bit allow_reset = 1'b0;
 
   dnb_pkg::cfg_t cfg;
   axis_vif_t vif;
   longint cycle = 0;
   longint sent = 0;
+  longint abandoned = 0;
+  longint busy_cycles = 0;
+  longint stalled_cycles = 0;
 
   protected dnb_axis_listener listeners[$];
   protected dnb_axis_txn q[$];
@@ -48,12 +52,18 @@ class dnb_axis_source extends dnb_component;
       cycle++;
       if (vif.rst_n !== 1'b1) begin
         if (released && q.size() != 0) begin
-          fail("port reset with transfers pending (reset under traffic is not supported)");
+          if (!allow_reset) begin
+            fail("port reset with transfers pending (reset under traffic is not supported)");
+          end
+          abandoned += q.size();
+          q.delete();
         end
         vif.drive_idle_mst();
         valid_q = 1'b0;
       end else begin
         released = 1'b1;
+        if (valid_q) busy_cycles++;
+        if (valid_q && vif.mst_cb.tready !== 1'b1) stalled_cycles++;
         if (valid_q && vif.mst_cb.tready === 1'b1) begin
           dnb_axis_txn t;
           t = q.pop_front();

@@ -4,7 +4,8 @@
 // every component's run() in its own thread, drain() waits for each to have nothing pending,
 // report() collects their end-of-test checks. Components are found by name with find(). The
 // reference model (model) and the scoreboard (scoreboard) are built after the registered
-// components and connected to the AXI4 agents' listeners.
+// components and connected to the AXI4 and AXI4-Stream agents' listeners; the coverage collector
+// (coverage) samples the testbench interfaces of both dies.
 class dnb_env;
 
   dnb_tb_cfg cfg;
@@ -12,6 +13,7 @@ class dnb_env;
   dnb_component components[$];
   dnb_ref_model model;
   dnb_scoreboard scoreboard;
+  dnb_cov_collector coverage;
   protected bit started = 1'b0;
 
   function new(dnb_tb_cfg cfg, dnb_die die_a, dnb_die die_b);
@@ -55,16 +57,33 @@ class dnb_env;
     build_checkers();
   endfunction
 
-  // The reference model and the scoreboard, connected to the AXI4 agents of both dies
+  // The reference model and the scoreboard, connected to the agents of both dies
   // ("<die>.s_axi_mst": requests to the model, completions to the scoreboard; "<die>.m_axi_mem":
-  // observed writes to the scoreboard). Without registered agents they stay unconnected and see
-  // no traffic.
+  // observed writes to the scoreboard; "<die>.s_axis_src": accepted stream transfers to the
+  // model; "<die>.m_axis_sink": received stream transfers to the scoreboard). Without registered
+  // agents they stay unconnected and see no traffic.
   protected function void build_checkers();
     model = new("ref_model", die[DIE_A].cfg, die[DIE_B].cfg);
-    scoreboard = new("scoreboard", die[DIE_A], die[DIE_B]);
+    scoreboard = new("scoreboard", die[DIE_A], die[DIE_B], cfg.lclk_ps);
     model.connect(scoreboard);
     add(model);
     add(scoreboard);
+    coverage = new("coverage", die[DIE_A], die[DIE_B]);
+    add(coverage);
+    foreach (die[d]) begin
+      dnb_axis_source src;
+      dnb_axis_sink   sink;
+      src  = source(d);
+      sink = stream_sink(d);
+      if (src != null && sink != null) begin
+        dnb_ref_stream_listener src_l;
+        dnb_sb_stream_listener  sink_l;
+        src_l  = new(model, d);
+        sink_l = new(scoreboard, d);
+        src.add_listener(src_l);
+        sink.add_listener(sink_l);
+      end
+    end
     foreach (die[d]) begin
       dnb_axi_master mst;
       dnb_axi_memory mem;
@@ -106,6 +125,24 @@ class dnb_env;
     c = find({die[d].name, ".m_axi_mem"});
     if (c == null || !$cast(m, c)) return null;
     return m;
+  endfunction
+
+  // The AXI4-Stream source on die d's s_axis, or null.
+  function dnb_axis_source source(int d);
+    dnb_axis_source s;
+    dnb_component   c;
+    c = find({die[d].name, ".s_axis_src"});
+    if (c == null || !$cast(s, c)) return null;
+    return s;
+  endfunction
+
+  // The AXI4-Stream sink on die d's m_axis, or null.
+  function dnb_axis_sink stream_sink(int d);
+    dnb_axis_sink s;
+    dnb_component c;
+    c = find({die[d].name, ".m_axis_sink"});
+    if (c == null || !$cast(s, c)) return null;
+    return s;
   endfunction
 
   protected function void launch(dnb_component c);

@@ -12,6 +12,7 @@ package dnb_env_pkg;
   // <<< end of traffic component packages
   import dnb_ref_model_pkg::*;
   import dnb_scoreboard_pkg::*;
+  import dnb_cov_pkg::*;
 
   `include "dnb_env.svh"
   `include "dnb_test_base.svh"

@@ -1,6 +1,5 @@
 // dnb_ref_accept_listener: connects the request listener of one die's AXI4 manager agent (called
-// at each AW handshake on the die's subordinate port) to the reference model. Reads are ignored:
-// the model covers writes only.
+// at each AW or AR handshake on the die's subordinate port) to the reference model.
 class dnb_ref_accept_listener extends dnb_axi_listener;
 
   dnb_ref_model model;
@@ -13,6 +12,7 @@ class dnb_ref_accept_listener extends dnb_axi_listener;
 
   virtual function void write(dnb_axi_txn t);
     if (t.is_write) model.write_accepted(die, t);
+    else model.read_accepted(die, t);
   endfunction
 
 endclass

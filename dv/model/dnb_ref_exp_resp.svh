@@ -1,12 +1,17 @@
 // dnb_ref_exp_resp: the response the reference model expects on a die's AXI4 subordinate port for
-// one accepted write (chapter "Protocol layer"): exactly one B, with BID = the original AWID, in
-// acceptance order among the writes of the same ID (section "Per-ID order and tag release").
-//   RSP_PARTNER  the write was forwarded (wr): BRESP is the response of the partner's memory to
-//                the replayed write, and the B cannot come before that response.
-//   RSP_SLVERR   the write was answered locally: link not usable at acceptance or an AXI
-//                rule broken (section "AXI rule checks", rule number in rule): BRESP = SLVERR.
-// at_risk: the link was lost while the write was outstanding ("Link loss and epochs"): BRESP is
-//   SLVERR, or the partner's response if the partner had answered before the loss.
+// one accepted request (chapter "Protocol layer"). For a write: exactly one B, with BID = the
+// original AWID; for a read (is_read): exactly one R burst of ARLEN + 1 beats with RID = the
+// original ARID and RLAST on the last beat only. Both in acceptance order among the requests of the
+// same ID and direction (section "Per-ID order and tag release").
+//   RSP_PARTNER  the request was forwarded (wr or rd): BRESP, or RDATA, RRESP and RUSER per beat,
+//                are what the partner's memory returned to the replayed request, and the response
+//                cannot come before that.
+//   RSP_SLVERR   the request was answered locally: link not usable at acceptance or an AXI
+//                rule broken (section "AXI rule checks", rule number in rule): BRESP = SLVERR, or
+//                every R beat RRESP = SLVERR with RDATA = 0.
+// at_risk: the link was lost while the request was outstanding ("Link loss and epochs"): BRESP is
+//   SLVERR, or the partner's response if the partner had answered before the loss; a read returns
+//   a prefix of the partner's beats followed by SLVERR beats with RDATA = 0 and RUSER = 0.
 class dnb_ref_exp_resp;
 
   typedef enum int {
@@ -15,12 +20,14 @@ class dnb_ref_exp_resp;
   } kind_e;
 
   int die;  // die whose subordinate port accepted the request
-  int id;  // original AWID
+  bit is_read = 1'b0;
+  int id;  // original AWID or ARID
   longint seq;  // acceptance number at the port, from 0
   kind_e kind;
   int rule = 0;  // AXI rule broken (RSP_SLVERR), 0 for none
   bit at_risk = 1'b0;
   dnb_ref_exp_write wr;  // the forwarded write (RSP_PARTNER), else null
+  dnb_ref_exp_read rd;  // the forwarded read (RSP_PARTNER), else null
   dnb_axi_txn txn;  // the request as the manager agent accepted it
   realtime accept_time = 0;
 
@@ -30,7 +37,14 @@ class dnb_ref_exp_resp;
     else how = $sformatf("local SLVERR, rule %0d", rule);
     if (at_risk) how = {how, ", at risk of link loss"};
     return $sformatf(
-        "die %s write #%0d AWID %0h (%s)", dnb_ref_exp_write::die_name(die), seq, id, how
+        "die %s %s #%0d ID %0h (%s)",
+        dnb_ref_exp_write::die_name(
+            die
+        ),
+        is_read ? "read" : "write",
+        seq,
+        id,
+        how
     );
   endfunction
 

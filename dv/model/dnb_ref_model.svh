@@ -1,17 +1,24 @@
-// dnb_ref_model: transaction-level reference model of the whole link for AXI4 writes, written from
-// the chapter "Protocol layer". For each write accepted on die X's subordinate port (reported by
-// the manager agent at the AW handshake, write_accepted()) it predicts:
-//   - whether the write is forwarded: yes when the link is usable at acceptance (link view set by
-//     the test, and equal axi_data_w on both dies) and no AXI rule is broken (section "AXI
+// dnb_ref_model: transaction-level reference model of the whole link for AXI4 writes and reads and
+// AXI4-Stream transfers, written from the chapter "Protocol layer". For each write or read accepted
+// on die X's subordinate port (reported by the manager agent at the AW or AR handshake,
+// write_accepted(), read_accepted()) it predicts:
+//   - whether the request is forwarded: yes when the link is usable at acceptance (link view set
+//     by the test, and equal axi_data_w on both dies) and no AXI rule is broken (section "AXI
 //     rule checks"); otherwise it is answered locally with SLVERR;
 //   - for a forwarded write, the write at die Y's manager port: every AW attribute and every beat
-//     (data, strobes, WUSER) unchanged (strobe compression is lossless), AWID a
-//     tag below X's wr_tags;
-//   - the response at X: one B with the original AWID, BRESP from Y's memory or SLVERR.
+//     (data, strobes, WUSER) unchanged (strobe compression is lossless), AWID a tag below X's
+//     wr_tags; for a forwarded read, the read at Y's manager port with every AR attribute
+//     unchanged and ARID a tag below X's rd_tags;
+//   - the response at X: one B with the original AWID, BRESP from Y's memory or SLVERR; or one R
+//     burst of ARLEN + 1 beats with the original ARID, RLAST on the last, each beat's RDATA, RRESP
+//     and RUSER as Y's memory returned it, or SLVERR with RDATA 0.
+// For each stream transfer accepted on X's s_axis (stream_accepted()) it predicts, while the link
+// is usable, the same transfer at Y's m_axis (TID, TDEST, TUSER truncated to both dies' widths),
+// in acceptance order; while it is not usable, nothing (the transfer is discarded, S4).
 // Predictions go to the connected sinks (the scoreboard) in acceptance order per die. The model
 // predicts no tag values, no order across IDs and no timing ("Reference model notes").
-// Link view: LINK_USABLE, LINK_NOT_USABLE, or LINK_CHANGING (a write accepted then is at risk:
-// either outcome is legal). link_lost() tells the sinks that the link dropped.
+// Link view: LINK_USABLE, LINK_NOT_USABLE, or LINK_CHANGING (a request or transfer accepted then
+// is at risk: either outcome is legal). link_lost() tells the sinks that the link dropped.
 class dnb_ref_model extends dnb_component;
 
   typedef enum int {
@@ -32,6 +39,12 @@ class dnb_ref_model extends dnb_component;
   longint accepted[NUM_DIES] = '{default: 0};
   longint forwarded[NUM_DIES] = '{default: 0};
   longint answered_locally[NUM_DIES] = '{default: 0};
+  longint reads_accepted[NUM_DIES] = '{default: 0};
+  longint reads_forwarded[NUM_DIES] = '{default: 0};
+  longint reads_local[NUM_DIES] = '{default: 0};
+  longint streams_accepted[NUM_DIES] = '{default: 0};
+  longint streams_expected[NUM_DIES] = '{default: 0};
+  longint streams_discarded[NUM_DIES] = '{default: 0};
   longint losses = 0;
   protected dnb_ref_sink sinks[$];
 
@@ -119,6 +132,90 @@ class dnb_ref_model extends dnb_component;
     foreach (sinks[i]) sinks[i].expect_request(r);
   endfunction
 
+  // A read accepted on die's subordinate port (AR handshake).
+  function void read_accepted(int die, dnb_axi_txn t);
+    dnb_ref_exp_resp r;
+    r = new();
+    r.die = die;
+    r.is_read = 1'b1;
+    r.id = int'(t.id);
+    r.seq = reads_accepted[die]++;
+    r.txn = t;
+    r.accept_time = $realtime;
+    r.rule = axi_rule(t.burst, t.len, t.size, t.addr, cfg[die].axi_data_w);
+    r.at_risk = (link_view == LINK_CHANGING);
+    r.wr = null;
+    if (r.rule == 0 && link_view != LINK_NOT_USABLE &&
+        cfg[DIE_A].axi_data_w == cfg[DIE_B].axi_data_w) begin
+      r.kind = dnb_ref_exp_resp::RSP_PARTNER;
+      r.rd = expected_read(die, r.seq, t);
+      r.rd.at_risk = r.at_risk;
+      reads_forwarded[die]++;
+    end else begin
+      r.kind = dnb_ref_exp_resp::RSP_SLVERR;
+      r.rd   = null;
+      reads_local[die]++;
+    end
+    info({"accepted ", r.text()}, 3);
+    foreach (sinks[i]) sinks[i].expect_request(r);
+  endfunction
+
+  // A stream transfer accepted on die's s_axis.
+  function void stream_accepted(int die, dnb_axis_txn t);
+    dnb_ref_exp_stream e;
+    int o;
+    o = (die == DIE_A) ? DIE_B : DIE_A;
+    streams_accepted[die]++;
+    if (link_view == LINK_NOT_USABLE || cfg[DIE_A].axi_data_w != cfg[DIE_B].axi_data_w) begin
+      streams_discarded[die]++;
+      return;
+    end
+    e = new();
+    e.src_die = die;
+    e.dst_die = o;
+    e.seq = streams_expected[die]++;
+    e.at_risk = (link_view == LINK_CHANGING);
+    e.accept_time = $realtime;
+    e.t = t.copy();
+    // Header fields: low bits of the sender's ports, truncated to the receiver's (S1, S2).
+    e.t.tid = t.tid & AXIS_ID_W'(field_mask(min_int(cfg[die].axis_id_w, cfg[o].axis_id_w)));
+    e.t.tdest = t.tdest &
+        AXIS_DEST_W'(field_mask(min_int(cfg[die].axis_dest_w, cfg[o].axis_dest_w)));
+    e.t.tuser = t.tuser &
+        AXIS_USER_W'(field_mask(min_int(cfg[die].axis_user_w, cfg[o].axis_user_w)));
+    foreach (sinks[i]) sinks[i].expect_stream(e);
+  endfunction
+
+  static function longint unsigned field_mask(int bits);
+    return (bits >= 64) ? '1 : ((64'(1) << bits) - 1);
+  endfunction
+
+  static function int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // The read the partner's manager port must issue for a forwarded read.
+  protected function dnb_ref_exp_read expected_read(int die, longint seq, dnb_axi_txn t);
+    dnb_ref_exp_read r;
+    r = new();
+    r.src_die = die;
+    r.dst_die = (die == DIE_A) ? DIE_B : DIE_A;
+    r.seq = seq;
+    r.src_id = int'(t.id);
+    r.tag_limit = cfg[die].rd_tags;
+    r.addr = t.addr;
+    r.len = t.len;
+    r.size = t.size;
+    r.burst = t.burst;
+    r.lock = t.lock;
+    r.cache = t.cache;
+    r.prot = t.prot;
+    r.qos = t.qos;
+    r.region = t.region;
+    r.user = t.user;
+    return r;
+  endfunction
+
   // The write the partner's manager port must issue for a forwarded write.
   protected function dnb_ref_exp_write expected_write(int die, longint seq, dnb_axi_txn t);
     dnb_ref_exp_write w;
@@ -152,6 +249,19 @@ class dnb_ref_model extends dnb_component;
            accepted[d],
            forwarded[d],
            answered_locally[d]
+           ));
+      info($sformatf(
+           "die %s: %0d reads accepted, %0d forwarded, %0d answered locally; %0d stream %s",
+           dn[d],
+           reads_accepted[d],
+           reads_forwarded[d],
+           reads_local[d],
+           streams_accepted[d],
+           $sformatf(
+               "transfers accepted, %0d expected at the partner, %0d discarded",
+               streams_expected[d],
+               streams_discarded[d]
+           )
            ));
     end
   endfunction

@@ -11,7 +11,7 @@ class dnb_sb_done_listener extends dnb_axi_listener;
   endfunction
 
   virtual function void write(dnb_axi_txn t);
-    if (t.is_write) sb.completed(die, t);
+    sb.completed(die, t);
   endfunction
 
 endclass

@@ -1,8 +1,10 @@
-// dnb_scoreboard: end-to-end checker of AXI4 writes between the two dies (chapter "Protocol
-// layer"), fed by the reference model (expect_request(), link_lost()), by the memory agents' write
-// listeners (observed_write(): a write's AW and W beats seen on a manager port, at its last beat)
-// and by the manager agents' completion listeners (completed(): a write's B on a subordinate port).
-// Checks:
+// dnb_scoreboard: end-to-end checker of AXI4 writes and reads and AXI4-Stream transfers between
+// the two dies (chapter "Protocol layer"), fed by the reference model (expect_request(),
+// expect_stream(), link_lost()), by the memory agents' write listeners (observed_write(): a
+// write's AW and W beats seen on a manager port, at its last beat), by the manager agents'
+// completion listeners (completed(): a write's B or a read's last R beat on a subordinate port)
+// and by the stream sinks' listeners (stream_received()). The read checks are in dnb_sb_reads
+// (reads) and the stream checks in dnb_sb_stream (stream); this class checks the writes:
 //   - every forwarded write arrives exactly once at the partner's manager port with the expected
 //     attributes, data, strobes and WUSER; an observed write that matches no outstanding
 //     expectation is an extra or duplicated write;
@@ -51,10 +53,17 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   longint m_w[NUM_DIES] = '{default: 0};
   longint m_b[NUM_DIES] = '{default: 0};
 
-  function new(string name, dnb_die die_a, dnb_die die_b);
+  dnb_sb_reads reads;
+  dnb_sb_stream stream;
+  // The die's aclk domain was reset under traffic: its manager port's counts are not compared.
+  bit port_was_reset[NUM_DIES] = '{default: 1'b0};
+
+  function new(string name, dnb_die die_a, dnb_die die_b, int lclk_ps = 2000);
     super.new(name);
     die[DIE_A] = die_a;
     die[DIE_B] = die_b;
+    reads = new({name, ".reads"}, die_a, die_b);
+    stream = new({name, ".stream"}, die_a, die_b, lclk_ps);
   endfunction
 
 
@@ -62,6 +71,10 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // From the reference model
   // -------------------------------------------------------------------------------------------
   virtual function void expect_request(dnb_ref_exp_resp r);
+    if (r.is_read) begin
+      reads.expect_read(r);
+      return;
+    end
     requests[r.die]++;
     pend[r.die].push_back(r);
     if (r.wr != null) begin
@@ -70,7 +83,30 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     end
   endfunction
 
+  virtual function void expect_stream(dnb_ref_exp_stream s);
+    stream.expect_stream(s);
+  endfunction
+
+  // From the stream sink of die d: a transfer received on d's m_axis.
+  function void stream_received(int d, dnb_axis_txn t);
+    stream.received(d, t);
+  endfunction
+
+  // Die d's aclk domain was reset (a reset under traffic, which takes the link down, E8): the
+  // requests outstanding on d's subordinate port are forgotten by the port and get no response;
+  // what the partner may still replay of them is at risk. The caller also reports the link loss.
+  function void port_reset(int d);
+    port_was_reset[d] = 1'b1;
+    foreach (pend[d][i]) begin
+      if (pend[d][i].wr != null) drop_expected(pend[d][i].wr);
+    end
+    pend[d].delete();
+    reads.port_reset(d);
+  endfunction
+
   virtual function void link_lost();
+    reads.link_lost();
+    stream.link_lost();
     foreach (pend[d]) begin
       foreach (pend[d][i]) begin
         pend[d][i].at_risk = 1'b1;
@@ -155,6 +191,10 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     dnb_ref_exp_resp r;
     int idx;
     logic [1:0] resp;
+    if (!t.is_write) begin
+      reads.completed(d, t);
+      return;
+    end
     responses[d]++;
     idx = -1;
     foreach (pend[d][i]) begin
@@ -228,6 +268,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // Port monitors
   // -------------------------------------------------------------------------------------------
   virtual task run();
+    reads.run();
     foreach (die[d]) begin
       automatic int dd = d;
       fork
@@ -266,6 +307,13 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     forever begin
       @(vif.mon_cb);
       up = (vif.rst_n === 1'b1) ? up + 1 : 0;
+      // A reset of the port forgets every write issued on it.
+      if (up == 0) begin
+        foreach (issued_any[d][k]) begin
+          issued_any[d][k] = 1'b0;
+          issued[d][k] = null;
+        end
+      end
       if (up > RESET_SETTLE) begin
         if (vif.mon_cb.bvalid === 1'b1 && vif.mon_cb.bready === 1'b1) begin
           m_b[d]++;
@@ -372,7 +420,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     foreach (die[d]) begin
       if (pend[d].size() != 0 || exp_wr[d].size() != 0) return 1'b1;
     end
-    return 1'b0;
+    return reads.busy() || stream.busy();
   endfunction
 
   // Writes and responses still expected, for messages.
@@ -380,7 +428,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     int n;
     n = 0;
     foreach (die[d]) n += pend[d].size() + exp_wr[d].size();
-    return n;
+    return n + reads.pending_count() + stream.pending_count();
   endfunction
 
   virtual task drain(int max_cycles);
@@ -394,6 +442,8 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   endtask
 
   protected function void list_pending();
+    reads.list_pending();
+    stream.list_pending();
     foreach (die[d]) begin
       foreach (pend[d][i]) begin
         if (i < MAX_LISTED) $display("%s: no response yet: %s", name, pend[d][i].text());
@@ -421,6 +471,8 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
            )
            ));
     end
+    reads.report();
+    stream.report();
     if (busy()) begin
       list_pending();
       fail("writes or responses missing at the end of the test");
@@ -440,6 +492,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
             "die %s: %0d B handshakes on s_axi, the agent reported %0d", dn[d], s_b[d], responses[d]
             ));
       end
+      if (port_was_reset[d]) continue;
       if (m_aw[d] != writes_seen[d]) begin
         fail($sformatf(
              "die %s: %0d AW handshakes on m_axi, the memory reported %0d writes",

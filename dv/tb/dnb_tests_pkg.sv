@@ -9,12 +9,28 @@ package dnb_tests_pkg;
   import dnb_axi_agent_pkg::*;
   import dnb_ref_model_pkg::*;
   import dnb_scoreboard_pkg::*;
+  import dnb_cov_pkg::*;
 
   // >>> Test classes, one include each (paths from the repository root)
   `include "dv/tests/top/bringup_bbdfe/dnb_bringup_bbdfe_test.svh"
   `include "dv/tests/top/bringup_rfctl/dnb_bringup_rfctl_test.svh"
   `include "dv/tests/top/wr_random_both/dnb_wr_random_both_test.svh"
   `include "dv/tests/top/wr_4k_throughput/dnb_wr_4k_throughput_test.svh"
+  `include "dv/tests/top/rd_random_both/dnb_rd_random_both_test.svh"
+  `include "dv/tests/top/rd_random_both_rfctl/dnb_rd_random_both_rfctl_test.svh"
+  `include "dv/tests/top/mixed_both/dnb_mixed_both_test.svh"
+  `include "dv/tests/top/mixed_both_rfctl/dnb_mixed_both_rfctl_test.svh"
+  `include "dv/tests/top/strm_tdest/dnb_strm_tdest_test.svh"
+  `include "dv/tests/top/strm_tdest_rfctl/dnb_strm_tdest_rfctl_test.svh"
+  `include "dv/tests/top/linkdrop_wr/dnb_linkdrop_wr_test.svh"
+  `include "dv/tests/top/linkdrop_wr_rfctl/dnb_linkdrop_wr_rfctl_test.svh"
+  `include "dv/tests/top/linkdrop_rd/dnb_linkdrop_rd_test.svh"
+  `include "dv/tests/top/linkdrop_rd_rfctl/dnb_linkdrop_rd_rfctl_test.svh"
+  `include "dv/tests/top/retrain_traffic/dnb_retrain_traffic_test.svh"
+  `include "dv/tests/top/retrain_traffic_rfctl/dnb_retrain_traffic_rfctl_test.svh"
+  `include "dv/tests/top/aclk_reset_traffic/dnb_aclk_reset_traffic_test.svh"
+  `include "dv/tests/top/aclk_reset_traffic_rfctl/dnb_aclk_reset_traffic_rfctl_test.svh"
+  `include "dv/tests/top/perf_stream/dnb_perf_stream_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -37,6 +53,66 @@ package dnb_tests_pkg;
         dnb_wr_4k_throughput_test t = new();
         test = t;
       end
+      "rd_random_both": begin
+        dnb_rd_random_both_test t = new();
+        test = t;
+      end
+      "rd_random_both_rfctl": begin
+        dnb_rd_random_both_rfctl_test t = new();
+        test = t;
+      end
+      "mixed_both": begin
+        dnb_mixed_both_test t = new();
+        test = t;
+      end
+      "mixed_both_rfctl": begin
+        dnb_mixed_both_rfctl_test t = new();
+        test = t;
+      end
+      "strm_tdest": begin
+        dnb_strm_tdest_test t = new();
+        test = t;
+      end
+      "strm_tdest_rfctl": begin
+        dnb_strm_tdest_rfctl_test t = new();
+        test = t;
+      end
+      "linkdrop_wr": begin
+        dnb_linkdrop_wr_test t = new();
+        test = t;
+      end
+      "linkdrop_wr_rfctl": begin
+        dnb_linkdrop_wr_rfctl_test t = new();
+        test = t;
+      end
+      "linkdrop_rd": begin
+        dnb_linkdrop_rd_test t = new();
+        test = t;
+      end
+      "linkdrop_rd_rfctl": begin
+        dnb_linkdrop_rd_rfctl_test t = new();
+        test = t;
+      end
+      "retrain_traffic": begin
+        dnb_retrain_traffic_test t = new();
+        test = t;
+      end
+      "retrain_traffic_rfctl": begin
+        dnb_retrain_traffic_rfctl_test t = new();
+        test = t;
+      end
+      "aclk_reset_traffic": begin
+        dnb_aclk_reset_traffic_test t = new();
+        test = t;
+      end
+      "aclk_reset_traffic_rfctl": begin
+        dnb_aclk_reset_traffic_rfctl_test t = new();
+        test = t;
+      end
+      "perf_stream": begin
+        dnb_perf_stream_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -44,7 +120,13 @@ package dnb_tests_pkg;
 
   // Names known to create(), for the message on an unknown name.
   function automatic string names();
-    return "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput";
+    return {
+      "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput",
+      " rd_random_both rd_random_both_rfctl mixed_both mixed_both_rfctl strm_tdest strm_tdest_rfctl"
+          ,
+      " linkdrop_wr linkdrop_wr_rfctl linkdrop_rd linkdrop_rd_rfctl retrain_traffic",
+      " retrain_traffic_rfctl aclk_reset_traffic aclk_reset_traffic_rfctl perf_stream"
+    };
   endfunction
 
 endpackage

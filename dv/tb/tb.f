@@ -11,8 +11,12 @@ dv/env/dnb_tb_pkg.sv
 dv/agents/dnb_axi_agent_pkg.sv
 dv/model/dnb_ref_model_pkg.sv
 dv/scoreboard/dnb_scoreboard_pkg.sv
+dv/coverage/dnb_cov_pkg.sv
 dv/env/dnb_env_pkg.sv
 dv/tb/dnb_tests_pkg.sv
+dv/coverage/dnb_fdi_probe.sv
+dv/coverage/dnb_cov_credit.sv
+dv/coverage/dnb_cov_bind.sv
 dv/models/dnb_afe_pll.sv
 dv/models/dnb_afe_lane_channel.sv
 dv/models/dnb_afe_sb_channel.sv
