@@ -126,7 +126,8 @@ Ports
    * - control
      - lclk
      - ``credit_timer`` (``TMR_CREDIT_RETURN``, ``dnb_reg_pkg::TIMER_W``), ``credit_threshold``
-       (``TMR_CREDIT_THRESHOLD``, ``dnb_reg_pkg::LIMIT_W``)
+       (``TMR_CREDIT_THRESHOLD``, ``dnb_reg_pkg::LIMIT_W``); ``partner_axi_data_w``: the
+       partner's protocol data width from training (``status_phy_t.partner.axi_data_w``)
    * - events and error report
      - lclk
      - ``evt_msg_error``, ``evt_credit_error``, ``evt_slverr_wr``, ``evt_slverr_rd`` (one-cycle
@@ -155,7 +156,9 @@ in arrival order.
 
 While the link is not usable (``link_up`` low, ``width_mismatch`` high, or the crossing reset
 asserted) the buffers and the pending credit counts are held empty. While the widths mismatch and
-the link is up, every received message is dropped and counted as a message error (rule E7).
+the link is up, every received message is dropped and counted as a message error, and
+``ERR_WIDTH_MISMATCH`` (context: ``partner_axi_data_w``) is reported once per link up, in the first
+cycle without another report of this unit (its code is the highest of them; rule E7).
 
 Ingress buffers
 ~~~~~~~~~~~~~~~
@@ -316,8 +319,13 @@ no more than ``rob_beats`` of the read's beats remain.
 ``rd_local``, or ``rd_failed``); ``dnb_rx_tag_pick`` picks one, which becomes the active burst when
 the previous one has issued its last beat, so bursts never interleave (rule R6). Each cycle with
 room in the two-entry output queue issues one beat of the active burst: the next beat from the
-buffer when one is there (RAM read, the slot is free at once), else, for a local or failed read, a
-beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise the burst waits. RID = ``rd_id``, RLAST on
+buffer when one is there (RAM read, the slot is free at once), else the R queue head when it is
+an acceptable beat of the active tag (bypass, rule R6: the reorder buffer accepts it without a
+slot, a RAM write or a list entry, and a datapath register holds it for the output queue), else,
+for a local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise the burst
+waits. Beats of one tag arrive in order, so with nothing buffered for the active tag the head is
+its next beat. The first beat of a burst always goes through the buffer (the tag becomes ready
+only when that beat is there). RID = ``rd_id``, RLAST on
 beat ARLEN (counted). A failed read thus returns the beats it has, then SLVERR beats (rule E3); a
 local read returns ARLEN + 1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R
 handshake with RLAST is ``trk.rd_release``. A failed read with at least one SLVERR beat counts one
@@ -376,8 +384,8 @@ output register adds one aclk cycle to ``m_axis`` (and to ``m_axi`` AW, W, AR). 
 (below) measured at most 4.0 lclk cycles from the lclk edge that delivers an isolated stream beat
 to the ``m_axis`` handshake with equal clocks (budget: crossing 4 plus bridge output 2). A B
 appears on ``s_axi`` 3 aclk cycles after its queue head (tag already head and data done); an R beat
-2 cycles after it is in the reorder buffer. The reorder buffer has no bypass (see "Known
-limitations").
+2 cycles after it is in the reorder buffer, and a bypassed beat (active burst, nothing buffered for
+it) 2 cycles after it is at the R queue head.
 
 Throughput: one entry per cycle per ingress buffer and crossing, one beat per cycle on ``m_axi`` W,
 ``s_axi`` R and ``m_axis``, one B per cycle. Measured in the smoke run: 0.997 ``m_axi`` W beats per
@@ -445,14 +453,15 @@ Known limitations
 * W bursts on ``m_axi`` are framed by AWLEN: WLAST is the counted last beat, equal to the message's
   last flag in every correct stream (rule M2 names the message's flag); a disagreeing flag is not
   reported.
-* The reorder buffer has no bypass: an R beat always goes through the RAM (2 aclk cycles to
-  ``s_axi``). The specification gives reads no latency target.
+* The reorder-buffer bypass serves the beats after the first of a burst; the first beat always
+  goes through the RAM (3 aclk cycles from the queue head to ``s_axi`` instead of 2). The
+  specification gives reads no latency target.
 * Ready tags are found by a two-stage round-robin pick over the tag vectors instead of the ready
   FIFOs of rule T3; the tracker's alloc, promote and done events are not used.
 * Same-ID read bursts: the next burst of an ID can start only after the previous one's RLAST
   handshake (its tag becomes head then), a gap of a few cycles between same-ID bursts.
-* The B table, the per-tag list state of the reorder buffer and the 256-entry issue tables are
-  flops; the pick's binary tag indexes 64-entry vectors through multiplexers. Not timed.
+* The B table, the per-tag list state of the reorder buffer and the issue tables (``wr_tags`` and
+  ``rd_tags`` entries) are flops; the pick's binary tag indexes 64-entry vectors through multiplexers. Not timed.
 * ``dnb_rx_bridge.sv`` is about 660 lines, nearly all port, signal and instance lists; its logic
   is two assignments.
 * At most 16 writes may wait on ``m_axi`` for their W beats after their AW handshake (the W issue

@@ -10,6 +10,10 @@
 // count never exceeds the buffer. In lclk: no ingress buffer overflows outside Raw format, every
 // ingress occupancy stays within its pool, every pending credit count stays within its pool, and
 // the credit-return message holds until the packer takes it.
+// Measurement: per pool, the cycles from the release of a credit (an entry leaving its ingress
+// buffer) to the packer's handshake of the credit-return message that carries it (threshold or
+// timer wait plus the message register and the wait for the packer), printed at the end of the
+// simulation as LATENCY lines for each pool that returned credits.
 // Attached with the bind at the end of this file.
 module dnb_rx_bridge_sva #(
     parameter dnb_pkg::cfg_t CFG  = dnb_pkg::CFG_BASEBAND_DFE,
@@ -72,6 +76,8 @@ module dnb_rx_bridge_sva #(
     input logic [dnb_pkg::NUM_POOLS-1:0] overflow,
     input logic [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W:0] occupancy,
     input logic [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W-1:0] pending,
+    input logic flush,
+    input logic [dnb_pkg::NUM_POOLS-1:0] freed,
     input logic cred_valid,
     input logic cred_ready,
     input logic [63:0] cred_hdr
@@ -270,6 +276,82 @@ module dnb_rx_bridge_sva #(
                      10'(POOL[p]));
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Credit release to return handshake per pool (measurement): a ring of release times per pool;
+  // the message's counts take the oldest ones (pending credits leave in release order).
+  // ---------------------------------------------------------------------------------------------
+  localparam int RING = 512;
+  localparam string POOL_NAME[NP] = '{
+      "WREQ_HDR",
+      "WREQ_DATA",
+      "RREQ_HDR",
+      "RSP_HDR",
+      "RSP_DATA",
+      "STRM_DATA"
+  };
+  typedef logic [NP-1:0][dnb_pkg::CREDIT_W-1:0] pool_counts_t;
+  longint unsigned lcycle;
+  longint unsigned rel_time[NP][RING];
+  int unsigned rel_wr[NP];
+  int unsigned rel_rd[NP];
+  longint unsigned rel_sum[NP];
+  longint unsigned rel_n[NP];
+  longint unsigned rel_max[NP];
+  pool_counts_t sent;
+  dnb_pkg::cred_hdr_t cred;
+
+  always_comb begin
+    cred = dnb_pkg::cred_hdr_t'(cred_hdr);
+    sent = pool_counts_t'(cred.credits);
+  end
+
+  initial begin
+    lcycle = 0;
+    for (int p = 0; p < NP; p++) begin
+      rel_wr[p]  = 0;
+      rel_rd[p]  = 0;
+      rel_sum[p] = 0;
+      rel_n[p]   = 0;
+      rel_max[p] = 0;
+    end
+  end
+
+  always @(posedge lclk) begin
+    lcycle <= lcycle + 1;
+    for (int p = 0; p < NP; p++) begin
+      if (!l_rst_n || flush) begin
+        rel_wr[p] = 0;
+        rel_rd[p] = 0;
+      end else begin
+        if (cred_valid && cred_ready) begin
+          for (int k = 0; k < int'(sent[p]); k++) begin
+            if (rel_rd[p] != rel_wr[p]) begin
+              longint unsigned d;
+              d = lcycle - rel_time[p][rel_rd[p]%RING];
+              rel_sum[p] += d;
+              rel_n[p] += 1;
+              if (d > rel_max[p]) rel_max[p] = d;
+              rel_rd[p] += 1;
+            end
+          end
+        end
+        if (freed[p]) begin
+          rel_time[p][rel_wr[p]%RING] = lcycle;
+          rel_wr[p] += 1;
+        end
+      end
+    end
+  end
+
+  final begin
+    for (int p = 0; p < NP; p++) begin
+      if (rel_n[p] != 0) begin
+        $display("LATENCY credit release to return sent %0s (%m): mean %0.1f max %0d lclk cycles",
+                 POOL_NAME[p], real'(rel_sum[p]) / real'(rel_n[p]), rel_max[p]);
+      end
+    end
+  end
+
   a_cred_hold :
   assert property (@(posedge lclk) disable iff (!l_rst_n) cred_valid && !cred_ready |=> $past(
       cred_hdr
@@ -400,6 +482,8 @@ bind dnb_rx_bridge dnb_rx_bridge_sva #(
     .overflow(u_lclk.overflow),
     .occupancy(u_lclk.occupancy),
     .pending(u_lclk.pending),
+    .flush(u_lclk.flush),
+    .freed(u_lclk.freed),
     .cred_valid(cred_msg.valid),
     .cred_ready(cred_msg.ready),
     .cred_hdr(cred_msg.data[63:0])

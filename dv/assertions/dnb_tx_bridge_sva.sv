@@ -8,6 +8,10 @@
 // and a credit is consumed only when available; class outputs hold while waiting (link usable)
 // and carry the unit count of their header; W beats never reach the packer before the AW of their
 // write; credits_load comes only with link_up.
+// Measurement: the credit round trip per pool, from the cycle a credit is consumed to the cycle
+// the partner's credit return that gives it back reaches the counters (credits of a pool come
+// back in the order they were spent: one ingress FIFO per pool, messages in order); printed at
+// the end of the simulation as LATENCY lines for each pool that had credits returned.
 // Attached with the bind at the end of this file.
 module dnb_tx_bridge_sva #(
     parameter dnb_pkg::cfg_t CFG  = dnb_pkg::CFG_BASEBAND_DFE,
@@ -63,6 +67,8 @@ module dnb_tx_bridge_sva #(
     input logic link_usable,
     input logic credits_load,
     input dnb_pkg::credits_t partner_pools,
+    input logic credit_rx_valid,
+    input dnb_pkg::credits_t credit_rx_credits,
     input logic [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W-1:0] credit_available,
     input logic [dnb_pkg::NUM_POOLS-1:0] credit_take,
     input logic [2:0] cls_valid,
@@ -193,6 +199,81 @@ module dnb_tx_bridge_sva #(
 
   a_load_with_link :
   assert property (@(posedge lclk) disable iff (!l_rst_n) credits_load |-> link_up);
+
+  // ---------------------------------------------------------------------------------------------
+  // Credit round trip per pool (measurement): a ring of consume times per pool, restarted at
+  // every credits_load; a return of n credits takes the n oldest times.
+  // ---------------------------------------------------------------------------------------------
+  localparam int RING = 512;
+  localparam string POOL_NAME[NP] = '{
+      "WREQ_HDR",
+      "WREQ_DATA",
+      "RREQ_HDR",
+      "RSP_HDR",
+      "RSP_DATA",
+      "STRM_DATA"
+  };
+  longint unsigned lcycle;
+  longint unsigned rtt_time[NP][RING];
+  int unsigned rtt_wr[NP];
+  int unsigned rtt_rd[NP];
+  longint unsigned rtt_sum[NP];
+  longint unsigned rtt_n[NP];
+  longint unsigned rtt_max[NP];
+  longint unsigned rtt_min[NP];
+  pool_counts_t returned;
+
+  assign returned = pool_counts_t'(credit_rx_credits);
+
+  initial begin
+    lcycle = 0;
+    for (int p = 0; p < NP; p++) begin
+      rtt_wr[p]  = 0;
+      rtt_rd[p]  = 0;
+      rtt_sum[p] = 0;
+      rtt_n[p]   = 0;
+      rtt_max[p] = 0;
+      rtt_min[p] = '1;
+    end
+  end
+
+  always @(posedge lclk) begin
+    lcycle <= lcycle + 1;
+    for (int p = 0; p < NP; p++) begin
+      if (!l_rst_n || credits_load) begin
+        rtt_wr[p] = 0;
+        rtt_rd[p] = 0;
+      end else begin
+        if (credit_rx_valid && pools_valid_q) begin
+          for (int k = 0; k < int'(returned[p]); k++) begin
+            if (rtt_rd[p] != rtt_wr[p]) begin
+              longint unsigned d;
+              d = lcycle - rtt_time[p][rtt_rd[p]%RING];
+              rtt_sum[p] += d;
+              rtt_n[p] += 1;
+              if (d > rtt_max[p]) rtt_max[p] = d;
+              if (d < rtt_min[p]) rtt_min[p] = d;
+              rtt_rd[p] += 1;
+            end
+          end
+        end
+        if (credit_take[p]) begin
+          rtt_time[p][rtt_wr[p]%RING] = lcycle;
+          rtt_wr[p] += 1;
+        end
+      end
+    end
+  end
+
+  final begin
+    for (int p = 0; p < NP; p++) begin
+      if (rtt_n[p] != 0) begin
+        $display(
+            "LATENCY credit round trip %0s (%m): mean %0.1f min %0d max %0d lclk cycles, %0d credits",
+            POOL_NAME[p], real'(rtt_sum[p]) / real'(rtt_n[p]), rtt_min[p], rtt_max[p], rtt_n[p]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Class outputs: hold while waiting, unit count of the header
@@ -373,6 +454,8 @@ bind dnb_tx_bridge dnb_tx_bridge_sva #(
     .link_usable(link.link_up && !link.width_mismatch && lx_rst_n),
     .credits_load(link.credits_load),
     .partner_pools(link.partner_pools),
+    .credit_rx_valid(credit_rx.valid),
+    .credit_rx_credits(credit_rx.credits),
     .credit_available(u_lclk.u_credits.available),
     .credit_take(u_lclk.take),
     .cls_valid({strm_msg.valid, rsp_msg.valid, req_msg.valid}),

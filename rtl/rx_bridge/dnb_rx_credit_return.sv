@@ -2,14 +2,15 @@
 // message toward the flit packer.
 //
 // Function: every entry that leaves an ingress buffer adds one credit to its pool's pending count
-//   (at most one per pool per cycle). A return is due when a pending count reaches its threshold
-//   min(T, max(1, pool / 2)) (T = credit_threshold, 0 acting as 1), or when any count is non-zero
-//   and credit_timer cycles have passed since the last return was taken by the packer (the timer
-//   restarts at the first pending credit after an idle period). When due and no message waits, a
-//   credit-return message with all six counts is loaded into the output register and the counts
-//   it carries leave the pending counts; it stays unchanged until the packer takes it.
-// Latency: a credit freed in cycle t is in a message offered from t + 2 when the threshold is
-//   reached (the limits are registered copies of the control inputs).
+//   (at most one per pool per cycle). A return is due when a pending count, with the credit freed
+//   in this cycle, reaches its threshold min(T, max(1, pool / 2)) (T = credit_threshold, 0 acting
+//   as 1), or when any count is non-zero and credit_timer cycles have passed since the last return
+//   was taken by the packer (the timer restarts at the first pending credit after an idle period).
+//   When due and no message waits, or the waiting one is taken in this cycle, a credit-return
+//   message with all six counts (this cycle's credits included) is loaded into the output
+//   register and they leave the pending counts; it stays unchanged until the packer takes it.
+// Latency: a credit freed in cycle t that reaches the threshold is in a message offered from
+//   t + 1; back-to-back returns one per cycle (the limits are registered copies of the controls).
 // Handshakes: dnb_msg_if toward the packer; valid and data from registers only.
 // Reset: synchronous; flush (link down or not usable) clears the counts and the message.
 module dnb_rx_credit_return #(
@@ -83,6 +84,7 @@ module dnb_rx_credit_return #(
   logic               [TW-1:0] timer_value_q;
   logic               [CW-1:0] threshold;
   logic               [NP-1:0] at_limit;
+  counts_t                     with_freed;
   logic                        any_pending;
   logic                        due;
   logic                        load;
@@ -107,21 +109,24 @@ module dnb_rx_credit_return #(
   // ---------------------------------------------------------------------------------------------
   // Due decision and the message register
   // ---------------------------------------------------------------------------------------------
+  // The credits freed in this cycle count toward the threshold and go with a message loaded in
+  // it; a message taken by the packer makes room for the next one in the same cycle.
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      at_limit[p] = (pending_q[p] >= limit_q[p]);
+      with_freed[p] = pending_q[p] + CW'(freed[p]);
+      at_limit[p]   = (with_freed[p] >= limit_q[p]);
     end
-    any_pending = (pending_q != '0);
-    due = any_pending && ((at_limit != '0) || (timer_q >= timer_value_q));
-    load = !flush && !msg_valid_q && due;
+    any_pending = (with_freed != '0);
     taken = msg_valid_q && cred_msg.ready;
+    due = any_pending && ((at_limit != '0) || (timer_q >= timer_value_q));
+    load = !flush && (!msg_valid_q || taken) && due;
     msg_valid_d = flush ? 1'b0 : (load || (msg_valid_q && !taken));
   end
 
-  // A loaded message takes every pending credit with it; credits freed in the same cycle stay.
+  // A loaded message takes every pending credit with it, this cycle's included.
   always_comb begin
     for (int p = 0; p < NP; p++) begin
-      pending_d[p] = (load ? '0 : pending_q[p]) + CW'(freed[p]);
+      pending_d[p] = load ? '0 : with_freed[p];
     end
     if (flush) begin
       pending_d = '0;
@@ -153,7 +158,7 @@ module dnb_rx_credit_return #(
 
   always_ff @(posedge clk) begin
     if (load) begin
-      msg_counts_q <= pending_q;
+      msg_counts_q <= with_freed;
     end
   end
 

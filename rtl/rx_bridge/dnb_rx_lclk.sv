@@ -8,7 +8,8 @@
 //   current epoch, while drain_ok shows that aclk has seen that epoch; every entry that leaves
 //   frees a credit (dnb_rx_credit_return). While the link
 //   is down, or the crossing reset is asserted, buffers and counts are empty; while the widths
-//   mismatch, arriving messages are dropped and counted as message errors. A message for a full
+//   mismatch, arriving messages are dropped and counted as message errors, and ERR_WIDTH_MISMATCH
+//   (context: the partner's data width) is reported once per link up. A message for a full
 //   buffer is dropped and counted as a credit error (Raw format only; a design error otherwise).
 // Latency: 0 cycles from the unpacker's delivery to the crossing queue write when the buffer is
 //   empty (bypass); the credit-return message follows the rules of dnb_rx_credit_return.
@@ -32,6 +33,7 @@ module dnb_rx_lclk #(
     dnb_link_if.proto_in link,
     input logic [dnb_reg_pkg::TIMER_W-1:0] credit_timer,
     input logic [dnb_reg_pkg::LIMIT_W-1:0] credit_threshold,
+    input logic [dnb_reg_pkg::AXI_DATA_W_FIELD_W-1:0] partner_axi_data_w,
     // aclk has seen the link usable in the current epoch (returned through the event crossing)
     input logic drain_ok,
     // Crossing queues, write side: {epoch, entry}
@@ -158,6 +160,8 @@ module dnb_rx_lclk #(
   logic               [                          NP-1:0]                      pool_drop;
   logic               [                             2:0]                      first_drop_pool;
   logic               [       dnb_rx_pkg::MSG_CTX_W-1:0]                      mismatch_context;
+  logic                                                                       mismatch_report;
+  logic                                                                       mismatch_reported_q;
 
   // ---------------------------------------------------------------------------------------------
   // Link state: the buffers hold messages only while the link is usable
@@ -454,10 +458,30 @@ module dnb_rx_lclk #(
     end
   end
 
+  // ERR_WIDTH_MISMATCH once per link up with unequal widths (rule E7); it has the highest code of
+  // this unit's reports, so it waits for a cycle without another report.
+  always_comb begin
+    mismatch_report = mismatch_drop && !mismatch_reported_q && (msg_err_slot == '0) &&
+        (pool_drop == '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !link.link_up) begin
+      mismatch_reported_q <= 1'b0;
+    end else if (mismatch_report) begin
+      mismatch_reported_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     report_valid   = 1'b0;
     report_code    = dnb_reg_pkg::ERR_NONE;
     report_context = '0;
+    if (mismatch_report) begin
+      report_valid   = 1'b1;
+      report_code    = dnb_reg_pkg::ERR_WIDTH_MISMATCH;
+      report_context = dnb_rx_pkg::MSG_CTX_W'(partner_axi_data_w);
+    end
     if (msg_err_slot != '0) begin
       report_valid   = 1'b1;
       report_code    = dnb_reg_pkg::ERR_MSG_RSVD;

@@ -5,14 +5,15 @@
 //   dnb_rx_tag_pick picks one ready tag (round robin over the tag vector, no search); the pick
 //   becomes the active burst when the previous one has issued its last beat, so bursts follow
 //   each other without interleaving. For the active burst, each cycle with room in the output
-//   queue issues one beat: the tag's next beat from the reorder buffer when one is there, else,
-//   for a local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise it
-//   waits. RID = the original ARID; RLAST on beat ARLEN (counted). A failed read therefore
+//   queue issues one beat: the tag's next beat from the reorder buffer when one is there, else
+//   the R queue head when it is the tag's next beat (bypass: no RAM write and read), else, for a
+//   local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise it waits. RID = the original ARID; RLAST on beat ARLEN (counted). A failed read therefore
 //   returns the beats it has, then SLVERR beats. Each issued beat of a read with a reservation
 //   releases one reserved slot while no more than rob_beats of its beats remain (a long read
 //   keeps the whole buffer until then). The R handshake with RLAST releases the tag; a picked tag
 //   stays masked until then. A failed read with at least one SLVERR beat counts one slverr_rd.
-// Latency: beat issued in cycle t (RAM read), output queue from t + 1, RVALID from t + 2.
+// Latency: beat issued in cycle t (RAM read or bypass register), output queue from t + 1, RVALID
+//   from t + 2; a bypassed beat thus reaches RVALID 2 cycles after it is at the R queue head.
 // Handshakes: AXI4 R valid/ready from a two-entry output queue (dnb_fifo_sync); a beat is issued
 //   only when the queue will have room for it, so one beat per cycle is sustained.
 // Reset: synchronous; no active burst, output queue empty. Data registers are not reset.
@@ -38,6 +39,11 @@ module dnb_rx_r_return #(
     output logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0]                   deq_tag,
     output logic                                                          rsv_release,
     input  logic [ CFG.axi_data_w+2+CFG.axi_user_w-1:0]                   rdata,
+    // Reorder buffer bypass: the R queue head beat, taken with bypass
+    input  logic                                                          byp_valid,
+    input  logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0]                   byp_tag,
+    input  logic [ CFG.axi_data_w+2+CFG.axi_user_w-1:0]                   byp_data,
+    output logic                                                          bypass,
     // AXI4 subordinate R channel
     output logic                                                          r_valid,
     input  logic                                                          r_ready,
@@ -70,42 +76,45 @@ module dnb_rx_r_return #(
   localparam int OUT_W = $bits(out_t);
 
   // Pick
-  logic [  TAGS-1:0] cand;
-  logic [  TAGS-1:0] picked_q;
-  logic [  TAGS-1:0] picked_d;
-  logic              pick_valid;
-  logic [    TW-1:0] pick_tag;
-  logic [  TAGS-1:0] pick_onehot;
-  logic              take;
-  logic [  TAGS-1:0] release_hit;
+  logic [   TAGS-1:0] cand;
+  logic [   TAGS-1:0] picked_q;
+  logic [   TAGS-1:0] picked_d;
+  logic               pick_valid;
+  logic [     TW-1:0] pick_tag;
+  logic [   TAGS-1:0] pick_onehot;
+  logic               take;
+  logic [   TAGS-1:0] release_hit;
 
   // Active burst
-  logic              act_valid_q;
-  logic [    TW-1:0] act_tag_q;
-  logic [   IDW-1:0] act_id_q;
-  logic [LEFT_W-1:0] act_left_q;
-  logic              act_rsv_q;
-  logic              act_gen_q;
-  logic              have;
-  logic              gen_ok;
-  logic              room;
-  logic              issue;
-  logic              gen;
-  logic              last;
+  logic               act_valid_q;
+  logic [     TW-1:0] act_tag_q;
+  logic [    IDW-1:0] act_id_q;
+  logic [ LEFT_W-1:0] act_left_q;
+  logic               act_rsv_q;
+  logic               act_gen_q;
+  logic               have;
+  logic               gen_ok;
+  logic               room;
+  logic               issue;
+  logic               gen;
+  logic               byp_ok;
+  logic               last;
 
   // Read stage and output queue
-  logic              s1_valid_q;
-  logic              s1_from_ram_q;
-  logic [   IDW-1:0] s1_id_q;
-  logic              s1_last_q;
-  logic [    TW-1:0] s1_tag_q;
-  out_t              out_in;
-  out_t              out_head;
-  logic [ OUT_W-1:0] out_head_bits;
-  logic              out_wr_ready;
-  logic              out_valid;
-  logic              out_pop;
-  logic [       1:0] out_count;
+  logic               s1_valid_q;
+  logic               s1_from_ram_q;
+  logic               s1_bypass_q;
+  logic [SLOT_DW-1:0] s1_byp_data_q;
+  logic [    IDW-1:0] s1_id_q;
+  logic               s1_last_q;
+  logic [     TW-1:0] s1_tag_q;
+  out_t               out_in;
+  out_t               out_head;
+  logic [  OUT_W-1:0] out_head_bits;
+  logic               out_wr_ready;
+  logic               out_valid;
+  logic               out_pop;
+  logic [        1:0] out_count;
 
   // ---------------------------------------------------------------------------------------------
   // Ready tags and the pick
@@ -133,8 +142,12 @@ module dnb_rx_r_return #(
     have        = has_beat[act_tag_q];
     gen_ok      = rd_local[act_tag_q] || rd_failed[act_tag_q];
     room        = ((3'(out_count) + 3'(s1_valid_q) - 3'(out_pop)) <= 3'd1);
-    issue       = act_valid_q && (have || gen_ok) && room;
-    gen         = issue && !have;
+    // Beats of one tag arrive in order, so with nothing buffered for the active tag its next
+    // beat is the queue head when the head names that tag.
+    byp_ok      = !have && byp_valid && (byp_tag == act_tag_q);
+    issue       = act_valid_q && (have || byp_ok || gen_ok) && room;
+    bypass      = issue && byp_ok;
+    gen         = issue && !have && !byp_ok;
     last        = (act_left_q == LEFT_W'(1'b1));
     take        = pick_valid && (!act_valid_q || (issue && last));
     deq_valid   = issue && have;
@@ -166,9 +179,17 @@ module dnb_rx_r_return #(
     end
     if (issue) begin
       s1_from_ram_q <= have;
+      s1_bypass_q   <= byp_ok;
       s1_id_q       <= act_id_q;
       s1_last_q     <= last;
       s1_tag_q      <= act_tag_q;
+    end
+  end
+
+  // Datapath register of a bypassed beat (its queue entry is gone after the bypass cycle).
+  always_ff @(posedge clk) begin
+    if (bypass) begin
+      s1_byp_data_q <= byp_data;
     end
   end
 
@@ -176,7 +197,13 @@ module dnb_rx_r_return #(
   // Output queue toward s_axi R (the RAM data of a beat read in the previous cycle)
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    out_in.beat = s1_from_ram_q ? rdata : {{DW{1'b0}}, dnb_pkg::AXI_RESP_SLVERR, {UW{1'b0}}};
+    if (s1_from_ram_q) begin
+      out_in.beat = rdata;
+    end else if (s1_bypass_q) begin
+      out_in.beat = s1_byp_data_q;
+    end else begin
+      out_in.beat = {{DW{1'b0}}, dnb_pkg::AXI_RESP_SLVERR, {UW{1'b0}}};
+    end
     out_in.id   = s1_id_q;
     out_in.last = s1_last_q;
     out_in.tag  = s1_tag_q;

@@ -1,18 +1,18 @@
 // dnb_rx_rob: read reorder buffer (aclk): R intake, beat slots, per-tag lists, reservations.
 //
-// Function: rob_beats slots of {RDATA, RRESP, RUSER} in one dnb_ram_1r1w. Free slots come from a
-//   counter of never-used slots, then from a FIFO of returned slots, so none is searched. The R
-//   queue head of the current epoch (aclk view usable, no loss in this cycle, same epoch) is
-//   accepted when it names a busy, forwarded, not failed read tag with a reservation that has
-//   received fewer than ARLEN + 1 beats; it is written into a free slot and appended to its tag's
-//   list (head slot, tail slot, count per tag; a successor pointer per slot). Any other beat of
-//   the current epoch is a message error, and so is an RLAST that disagrees with the count (the
-//   count wins). Beats of other epochs are dropped. The head waits only when no slot is free,
-//   which only a read longer than the buffer causes (its later beats reuse the slots its returned
-//   beats free). The R return engine dequeues the head beat of one tag per cycle; the slot is
-//   free at once. rob_free counts the unreserved slots: the tracker's reservation (the AR
-//   handshake) subtracts, rsv_release adds one.
-// Latency: a beat accepted in cycle t is counted from t + 1; a dequeue in t has its data in t + 1.
+// Function: rob_beats slots of {RDATA, RRESP, RUSER} in one dnb_ram_1r1w; free slots from a
+//   counter of never-used slots, then a FIFO of returned slots (no search). The R queue head of
+//   the current epoch (aclk view usable, no loss this cycle, same epoch) is accepted when it names
+//   a busy, forwarded, not failed read tag with a reservation that has received fewer than
+//   ARLEN + 1 beats; it goes into a free slot at the tail of its tag's list (head, tail, count per
+//   tag; a successor per slot). Any other current beat is a message error, and so is an RLAST that
+//   disagrees with the count (the count wins); beats of other epochs are dropped. The head waits
+//   only when no slot is free (a read longer than the buffer reuses the slots its returned beats
+//   free). The R return engine dequeues one tag's head beat per cycle (slot free at once), or
+//   takes the acceptable head beat shown on byp_* (bypass): then no slot, RAM write or list entry
+//   is used. rob_free counts unreserved slots: the tracker's reservation subtracts, rsv_release
+//   adds one.
+// Latency: a beat accepted in t is counted from t + 1; a dequeue in t has its data in t + 1.
 // Handshakes: q_ready high in cycles in which the head is accepted or dropped; deq_valid only
 //   for a tag whose count is not 0.
 // Reset: synchronous; every slot free, every list empty, rob_free = rob_beats. RAM, pointers and
@@ -51,6 +51,11 @@ module dnb_rx_rob #(
     input logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0] deq_tag,
     input logic rsv_release,
     output logic [CFG.axi_data_w+2+CFG.axi_user_w-1:0] rdata,
+    // Bypass: the head beat, acceptable in this cycle, taken by the return engine when bypass
+    output logic byp_valid,
+    output logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0] byp_tag,
+    output logic [CFG.axi_data_w+2+CFG.axi_user_w-1:0] byp_data,
+    input logic bypass,
     // Message errors of the R intake
     output logic msg_error,
     output logic [dnb_rx_pkg::MSG_CTX_W-1:0] msg_error_context
@@ -87,6 +92,7 @@ module dnb_rx_rob #(
   logic                                                   beat_ok;
   logic                                                   slot_avail;
   logic                                                   accept;
+  logic                                                   store;
   logic                                                   last_expected;
   logic                                                   last_error;
   logic                [        BEATS_W-1:0]              q_rcv;
@@ -113,6 +119,7 @@ module dnb_rx_rob #(
   logic                                                   deq_single;
   logic                                                   append_link;
   logic                [           TAGS-1:0]              acc_hit;
+  logic                [           TAGS-1:0]              store_hit;
   logic                [           TAGS-1:0]              deq_hit;
   logic                [           TAGS-1:0]              rel_hit;
   logic                [           RC_W-1:0]              rob_free_q;
@@ -131,13 +138,17 @@ module dnb_rx_rob #(
     beat_ok = tag_in_range && rd_busy[q_tag] && !rd_local[q_tag] && !rd_failed[q_tag] &&
         rsv_q[q_tag] && (q_rcv <= BEATS_W'(rd_len[q_tag]));
     slot_avail = fresh_avail || free_rd_valid;
-    accept = q_valid && head_ok && beat_ok && slot_avail;
+    accept = q_valid && head_ok && beat_ok && (slot_avail || bypass);
+    store = accept && !bypass;
     q_ready = accept || (q_valid && !(head_ok && beat_ok));
     last_expected = (q_rcv == BEATS_W'(rd_len[q_tag]));
     last_error = accept && (q_meta.last != last_expected);
     msg_error = (q_valid && head_ok && !beat_ok) || last_error;
     msg_error_context = dnb_rx_pkg::msg_context(dnb_pkg::MSG_R, q_meta.tag);
     wdata = {q_data[MW+:DW], q_meta.resp, q_meta.user[UW-1:0]};
+    byp_valid = q_valid && head_ok && beat_ok;
+    byp_tag = q_tag;
+    byp_data = wdata;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -146,13 +157,13 @@ module dnb_rx_rob #(
   always_comb begin
     fresh_avail = (fresh_q != FRESH_END);
     wslot       = fresh_avail ? fresh_q[SLW-1:0] : free_rd_data;
-    free_pop    = accept && !fresh_avail;
+    free_pop    = store && !fresh_avail;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fresh_q <= '0;
-    end else if (accept && fresh_avail) begin
+    end else if (store && fresh_avail) begin
       fresh_q <= fresh_q + 1'b1;
     end
   end
@@ -184,7 +195,7 @@ module dnb_rx_rob #(
       .COLLISION_OLD_DATA(1'b0)
   ) u_ram (
       .clk  (clk),
-      .we   (accept),
+      .we   (store),
       .waddr(wslot),
       .wdata(wdata),
       .re   (deq_valid),
@@ -202,9 +213,10 @@ module dnb_rx_rob #(
     deq_single = (cnt_q[deq_tag] == RC_W'(1'b1));
     append_link = (cnt_q[q_tag] != '0) && !(deq_valid && (deq_tag == q_tag) && deq_single);
     for (int unsigned t = 0; t < TAGS; t++) begin
-      acc_hit[t] = accept && (q_tag == TW'(t));
-      deq_hit[t] = deq_valid && (deq_tag == TW'(t));
-      rel_hit[t] = release_valid && (release_tag == TW'(t));
+      acc_hit[t]   = accept && (q_tag == TW'(t));
+      store_hit[t] = store && (q_tag == TW'(t));
+      deq_hit[t]   = deq_valid && (deq_tag == TW'(t));
+      rel_hit[t]   = release_valid && (release_tag == TW'(t));
     end
   end
 
@@ -215,7 +227,7 @@ module dnb_rx_rob #(
       rcv_q <= '0;
     end else begin
       for (int unsigned t = 0; t < TAGS; t++) begin
-        cnt_q[t] <= cnt_q[t] + RC_W'(acc_hit[t]) - RC_W'(deq_hit[t]);
+        cnt_q[t] <= cnt_q[t] + RC_W'(store_hit[t]) - RC_W'(deq_hit[t]);
         if (rsv_valid && (rsv_tag == TW'(t))) begin
           rsv_q[t] <= 1'b1;
           rcv_q[t] <= '0;
@@ -232,10 +244,10 @@ module dnb_rx_rob #(
   // Datapath: head and tail slots and successor pointers, written with enables, never reset.
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < TAGS; t++) begin
-      if (acc_hit[t]) begin
+      if (store_hit[t]) begin
         tslot_q[t] <= wslot;
       end
-      if (acc_hit[t] && ((cnt_q[t] == '0) || (deq_hit[t] && deq_single))) begin
+      if (store_hit[t] && ((cnt_q[t] == '0) || (deq_hit[t] && deq_single))) begin
         hslot_q[t] <= wslot;
       end else if (deq_hit[t]) begin
         hslot_q[t] <= deq_next;
@@ -243,7 +255,7 @@ module dnb_rx_rob #(
     end
     // Only a non-empty list links the arrival behind its tail: the tail slot of an empty list
     // may already belong to another tag.
-    if (accept && append_link) begin
+    if (store && append_link) begin
       next_q[tslot_q[q_tag]] <= wslot;
     end
   end
