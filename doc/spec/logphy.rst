@@ -466,7 +466,14 @@ Deskew, after every lane is bit-locked or ``ALIGN_RX_PERIODS`` (4) periods after
 whichever is first:
 
 1. The first ``ALIGN_SPACE`` word (position 1) written into any bit-locked lane after that point
-   opens a window of ``Dlim`` strobes.
+   *and after a quiet run* of ``Dlim + 2`` read strobes in which no bit-locked lane wrote a
+   position-1 word opens a window of ``Dlim`` strobes. The quiet run makes the window open at the
+   earliest lane of one marker instance: a compare may start, or the lanes may finish locking,
+   while one instance is still arriving across the lanes, and a window opened by a late lane of
+   that instance would close before the early lanes show their next position-1 word. The spread
+   of one instance over the lanes is at most ``Dlim`` strobes and the gap between two instances
+   at least ``64 - Dlim``, more than ``Dlim + 2`` for every allowed ``D``, so the run is found
+   between every two instances and never inside one.
 2. Each bit-locked lane records the FIFO write slot of its first position-1 word inside the window.
 3. At the first read strobe after the window closes, every lane's read pointer is set to its
    recorded slot; from then on all lanes advance together, one slot per read strobe, so the
@@ -513,7 +520,8 @@ are per receive physical lane ``[m][x]`` and hold until the next ``cmp_start``.
      - ``cmp_track_fail[m]``
    * - ``CMP_ALIGN``
      - Bit lock and deskew as above; no window of ``cmp_length``: done when ``align_done`` rises
-       or at ``ALIGN_RX_PERIODS + 1`` periods after the start
+       or at ``ALIGN_RX_PERIODS + 2`` periods after the start (the quiet run can move the
+       window to the next marker instance)
      - ``cmp_lane_fail``, ``cmp_lane_skew``, ``cmp_valid_fail``
    * - ``CMP_LANEID``
      - Aligned word ``w`` of receive lane ``x``: valid ID when ``w[15:8] = ~w[7:0]``; identity

@@ -188,11 +188,14 @@ Deskew controller (``deskew_state_e``):
    * - ``DS_HUNT``
      - every lane's lock cleared at the start; lanes hunt for bit lock
      - ARMED when every expected lane (data and spare lanes of active modules not in
-       ``rx_fail``, and their valid lanes) is locked, or 256 read strobes after the start
+       ``rx_fail``, and their valid lanes) is locked, or 256 read strobes after the start (the
+       registered all-locked flag is cleared at the start, so the locks of the previous
+       alignment never arm it)
    * - ``DS_ARMED``
      - hunting continues
-     - WINDOW at the first position-1 word of a locked lane (it records too); FAIL 320 read
-       strobes after the start
+     - WINDOW at the first position-1 word of a locked lane that follows a quiet run of
+       ``Dlim + 2`` read strobes without one (it records too), so the window opens at the
+       earliest lane of a marker instance; FAIL 384 read strobes after the start
    * - ``DS_WINDOW``
      - every locked lane records the FIFO slot of its first position-1 word; each module keeps
        the age (words written since) of its latest record

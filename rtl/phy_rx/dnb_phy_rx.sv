@@ -173,7 +173,8 @@ module dnb_phy_rx #(
   end
 
   // Every expected lane locked: data and spare lanes of active modules not known as failed, and
-  // their valid lanes. Registered (a wide AND).
+  // their valid lanes. Registered (a wide AND); cleared at an alignment start, since the lanes'
+  // locks of the previous alignment clear only in the cycle after it.
   logic all_locked_q;
 
   logic all_locked_d;
@@ -196,7 +197,7 @@ module dnb_phy_rx #(
     if (!rst_n) begin
       all_locked_q <= 1'b0;
     end else begin
-      all_locked_q <= all_locked_d;
+      all_locked_q <= all_locked_d && !align_start;
     end
   end
 

@@ -1,18 +1,18 @@
 // dnb_phy_rx_deskew: deskew and module alignment controller of the receive path.
 //
 // Function: chapter "Logical PHY", "Deskew FIFOs and module alignment". On start (a compare in
-//   CMP_ALIGN or CMP_ALIGN_PRBS) every lane's lock is cleared and the lanes hunt for bit lock.
-//   Once every expected lane is locked, or ALIGN_RX_PERIODS periods (read strobes) after the
-//   start, the deskew is armed: the first position-1 word written into any bit-locked lane opens
-//   a window of Dlim = min(D, 32) - 4 read strobes, in which every bit-locked lane records the
-//   slot of its first position-1 word. After the window, at one read strobe (measure) the least
-//   age over the modules' latest records (words written since) is taken, and at the next (set)
-//   every recorded lane's read pointer is set to its slot plus that age plus 2, the slot the lane
-//   reads at the following read strobe. All lanes of all modules then read the same word, and the
-//   latest lane reads the word it wrote in the cycle before: the least deskew wait. The read-side
-//   ALIGN position counter restarts with the position of that word. align_done stays high until
-//   a FIFO over- or underflow on a recorded lane or a new start. Without a window by ALIGN_RX_
-//   PERIODS + 1 periods the alignment fails (every lane unaligned).
+//   CMP_ALIGN or CMP_ALIGN_PRBS) the lanes hunt for bit lock. Once every expected lane is locked,
+//   or ALIGN_RX_PERIODS periods after the start, the deskew is armed: the first position-1 word
+//   of a bit-locked lane after a quiet run of Dlim + 2 read strobes without one (so never while
+//   one marker instance is still arriving across the lanes) opens a window of Dlim = min(D, 32)
+//   - 4 read strobes, in which every bit-locked lane records the slot of its first position-1
+//   word. After the window, at one read strobe (measure) the least age over the modules' latest
+//   records (words written since) is taken, and at the next (set) every recorded lane's read
+//   pointer is set to its slot plus that age plus 2, the slot the lane reads at the following
+//   read strobe: all lanes then read the same word, the latest lane the word it wrote in the
+//   cycle before. The read-side ALIGN position counter restarts with the position of that word.
+//   align_done stays high until a FIFO over- or underflow on a recorded lane or a new start.
+//   Without a window by ALIGN_RX_PERIODS + 2 periods the alignment fails (every lane unaligned).
 // Latency: align_done rises in the cycle after the set read strobe; finished pulses with it or
 //   with the failure.
 // Handshakes: none; all strobe counts are read strobes.
@@ -57,9 +57,17 @@ module dnb_phy_rx_deskew #(
   localparam logic [PERIOD_CNT_W-1:0] HUNT_END = PERIOD_CNT_W'(unsigned'(ALIGN_HUNT_STROBES));
   localparam logic [PERIOD_CNT_W-1:0] GIVEUP = PERIOD_CNT_W'(unsigned'(ALIGN_GIVEUP_STROBES));
   localparam logic [ALIGN_POS_W-1:0] POS_AFTER_SET = ALIGN_POS_W'(3'd3);
+  // Read strobes without a position-1 word before a window may open: more than the spread of one
+  // marker instance over the lanes (Dlim), less than the gap between instances (64 - Dlim).
+  localparam int QUIET = DLIM + 2;
+  localparam int QUIET_W = $clog2(QUIET + 1);
+  localparam logic [QUIET_W-1:0] QUIET_V = QUIET_W'(unsigned'(QUIET));
 
   if (DLIM < 1) begin : g_bad_depth
     $error("dnb_phy_rx_deskew: deskew_depth too small for a skew limit");
+  end
+  if (QUIET >= ALIGN_PERIOD - DLIM) begin : g_bad_quiet
+    $error("dnb_phy_rx_deskew: the quiet run does not fit between two ALIGN marker instances");
   end
 
   deskew_state_e                    state_q;
@@ -70,6 +78,11 @@ module dnb_phy_rx_deskew #(
   logic          [       PTR_W-1:0] amin_d;
   logic          [ ALIGN_POS_W-1:0] pos_q;
   logic                             finished_q;
+  logic          [     QUIET_W-1:0] quiet_q;
+  logic                             quiet_ok;
+
+  // A position-1 word after a quiet run: the earliest lane of the next marker instance
+  assign quiet_ok = pos1_any && (quiet_q == QUIET_V);
 
   // Least age over the modules that recorded a lane
   always_comb begin
@@ -91,7 +104,7 @@ module dnb_phy_rx_deskew #(
         if (all_locked || period_q >= HUNT_END) state_d = DS_ARMED;
       end
       DS_ARMED: begin
-        if (pos1_any) begin
+        if (quiet_ok) begin
           state_d = DS_WINDOW;
         end else if (period_q >= GIVEUP) begin
           state_d = DS_FAIL;
@@ -125,7 +138,13 @@ module dnb_phy_rx_deskew #(
       amin_q     <= '0;
       pos_q      <= '0;
       finished_q <= 1'b0;
+      quiet_q    <= '0;
     end else begin
+      if (start || pos1_any) begin
+        quiet_q <= '0;
+      end else if (rd_stb && quiet_q != QUIET_V) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
       state_q <= state_d;
       finished_q <= (state_q == DS_SET && state_d == DS_DONE) ||
           (state_q == DS_ARMED && state_d == DS_FAIL);
@@ -153,7 +172,7 @@ module dnb_phy_rx_deskew #(
 
   assign hunt_start  = start;
   assign hunt_en     = (state_q == DS_HUNT) || (state_q == DS_ARMED) || (state_q == DS_WINDOW);
-  assign record_open = (state_q == DS_WINDOW) || (state_q == DS_ARMED && pos1_any);
+  assign record_open = (state_q == DS_WINDOW) || (state_q == DS_ARMED && quiet_ok);
   assign set_ptr     = (state_q == DS_SET) && rd_stb;
   assign set_offset  = amin_q + PTR_W'(2'd2);
   assign check_en    = (state_q == DS_DONE);

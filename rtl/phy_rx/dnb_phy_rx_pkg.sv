@@ -13,9 +13,11 @@ package dnb_phy_rx_pkg;
   localparam int BLK_CNT_W = 6;  // strobe position in a block: Sb = G * blk_words <= 64
   localparam int THERMO_W = PHY_MAX_SPARES + 1;  // saturating count 0..spares+1
   localparam int STB_CNT_W = ALIGN_POS_W;  // receive strobe counter modulo ALIGN_PERIOD
-  localparam int PERIOD_CNT_W = 9;  // read strobes since an alignment start, up to 5 periods
+  localparam int PERIOD_CNT_W = 9;  // read strobes since an alignment start, up to 6 periods
   localparam int ALIGN_HUNT_STROBES = ALIGN_RX_PERIODS * ALIGN_PERIOD;  // 256
-  localparam int ALIGN_GIVEUP_STROBES = (ALIGN_RX_PERIODS + 1) * ALIGN_PERIOD;  // 320
+  // Armed at the end of the hunt inside one marker instance, the window opens at the next
+  // instance after a quiet run: up to two periods more.
+  localparam int ALIGN_GIVEUP_STROBES = (ALIGN_RX_PERIODS + 2) * ALIGN_PERIOD;  // 384
   localparam int POPCNT16_W = 5;  // ones in one valid word, 0..16
 
   // Valid-lane FIFO entry: the classification of the aligned valid word (the deskewed valid
