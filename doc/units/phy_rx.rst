@@ -12,14 +12,15 @@ compare and lane error counters" and "Loopback"; it is controlled by the link tr
 machine through ``dnb_phy_ctrl_if``.
 
 Files: ``rtl/phy_rx/*.sv`` and the file list ``rtl/phy_rx/phy_rx.f`` (after ``rtl/pkg/pkg.f`` and
-``rtl/common/common.f``). Bound checker: none.
+``rtl/common/common.f``). Bound checker: ``dv/assertions/dnb_phy_sva.sv``, shared with the
+transmit unit (chapter "Logical PHY transmit", "Bound checker").
 
 Structure
 ---------
 
 ::
 
-    at afe_rx_strobe[m], per module           |  at the read strobe (afe_rx_strobe[0] + 1 cycle)
+    at afe_rx_strobe[m], per module           |  at the read strobe (afe_rx_strobe[0])         
    afe_rx_data -+-> bit_align (offset, lock)  |
    afe_rx_valid |    aligned word -> lane_fifo --> read: placement (H), spare shift, valid
    (or loopback)|                  (D words)  |        classes, block start, ALIGN_MARK flags
@@ -131,21 +132,21 @@ Pipeline and latency
    * - t
      - receive strobe of module m: the aligned word (offset select from ``{w_cur, w_prev}``) is
        written into the lane's FIFO; the MARK/SPACE detection vector and the lane checks are
-       registered
+       registered. Module 0's strobe is also the read strobe: every FIFO is read at its pointer
+       (a lane whose pointer equals the slot being written, the latest lane, takes the word being
+       written through the FIFO write bypass), the words are unmapped and registered with the
+       valid-word classes and the block-start decision
    * - t+1
-     - lock hunt evaluated, check results counted; for module 0, the read strobe: every FIFO is
-       read at its pointer, the words are unmapped and registered with the valid-word classes and
-       the block-start decision
+     - lock hunt evaluated, check results counted; descramble, framing decision, de-striping of
+       the strobe's bytes into slice ``c mod G`` of the output register; ``pl_valid`` after slice
+       ``G - 1``
    * - t+2
-     - descramble, framing decision, de-striping of the strobe's bytes into slice ``c mod G`` of
-       the output register; ``pl_valid`` after slice ``G - 1``
-   * - t+3
      - ``pl_valid`` with the word
 
-With ``G = 1``, an aligned lane word reaches ``pl_valid`` 2 cycles after the read strobe that
-takes it; the latest lane's word waits in its FIFO from its write to the next read strobe (1
-cycle at 8 GT/s), so the latency from the latest lane's receive strobe to ``pl_valid`` is 3
-cycles. ``G > 1`` adds ``G - 1`` strobes. Earlier lanes wait in their FIFOs for the skew between
+With ``G = 1``, the latest lane's word reaches ``pl_valid`` 2 cycles after its receive strobe
+(chapter "Latency and throughput budget": logical PHY receive 2), at every rate when that lane's
+module strobes with module 0; a lane of a module whose strobe lags module 0's waits in its FIFO
+for the next read strobe. ``G > 1`` adds ``G - 1`` strobes. Earlier lanes wait in their FIFOs for the skew between
 them and the latest one. Other latencies: ``pos1`` 2 cycles after the strobe, check results 1;
 ``align_done`` in the cycle after the read strobe that sets the pointers; ``rx_scr_sync`` 5 cycles
 after the read strobe of the deciding position 0; ``cmp_done`` 5 cycles after the end of the
@@ -170,8 +171,9 @@ Deskew FIFOs. One FIFO of ``D = deskew_depth`` words per data and spare lane, an
 valid lane that holds the 8-bit class of the aligned valid word (``vinfo_t``: ones count,
 ``VALID_DATA``, ``VALID_IDLE``, ``VALID_FIRST``) instead of the word. All lanes of a module share
 the write pointer, written at every module strobe; each lane has its own read pointer, read at
-every read strobe. Pointers carry a wrap bit; a read of an empty FIFO or a write to a full one
-(without a read) is flagged while the deskew checks.
+every read strobe. Pointers carry a wrap bit; a read at occupancy 0 returns the word being written
+in that cycle (write bypass). A read of an empty FIFO without a write, or a write to a full one
+without a read, is flagged while the deskew checks.
 
 Deskew controller (``deskew_state_e``):
 
@@ -201,7 +203,8 @@ Deskew controller (``deskew_state_e``):
        the age (words written since) of its latest record
      - MEASURE after ``Dlim`` read strobes
    * - ``DS_MEASURE``
-     - the least age over the modules that recorded is taken
+     - the least age over the modules that recorded is taken (a module that writes at this
+       read strobe counts the word it writes)
      - SET at the next read strobe
    * - ``DS_SET``
      - every recorded lane's read pointer is set to its slot + least age + 2, the slot it reads
@@ -216,7 +219,7 @@ Deskew controller (``deskew_state_e``):
 
 ``Dlim = min(D, 32) - 4``: 12 words at Baseband-DFE, 4 at RF-control. Setting the pointers to the
 recorded slot plus the least age makes all lanes of all modules read the same word while the
-latest lane reads the word it wrote in the cycle before: the least deskew wait.
+latest lane reads the word it writes in that cycle (through the bypass): the least deskew wait.
 
 End of ALIGN and descrambling. While aligned and ``rx_scr_sync`` is 0, every read strobe at ALIGN
 position 0 reloads the descramblers with their seeds and samples which recorded data and spare
@@ -349,10 +352,9 @@ least 1; ``spares`` at most 4; the lane check's lane index in range.
 Differences from the specification
 ----------------------------------
 
-* Latency: the chapter "Logical PHY" ("Receive path", "Latency summary") and the chapter "Latency
-  and throughput budget" give 2 cycles from the latest lane's receive strobe to ``pl_valid``; the
-  RTL takes 3 (read strobe one cycle after module 0's strobe, read-stage register, output
-  register).
+* Latency at 4 and 2 GT/s: the chapter gives 2 strobe periods from the latest lane's receive
+  strobe to ``pl_valid``; the RTL takes 2 cycles at every rate (less than the chapter), plus up to
+  one strobe period when the latest lane's module strobes after module 0.
 * Deskew: the specification sets each read pointer to the recorded position-1 slot, so the
   position-1 words of all lanes leave together; the RTL sets it to that slot plus the least age
   plus 2, so all lanes read the same later word with the least wait. The lanes are aligned the

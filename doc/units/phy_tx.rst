@@ -11,7 +11,7 @@ it is controlled by the link training state machine through ``dnb_phy_ctrl_if`` 
 training state machine"); the AFE signals are those of the chapter "Analog front-end ports".
 
 Files: ``rtl/phy_tx/*.sv`` and the file list ``rtl/phy_tx/phy_tx.f`` (after ``rtl/pkg/pkg.f``).
-Bound checker: none.
+Bound checker: ``dv/assertions/dnb_phy_sva.sv`` (section "Bound checker").
 
 Structure
 ---------
@@ -289,6 +289,24 @@ than one word are not exercised.
 
 The unit is part of ``dnb_d2d_top`` and runs inside the top-level tests (``dv/tests/top/*``). The
 results of the runs are in the section "What was run".
+
+Bound checker
+-------------
+
+``dnb_phy_sva`` checks one transmit and one receive unit against the chapter "Logical PHY". It is
+bound into every ``dnb_d2d_top`` (``dv/assertions/dnb_tb_bind.sv``, the unit pair of one die) and
+instantiated in the PHY pair test (die A's transmitter, die B's receiver). It computes the lane
+map of each direction from the receiver's failed lanes, region and width as the chapter defines it
+(logical lane ``i`` on the ``i``-th non-failed lane from the region base, within the spares) and
+requires, while ``tx_pattern_cur`` is ``PAT_DATA``, that the transmit selects put exactly those
+logical lanes on those lanes, that every select is one-hot or zero, and that ``afe_tx_lane_en`` is
+1 exactly on the lanes the map uses (mirrored with ``tx_reversed``); while ``rx_frame_en`` is 1,
+the same for the receive unmap selects and ``afe_rx_lane_en``. Handshake and strobe properties:
+``pl_trdy`` only in a strobe cycle with ``tx_data_en`` and ``PAT_DATA`` on the lanes;
+``tx_align_wrap`` only in a strobe cycle of ``PAT_ALIGN``; the transmit AFE outputs change only
+after a strobe cycle; in ``PAT_DATA`` all active modules carry the same legal valid-lane code;
+``pl_valid`` only after a cycle with ``rx_frame_en``; ``cmp_done`` a one-cycle pulse, only for a
+started compare, and the compare results change only at ``cmp_done`` or after ``cmp_start``.
 
 What was run
 ------------

@@ -132,3 +132,42 @@ bind dnb_d2d_top dnb_fdi_checker #(
     .flit_fmt(u_link.flit_fmt),
     .partner_stack_id(u_link.partner_stack_id)
 );
+
+// Logical PHY checker: the transmit and receive units of the die and their lane-map selects.
+bind dnb_d2d_top dnb_phy_sva #(
+    .CFG(CFG)
+) u_phy_sva (
+    .clk(lclk),
+    .rst_n(l_rst_sync_n),
+    .tx_strobe(afe_tx_strobe),
+    .tx_data_en(u_phy_ctrl.tx_data_en),
+    .tx_pattern_cur(u_phy_ctrl.tx_pattern_cur),
+    .tx_align_wrap(u_phy_ctrl.tx_align_wrap),
+    .tx_width(u_phy_ctrl.width),
+    .tx_module_active(u_phy_ctrl.module_active),
+    .tx_reversed(u_phy_ctrl.tx_reversed),
+    .tx_half_upper(u_phy_ctrl.tx_half_upper),
+    .tx_fail(u_phy_ctrl.tx_fail),
+    .pl_trdy(u_rdi.pl_trdy),
+    .afe_tx_data(lb_tx_data),
+    .afe_tx_valid(lb_tx_valid),
+    .afe_tx_track(lb_tx_track),
+    .afe_tx_lane_en(afe_tx_lane_en),
+    .tx_sel(u_phy_tx.map_sel),
+    .tx_hsel(u_phy_tx.map_hsel),
+    .rx_width(u_phy_ctrl.width),
+    .rx_module_active(u_phy_ctrl.module_active),
+    .rx_half_upper(u_phy_ctrl.rx_half_upper),
+    .rx_fail(u_phy_ctrl.rx_fail),
+    .rx_frame_en(u_phy_ctrl.rx_frame_en),
+    .cmp_start(u_phy_ctrl.cmp_start),
+    .cmp_done(u_phy_ctrl.cmp_done),
+    .cmp_lane_fail(u_phy_ctrl.cmp_lane_fail),
+    .cmp_lane_skew(u_phy_ctrl.cmp_lane_skew),
+    .cmp_valid_fail(u_phy_ctrl.cmp_valid_fail),
+    .cmp_track_fail(u_phy_ctrl.cmp_track_fail),
+    .pl_valid(u_rdi.pl_valid),
+    .afe_rx_lane_en(afe_rx_lane_en),
+    .rx_sel(u_phy_rx.map_sel),
+    .rx_hsel(u_phy_rx.map_hsel)
+);

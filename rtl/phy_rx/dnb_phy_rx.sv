@@ -3,15 +3,15 @@
 // Function: chapter "Logical PHY", receive path. Per module (dnb_phy_rx_frontend): per-lane bit
 //   alignment and lock hunt, deskew FIFOs written at the module's strobe, lane ID and PRBS checks.
 //   dnb_phy_rx_deskew aligns all lanes of all modules to one word; the read stage
-//   (dnb_phy_rx_read, read strobe = afe_rx_strobe[0] delayed one cycle) unmaps the lanes, the
+//   (dnb_phy_rx_read, read strobe = afe_rx_strobe[0]) unmaps the lanes, the
 //   output stage (dnb_phy_rx_frame) descrambles, frames, de-stripes and rebuilds the RDI word
 //   over G strobes. dnb_phy_rx_scr_sync finds the end of ALIGN; dnb_phy_rx_cmp runs the compares
 //   with the per-physical-lane error counters of dnb_phy_rx_err_cnt. Near-end loopback takes the
 //   transmit unit's lane words and strobe in place of the AFE (lock taken as 1).
-// Latency: an aligned lane word (in its FIFO from the cycle after its strobe) reaches pl_valid 2
-//   cycles later with G = 1 (read and unmap; descramble, de-stripe, output register); the latest
-//   lane's word waits in its FIFO from its write to the next read strobe (1 cycle at 8 GT/s):
-//   3 cycles from the latest lane's receive strobe to pl_valid. G > 1 adds G - 1 strobes.
+// Latency: 2 cycles from the latest lane's receive strobe to pl_valid with G = 1: the latest
+//   lane is read in the cycle of its strobe through the FIFO write bypass (read and unmap into
+//   the read register), then descramble, de-stripe and the output register. Earlier lanes wait
+//   in their FIFOs. G > 1 adds G - 1 strobes.
 // Handshakes: RDI receive pl_valid one cycle per word, no backpressure; compare start/done
 //   pulses on ctrl; afe_rx_clk_lock is asynchronous (dnb_cdc_sync).
 module dnb_phy_rx #(
@@ -104,16 +104,12 @@ module dnb_phy_rx #(
 
   assign clk_lock = loopback ? '1 : lock_sync;
 
-  // Read strobe: module 0's strobe, one cycle later (reads the word written at that strobe)
-  logic rd_stb_q;
+  // Read strobe: module 0's strobe itself (a lane of a module that strobes in the same cycle is
+  // read through the FIFO write bypass). It enables the read registers, the read pointers and
+  // the descramblers; it comes from a flop of the AFE (chapter "Analog front-end ports").
+  logic rd_stb;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_stb_q <= 1'b0;
-    end else begin
-      rd_stb_q <= rx_strobe[0];
-    end
-  end
+  assign rd_stb = rx_strobe[0];
 
   // Alignment control
   logic                                       hunt_start;
@@ -156,7 +152,7 @@ module dnb_phy_rx #(
         .set_ptr    (set_ptr),
         .set_offset (set_offset),
         .check_en   (check_en),
-        .rd_stb     (rd_stb_q),
+        .rd_stb     (rd_stb),
         .locked     (locked[m]),
         .recorded   (recorded[m]),
         .pos1       (pos1[m]),
@@ -207,7 +203,7 @@ module dnb_phy_rx #(
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (align_start),
-      .rd_stb      (rd_stb_q),
+      .rd_stb      (rd_stb),
       .all_locked  (all_locked_q),
       .pos1_any    (|pos1),
       .fifo_err_any(|fifo_err),
@@ -260,7 +256,7 @@ module dnb_phy_rx #(
   ) u_read (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_stb       (rd_stb_q),
+      .rd_stb       (rd_stb),
       .rd_data      (rd_data),
       .rd_vinfo     (rd_vinfo),
       .sel          (map_sel),
@@ -298,7 +294,7 @@ module dnb_phy_rx #(
       .scr_init     (ctrl.scr_init),
       .clear        (sync_clear),
       .align_done   (align_done),
-      .rd_stb       (rd_stb_q),
+      .rd_stb       (rd_stb),
       .rd_pos       (rd_pos),
       .mark         (LANES_W'(mark)),
       .aligned_lanes(LANES_W'(aligned_lanes)),
@@ -317,7 +313,7 @@ module dnb_phy_rx #(
       .clk      (clk),
       .rst_n    (rst_n),
       .hold_seed(ctrl.scr_init),
-      .advance  (rd_stb_q),
+      .advance  (rd_stb),
       .reload   (scr_reload),
       .word     (scr_seq)
   );
@@ -371,7 +367,7 @@ module dnb_phy_rx #(
       .cmp_length     (ctrl.cmp_length),
       .cmp_err_limit  (ctrl.cmp_err_limit),
       .module_active  (ctrl.module_active),
-      .rd_stb         (rd_stb_q),
+      .rd_stb         (rd_stb),
       .align_finished (align_finished),
       .align_failed   (align_failed),
       .align_done     (align_done),

@@ -10,7 +10,8 @@
 //   same word with the least wait, and sets each recorded lane's read pointer to its slot plus a
 //   common offset. The module strobe counter (modulo ALIGN_PERIOD) stamps the lock hunt.
 // Latency: aligned word into the FIFO at the strobe; pos1 and the check results one and two
-//   cycles after it (the slot and stamp are delayed with them); read data combinational.
+//   cycles after it (the slot and stamp are delayed with them); read data combinational, the
+//   word of the strobe itself through the FIFO bypass.
 // Handshakes: none.
 module dnb_phy_rx_frontend #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -112,8 +113,10 @@ module dnb_phy_rx_frontend #(
     end
   end
 
-  // Words written after the latest record (the wait the latest recorded lane has had)
-  assign age        = wp_q - 1'b1 - last_slot_q;
+  // Words written after the latest record (the wait the latest recorded lane has had), counting
+  // the word written in this cycle: the read strobe is module 0's strobe, so a module that
+  // strobes with it writes the word the read takes through the FIFO bypass.
+  assign age        = wp_q - last_slot_q - PTR_W'(!strobe);
   assign has_record = has_rec_q;
   assign recorded   = rec_q;
   assign chk_valid  = stb_d1_q;

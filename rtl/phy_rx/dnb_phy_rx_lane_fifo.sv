@@ -4,12 +4,13 @@
 //   lanes of a module share it), read at every read strobe at the lane's own read pointer rp.
 //   The deskew sets rp once (set, set_value); from then on rp advances by one per read strobe,
 //   so the occupancy wp - rp stays constant while the strobes are periodic. Pointers carry a wrap
-//   bit (occupancy 0..DEPTH). With check_en, a read of an empty FIFO (underflow) or a write to a
-//   full one without a read in the same cycle (overflow) is flagged for one cycle. A read returns
-//   the slot's old contents even when the module writes the same slot in that cycle.
-// Latency: rdata is combinational from the storage and rp (a word written at a strobe can be read
-//   from the next cycle on).
-// Handshakes: none; the deskew guarantees occupancy 1..DEPTH at every read while aligned.
+//   bit (occupancy 0..DEPTH). A read at occupancy 0 returns the word being written in the same
+//   cycle (write bypass: the latest lane reads its word in the cycle of its strobe). With
+//   check_en, a read of an empty FIFO without a write (underflow) or a write to a full one
+//   without a read in the same cycle (overflow) is flagged for one cycle.
+// Latency: rdata is combinational from the storage and rp, or from wdata when the FIFO is empty.
+// Handshakes: none; the deskew guarantees occupancy 0..DEPTH at every read while aligned, 0 only
+//   in a cycle with a write.
 module dnb_phy_rx_lane_fifo #(
     parameter  int WIDTH = 16,
     parameter  int DEPTH = 16,
@@ -60,9 +61,9 @@ module dnb_phy_rx_lane_fifo #(
     end
   end
 
-  assign rdata     = mem_q[rp_q[ADDR_W-1:0]];
   assign occupancy = wp - rp_q;
-  assign underflow = check_en && re && (occupancy == '0);
+  assign rdata     = (occupancy == '0) ? wdata : mem_q[rp_q[ADDR_W-1:0]];
+  assign underflow = check_en && re && !we && (occupancy == '0);
   assign overflow  = check_en && we && !re && (occupancy == FULL);
 
 endmodule

@@ -12,7 +12,9 @@
 // "Logical PHY" (min(deskew_depth, 32) - 4 words between the earliest and the latest lane).
 // Checks: compare results and per-lane error counters (exact expected counts), the received RDI
 // stream equals the accepted one (order, no loss, no extra word, no framing error), and the
-// transmit lane words (dnb_phy_tx_port_mon: patterns, striping, scrambler, valid framing).
+// transmit lane words (dnb_phy_tx_port_mon: patterns, striping, scrambler, valid framing), the
+// RDI-accept-to-pl_valid latency against the chapter's budget (transmit 2 strobes, receive 2
+// cycles) plus the channel, and the checker dnb_phy_sva on both units.
 // Parameter RF selects the RF-control configuration (default Baseband-DFE).
 module dnb_tb_phy_pair_skew #(
     parameter bit RF = 1'b0
@@ -35,6 +37,8 @@ module dnb_tb_phy_pair_skew #(
   localparam logic [2:0] MON_ALIGN_PRBS = 3'd2;
   localparam logic [2:0] MON_LANEID = 3'd3;
   localparam logic [2:0] MON_DATA = 3'd4;
+  // Budget of chapter "Latency and throughput budget": logical PHY receive, lane words to RDI word
+  localparam int RX_LATENCY_CYCLES = 2;
 
   logic                                                        clk;
   logic                                                        rst_n;
@@ -180,6 +184,45 @@ module dnb_tb_phy_pair_skew #(
       .prbs_checked  (mon_prbs),
       .laneid_checked(mon_laneid),
       .reloads       (mon_reloads)
+  );
+
+  // Logical PHY checker on the transmit unit (die A's control) and the receive unit (die B's)
+  dnb_phy_sva #(
+      .CFG(CFG)
+  ) u_phy_sva (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tx_strobe       (afe_tx_strobe),
+      .tx_data_en      (ctrl_a.tx_data_en),
+      .tx_pattern_cur  (ctrl_a.tx_pattern_cur),
+      .tx_align_wrap   (ctrl_a.tx_align_wrap),
+      .tx_width        (ctrl_a.width),
+      .tx_module_active(ctrl_a.module_active),
+      .tx_reversed     (ctrl_a.tx_reversed),
+      .tx_half_upper   (ctrl_a.tx_half_upper),
+      .tx_fail         (ctrl_a.tx_fail),
+      .pl_trdy         (rdi_a.pl_trdy),
+      .afe_tx_data     (afe_tx_data),
+      .afe_tx_valid    (afe_tx_valid),
+      .afe_tx_track    (afe_tx_track),
+      .afe_tx_lane_en  (afe_tx_lane_en),
+      .tx_sel          (u_tx.map_sel),
+      .tx_hsel         (u_tx.map_hsel),
+      .rx_width        (ctrl_b.width),
+      .rx_module_active(ctrl_b.module_active),
+      .rx_half_upper   (ctrl_b.rx_half_upper),
+      .rx_fail         (ctrl_b.rx_fail),
+      .rx_frame_en     (ctrl_b.rx_frame_en),
+      .cmp_start       (ctrl_b.cmp_start),
+      .cmp_done        (ctrl_b.cmp_done),
+      .cmp_lane_fail   (ctrl_b.cmp_lane_fail),
+      .cmp_lane_skew   (ctrl_b.cmp_lane_skew),
+      .cmp_valid_fail  (ctrl_b.cmp_valid_fail),
+      .cmp_track_fail  (ctrl_b.cmp_track_fail),
+      .pl_valid        (rdi_b.pl_valid),
+      .afe_rx_lane_en  (afe_rx_lane_en),
+      .rx_sel          (u_rx.map_sel),
+      .rx_hsel         (u_rx.map_hsel)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -491,6 +534,7 @@ module dnb_tb_phy_pair_skew #(
     int seed_num;
     int rev;
     int skew_words;
+    int lat_bound;
     zero = '0;
     if (!$value$plusargs("SABOTAGE=%d", sabotage)) sabotage = 0;
     // +PRE_CMP_STROBES=n: strobes from tx_pattern_cur = P to cmp_start (default 2 * DLIM + 16).
@@ -715,7 +759,17 @@ module dnb_tb_phy_pair_skew #(
     if (mon_laneid < 100) report($sformatf("only %0d LANEID strobes checked", mon_laneid));
     $display("sent %0d received %0d; port: data %0d idle %0d align %0d prbs %0d laneid %0d",
              words_sent, words_recvd, mon_data, mon_idle, mon_align, mon_prbs, mon_laneid);
-    $display("RDI accept to pl_valid: %0d..%0d cycles", lat_min, lat_max);
+    // Latency budget: transmit 2 strobes (chapter "Logical PHY"), the channel model (1 cycle,
+    // the latest lane's whole words plus the word its last bit completes, and, with a lagging
+    // module strobe, up to one strobe period until the next read strobe), receive 2 cycles.
+    lat_bound = 2 * period + 1 + (maxd / 16 + 1) * period + ((chan_lag != '0) ? period : 0) +
+        RX_LATENCY_CYCLES;
+    $display("LATENCY RDI accept to pl_valid %0d..%0d cycles, budget %0d (receive %0d cycles)",
+             lat_min, lat_max, lat_bound, RX_LATENCY_CYCLES);
+    if (lat_max > unsigned'(lat_bound)) begin
+      report($sformatf(
+             "RDI accept to pl_valid %0d cycles, over the budget of %0d", lat_max, lat_bound));
+    end
     if (errors != 0 || mon_errors != 0) begin
       fatal($sformatf("%0d test errors, %0d port errors", errors, mon_errors));
     end
