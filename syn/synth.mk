@@ -1,16 +1,38 @@
 # Synthesis of one shipped configuration with the OpenROAD flow scripts (ORFS), included by the
 # top-level Makefile.
-#   make synth CONFIG=rfctl   (or CONFIG=bbdfe)
+#   make synth CONFIG=rfctl          the whole configuration, flattened
+#   make synth CONFIG=rfctl HIER=1   the whole configuration, modules of SYNTH_KEEP_SIZE NAND2
+#                                    equivalents or more kept: cells and area per unit
+#   make synth CONFIG=bbdfe          unit by unit (syn/synth_units.sh): each unit of the
+#                                    configuration synthesized and timed as its own top
+# SYNTH_FLOW=whole or units overrides the configuration's default (rfctl whole, bbdfe units).
 # Runs the flow's synthesis step (Yosys with the slang frontend, ASAP7, syn/config_$(CONFIG).mk
 # and syn/dnb_d2d.sdc) and its post-synthesis timing report, nothing after it. Needs FLOW_HOME
-# (the ORFS "flow" folder). Results: $(BUILD)/synth/$(CONFIG)/{logs,reports,results,objects};
+# (the ORFS "flow" folder). Results: $(BUILD)/synth/<run>/{logs,reports,results,objects};
 # NUM_CORES of the flow is JOBS. See syn/README.rst.
 
 CONFIG ?= rfctl
 SYNTH_CONFIGS := rfctl bbdfe
-SYNTH_WORK = $(abspath $(BUILD))/synth/$(CONFIG)
+# HIER=1: keep every module of at least SYNTH_KEEP_SIZE NAND2 equivalents as its own module of the
+# netlist (ORFS SYNTH_HIERARCHICAL), so that synth_stat.txt gives cells and area per unit and per
+# large submodule; the same mapping as the flat run otherwise. Its own work folder.
+HIER ?= 0
+SYNTH_KEEP_SIZE ?= 1000
+SYNTH_WORK = $(abspath $(BUILD))/synth/$(CONFIG)$(if $(filter 1,$(HIER)),_hier)
+SYNTH_HIER_ARGS = $(if $(filter 1,$(HIER)),SYNTH_HIERARCHICAL=1 \
+  SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_KEEP_SIZE))
 SYNTH_DESIGN = dnb_d2d_$(CONFIG)
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_DESIGN)/base
+
+# Units of the unit-by-unit flow: name=instance path below the configuration's top. Every unit
+# of dnb_d2d_top is listed once; the top's own logic (reset synchronizers, event merges) is not
+# synthesized in this flow.
+SYNTH_UNITS = tx_bridge=u_top.u_tx_bridge rx_bridge=u_top.u_rx_bridge packer=u_top.u_packer \
+  unpacker=u_top.u_unpacker adapter=u_top.u_adapter phy_tx=u_top.u_phy_tx \
+  phy_rx=u_top.u_phy_rx ltsm=u_top.u_ltsm sideband=u_top.u_sideband regs=u_top.u_regs
+SYNTH_FLOW_rfctl = whole
+SYNTH_FLOW_bbdfe = units
+SYNTH_FLOW ?= $(SYNTH_FLOW_$(CONFIG))
 
 .PHONY: synth
 
@@ -19,7 +41,16 @@ synth:
 	  || { echo "FAIL synth: CONFIG must be one of: $(SYNTH_CONFIGS)"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "FAIL synth: FLOW_HOME does not point to the ORFS flow folder"; exit 1; }
+ifeq ($(SYNTH_FLOW),units)
+	FLOW_HOME=$(FLOW_HOME) syn/synth_units.sh $(CONFIG) $(BUILD) $(JOBS) $(SYNTH_UNITS)
+else ifeq ($(SYNTH_FLOW),whole)
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config_$(CONFIG).mk) \
-	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) synth synth-report
+	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) $(SYNTH_HIER_ARGS) synth synth-report
 	@grep -E '^ +[0-9.]+ +[0-9.E+-]* *cells$$|Chip area' $(SYNTH_REPORTS)/synth_stat.txt | tail -n 2
 	@grep -E '^(tns max|wns max|worst slack max) ' $(SYNTH_REPORTS)/1_Post_synthesis.rpt
+ifeq ($(HIER),1)
+	@syn/hier_table.py $(SYNTH_REPORTS)/synth_stat.txt
+endif
+else
+	@echo "FAIL synth: SYNTH_FLOW must be whole or units"; exit 1
+endif
