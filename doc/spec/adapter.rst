@@ -76,8 +76,7 @@ field). The adapter sends a NOP in a transmit slot where no payload flit goes ou
 offered, retry buffer full, PM drain), when:
 
 * a nak is pending (sent at the first such slot), or
-* an ack is pending, meaning ``rx_last_good`` differs from the last ack value sent, and has been for
-  ``TMR_ACK_INTERVAL`` cycles, or
+* an ack is pending (TR10) and has been for ``TMR_ACK_INTERVAL`` cycles, or
 * the LSM drains for power management and an ack is pending (sent at once).
 
 A replayed flit carries acks like a new one, so no NOP is needed during a replay.
@@ -185,7 +184,8 @@ discarded (no further error, the receiver is already in NAK_SENT or waits for th
 * ``d = 0``: accept. Deliver on the FDI, ``rx_expected`` increments, the state becomes NORMAL (nak
   timer stops), an ack is pending.
 * ``1 <= d <= 127``: sequence gap. Discard; it is a flit error for TR9 (``ERR_SEQ_GAP``).
-* ``128 <= d <= 255``: duplicate (already accepted). Discard silently; count as a duplicate.
+* ``128 <= d <= 255``: duplicate (already accepted). Discard silently; count as a duplicate; an
+  ack is pending again (TR10).
 
 TR9. **Nak.** On a flit error (RF1) or a sequence gap while NORMAL: the state becomes NAK_SENT, a
 nak of ``rx_last_good`` is pending (sent once, TF3/TF4/TF5; ``CNT_NAK_TX``), and the nak timer
@@ -194,9 +194,20 @@ numbered ``rx_last_good + 1`` is discarded. On nak timer expiry while NAK_SENT t
 again and the timer restarts; consecutive expiries count toward escalation like replays (TR7), so a
 receiver whose naks are lost also asks for a retrain.
 
-TR10. **Ack pending.** After an accept, ``rx_last_good`` is sent in the next flit's ack field (F256)
-or as soon as TF4 allows (F68), or in a NOP after ``TMR_ACK_INTERVAL`` cycles (TF5). Acks coalesce:
-only the latest value is sent.
+TR10. **Ack pending.** An ack is pending while ``rx_last_good`` differs from the last ack value
+sent, and also after the receiver drops a duplicate (TR8) and after each return to ACTIVE (TR12),
+until the next ack is sent. A pending ack is sent as ``rx_last_good`` in the next flit's ack field
+(F256) or as soon as TF4 allows (F68), or in a NOP after ``TMR_ACK_INTERVAL`` cycles (TF5). Acks
+coalesce: only the latest value is sent.
+
+**Lost final ack.** Acks are not acknowledged, so the ack that covers the partner's last flits can
+be lost (a corrupted NOP, or a flit lost in a retrain) while the receiver has nothing more to send;
+by the first rule alone it would never be sent again. The partner then has flits outstanding and
+replays them on its replay timer (TR7); the receiver drops the replayed flits as duplicates, which
+makes the ack pending again, and the repeated ack ends the partner's replay. Without this rule the
+partner's replays would escalate to a retrain and then to LINKERROR on a working link. The same
+holds after a retrain: the return to ACTIVE makes the ack pending, so a partner that lost the ack
+on the wire learns it without a replay.
 
 Retrain, power management and link down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -85,7 +85,7 @@ the one fixed for the unit, no port was added.
    * - ``class_weight[4][8]``
      - in
      - weights of REQ, RSP, STRM (``ARB_WEIGHT``); the CRED weight has no effect (rule P2)
-   * - ``partial_timeout[16]``
+   * - ``partial_timeout[24]``
      - in
      - cycles a partly filled flit waits after the last message was taken; 0 = at once
    * - ``evt_flit_sent``
@@ -257,7 +257,8 @@ flag for a credit return, and per class whether one or two messages end in it.
    * - 5: partly filled flit only when nothing waits and the timeout has passed, or a rule forces it
      - the tail flit is closed (``close_now``) only when it is partly filled, no input is valid and
        ``partial_timeout`` cycles have passed since the last message was taken (idle counter,
-       saturating at 65535). Otherwise PAD appears only through rules 1 to 3 above, and through
+       24 bits, the width of ``TMR_PARTIAL_FLIT``, saturating at its largest value). Otherwise PAD
+       appears only through rules 1 to 3 above, and through
        rules 2 and 3 only when no waiting message of another class could be placed without it
        (arbitration by eligibility), except for a credit return kept out by rule 3. Messages are
        appended back to back; there is no PAD inside a message.
@@ -368,8 +369,6 @@ Known limitations
   eligible the grant order deviates from the plain weighted round robin. The balances saturate at
   +-7 places; a place passed on beyond that is not repaid.
 * F68 on the 256-byte FDI takes one message per cycle.
-* ``partial_timeout`` is 16 bits wide (the port list of the unit); ``TMR_PARTIAL_FLIT`` has 24
-  bits.
 * Weights apply to the first place only (the second place with CRED); with two free places per
   cycle and two requesting classes both are served each cycle regardless of weight.
 

@@ -131,6 +131,9 @@ interface dnb_tb_afe_if (
   longint sb_words[MAX_MODULES] = '{default: 0};  // sideband words delivered
   int bit_errors = 0;  // random mainband bit errors injected
   int word_errors = 0;  // directed mainband word errors applied
+  // Valid-lane word of module 0 sent with the strobe the last directed word error was applied to
+  // (VALID_IDLE 16'h0000: the strobe carried no data).
+  logic [15:0] last_word_err_valid = 16'h0000;
   int sb_errors = 0;  // sideband errors injected (random and directed)
   int sb_slips = 0;  // sideband elastic buffer under- or overflows
   int relock_requests = 0;

@@ -193,6 +193,7 @@ module dnb_afe_lane_channel #(
               knobs.word_err_lane[k] < RX_LT) begin
             pre[knobs.word_err_lane[k]] ^= knobs.word_err_mask[k];
             knobs.word_errors++;
+            knobs.last_word_err_valid = pre[RX_NL];
           end
           knobs.word_err_armed[k] = 1'b0;
         end

@@ -15,6 +15,12 @@ package dnb_tests_pkg;
   `include "dv/tests/top/bringup_rfctl/dnb_bringup_rfctl_test.svh"
   `include "dv/tests/top/wr_random_both/dnb_wr_random_both_test.svh"
   `include "dv/tests/top/wr_4k_throughput/dnb_wr_4k_throughput_test.svh"
+  `include "dv/tests/top/f68_wr_rfctl/dnb_f68_wr_rfctl_test.svh"
+  `include "dv/tests/top/raw_wr_rfctl/dnb_raw_wr_rfctl_test.svh"
+  `include "dv/tests/top/f68_wr_bbdfe/dnb_f68_wr_bbdfe_test.svh"
+  `include "dv/tests/top/err_random_f68/dnb_err_random_f68_test.svh"
+  `include "dv/tests/top/err_random_f256/dnb_err_random_f256_test.svh"
+  `include "dv/tests/top/err_cost_f256/dnb_err_cost_f256_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -37,6 +43,30 @@ package dnb_tests_pkg;
         dnb_wr_4k_throughput_test t = new();
         test = t;
       end
+      "f68_wr_rfctl": begin
+        dnb_f68_wr_rfctl_test t = new();
+        test = t;
+      end
+      "raw_wr_rfctl": begin
+        dnb_raw_wr_rfctl_test t = new();
+        test = t;
+      end
+      "f68_wr_bbdfe": begin
+        dnb_f68_wr_bbdfe_test t = new();
+        test = t;
+      end
+      "err_random_f68": begin
+        dnb_err_random_f68_test t = new();
+        test = t;
+      end
+      "err_random_f256": begin
+        dnb_err_random_f256_test t = new();
+        test = t;
+      end
+      "err_cost_f256": begin
+        dnb_err_cost_f256_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -44,7 +74,10 @@ package dnb_tests_pkg;
 
   // Names known to create(), for the message on an unknown name.
   function automatic string names();
-    return "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput";
+    return {
+      "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput",
+      " f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68 err_random_f256"
+    };
   endfunction
 
 endpackage

@@ -27,35 +27,35 @@ module dnb_flit_pack_place #(
     localparam int NCLS = dnb_pkg::NUM_CLASSES
 ) (
     // Clock and reset
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
     // Control: run low flushes the state to empty
-    input  logic                        run,
-    input  logic                        is_f256,
-    input  logic                        is_f68,
-    input  logic [    15:0]             partial_timeout,
+    input logic run,
+    input logic is_f256,
+    input logic is_f68,
+    input logic [dnb_reg_pkg::TIMER_W-1:0] partial_timeout,
     // Offered messages and the arbitration result of this cycle
-    input  logic [NCLS-1:0][ LEN_W-1:0] num_units,
-    input  logic                        any_valid,
-    input  logic                        take,             // first message taken
-    input  logic                        dual,             // second message taken too
-    input  logic [NCLS-1:0]             sel0,             // class of the first message, one-hot
-    input  logic [NCLS-1:0]             sel1,             // class of the second message, one-hot
+    input logic [NCLS-1:0][LEN_W-1:0] num_units,
+    input logic any_valid,
+    input logic take,  // first message taken
+    input logic dual,  // second message taken too
+    input logic [NCLS-1:0] sel0,  // class of the first message, one-hot
+    input logic [NCLS-1:0] sel1,  // class of the second message, one-hot
     // Head of the unit buffer (next flit to cut)
-    input  logic [FA_W-1:0]             head_fa,
+    input logic [FA_W-1:0] head_fa,
     // Status toward the arbiter
-    output logic [NCLS-1:0]             first_ok,         // as first message: needs no PAD
-    output logic [NCLS-1:0]             second_ok,        // as second message: cannot need one
-    output logic                        hdr_room2,        // two more headers fit the tail flit
-    output logic                        space_single,
-    output logic                        space_dual,
+    output logic [NCLS-1:0] first_ok,  // as first message: needs no PAD
+    output logic [NCLS-1:0] second_ok,  // as second message: cannot need one
+    output logic hdr_room2,  // two more headers fit the tail flit
+    output logic space_single,
+    output logic space_dual,
     // Tail and partial-flit close toward the unit buffer
-    output logic [FA_W-1:0]             tail_fa,
-    output logic                        close_now,
+    output logic [FA_W-1:0] tail_fa,
+    output logic close_now,
     // Placement of the first and second message
-    output logic [     1:0][SLOT_W-1:0] place_slot,
-    output logic [     1:0][ OFF_W-1:0] place_start,
-    output logic [     1:0][EDGE_W-1:0] place_end
+    output logic [1:0][SLOT_W-1:0] place_slot,
+    output logic [1:0][OFF_W-1:0] place_start,
+    output logic [1:0][EDGE_W-1:0] place_end
 );
 
   import dnb_pkg::*;
@@ -134,16 +134,16 @@ module dnb_flit_pack_place #(
   // State
   // -----------------------------------------------------------------------------------------
 
-  logic  [ FA_W-1:0] tail_fa_q;
-  logic  [OFF_W-1:0] off_q;
-  logic  [      1:0] hdrs_q;
-  logic              cred_q;
-  logic  [ NCLS-1:0] end1_q;
-  logic  [ NCLS-1:0] end2_q;
-  logic  [     15:0] idle_q;
-  tail_t             cur;
-  tail_t             nxt;
-  logic              partial;
+  logic  [                FA_W-1:0] tail_fa_q;
+  logic  [               OFF_W-1:0] off_q;
+  logic  [                     1:0] hdrs_q;
+  logic                             cred_q;
+  logic  [                NCLS-1:0] end1_q;
+  logic  [                NCLS-1:0] end2_q;
+  logic  [dnb_reg_pkg::TIMER_W-1:0] idle_q;
+  tail_t                            cur;
+  tail_t                            nxt;
+  logic                             partial;
 
   always_comb begin
     cur.off  = off_q;
@@ -469,7 +469,7 @@ module dnb_flit_pack_place #(
   end
 
   logic [FA_W-1:0] tail_fa_d;
-  logic [    15:0] idle_d;
+  logic [dnb_reg_pkg::TIMER_W-1:0] idle_d;
 
   always_comb begin
     tail_fa_d = run ? tail_plus[nxt.adv] : '0;
@@ -478,8 +478,8 @@ module dnb_flit_pack_place #(
   always_comb begin
     if (!run || take) begin
       idle_d = '0;
-    end else if (idle_q != 16'hFFFF) begin
-      idle_d = idle_q + 16'd1;
+    end else if (idle_q != '1) begin
+      idle_d = idle_q + 1'b1;
     end else begin
       idle_d = idle_q;
     end

@@ -20,24 +20,24 @@ module dnb_flit_packer #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
     // Clock and reset
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
     // Messages in, one interface per class (credit already consumed by the TX bridge)
-           dnb_msg_if.dst                  req_msg,
-           dnb_msg_if.dst                  rsp_msg,
-           dnb_msg_if.dst                  strm_msg,
-           dnb_msg_if.dst                  cred_msg,
+           dnb_msg_if.dst                                      req_msg,
+           dnb_msg_if.dst                                      rsp_msg,
+           dnb_msg_if.dst                                      strm_msg,
+           dnb_msg_if.dst                                      cred_msg,
     // Flit payloads out
-           dnb_fdi_if.proto_tx             fdi,
+           dnb_fdi_if.proto_tx                                 fdi,
     // Control
-    input  dnb_pkg::flit_fmt_e             flit_fmt,
-    input  logic                           link_up,
-    input  logic                           stack_id,
-    input  logic               [ 3:0][7:0] class_weight,
-    input  logic               [15:0]      partial_timeout,
+    input  dnb_pkg::flit_fmt_e                                 flit_fmt,
+    input  logic                                               link_up,
+    input  logic                                               stack_id,
+    input  logic               [                     3:0][7:0] class_weight,
+    input  logic               [dnb_reg_pkg::TIMER_W-1:0]      partial_timeout,
     // Events
-    output logic                           evt_flit_sent,
-    output logic                           evt_partial_flit
+    output logic                                               evt_flit_sent,
+    output logic                                               evt_partial_flit
 );
 
   import dnb_pkg::*;

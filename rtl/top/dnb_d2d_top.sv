@@ -199,7 +199,6 @@ module dnb_d2d_top #(
     $error("dnb_d2d_top: configuration not supported by the PHY (dnb_phy_pkg::phy_cfg_error)");
   end
 
-  localparam int PARTIAL_TIMEOUT_W = 16;  // timeout field width of the flit packer
 
   // ---------------------------------------------------------------------------------------------
   // Resets: one synchronizer per domain, and crossing resets per pair of domains
@@ -316,7 +315,7 @@ module dnb_d2d_top #(
   logic                                                       mbox_done;
   dnb_reg_pkg::mbox_rsp_t                                     mbox_rsp;
   logic                         [dnb_reg_pkg::LANE_ERR_W-1:0] lane_err_count;
-  logic                         [      PARTIAL_TIMEOUT_W-1:0] partial_timeout;
+  logic                         [   dnb_reg_pkg::TIMER_W-1:0] partial_timeout;
 
   // Unit events
   logic                                                       txb_credit_error;
@@ -513,9 +512,8 @@ module dnb_d2d_top #(
   // ---------------------------------------------------------------------------------------------
   // Flit packer and unpacker
   // ---------------------------------------------------------------------------------------------
-  // The packer's timeout field is narrower than the register: larger values saturate.
-  assign partial_timeout = (ctrl.proto.partial_flit_timeout >= (1 << PARTIAL_TIMEOUT_W)) ? '1 :
-      ctrl.proto.partial_flit_timeout[PARTIAL_TIMEOUT_W-1:0];
+  // The packer takes the whole timer register.
+  assign partial_timeout = ctrl.proto.partial_flit_timeout;
 
   dnb_flit_packer #(
       .CFG(CFG)

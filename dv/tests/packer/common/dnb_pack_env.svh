@@ -81,7 +81,7 @@ class dnb_pack_env;
     end
     vif.link_up         = link_req;
     cfg.partial_timeout = timeout_req;
-    vif.partial_timeout = unsigned'(16'(timeout_req));
+    vif.partial_timeout = unsigned'(dnb_reg_pkg::TIMER_W'(timeout_req));
     for (int c = 0; c < 3; c++) begin
       cfg.weight[c]       = weight_req[c];
       vif.class_weight[c] = unsigned'(8'(weight_req[c]));
