@@ -132,3 +132,32 @@ bind dnb_d2d_top dnb_fdi_checker #(
     .flit_fmt(u_link.flit_fmt),
     .partner_stack_id(u_link.partner_stack_id)
 );
+
+// The adapter checker on every dnb_adapter: order across the link, retry buffer occupancy,
+// power-management entry and LINKMGMT acceptance (dv/assertions/dnb_adapter_sva.sv).
+bind dnb_adapter dnb_adapter_sva #(
+    .CFG(CFG)
+) u_adapter_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flit_fmt(flit_fmt),
+    .link_reset(link_reset),
+    .lsm_state(adapter_status.lsm_state),
+    .phase(u_lsm.phase_q),
+    .lp_valid(fdi.lp_valid),
+    .pl_trdy(fdi.pl_trdy),
+    .lp_data(fdi.lp_data),
+    .lp_proto_id(fdi.lp_proto_id),
+    .lp_stack_id(fdi.lp_stack_id),
+    .pl_valid(fdi.pl_valid),
+    .pl_data(fdi.pl_data),
+    .pl_proto_id(fdi.pl_proto_id),
+    .pl_stack_id(fdi.pl_stack_id),
+    .retry_empty(retry_empty),
+    .rx_all_acked(rx_all_acked),
+    .una(u_retry.u_tx_ctrl.una_q),
+    .sb_rx_valid(sb_linkmgmt.rx_valid),
+    .sb_rx_ready(sb_linkmgmt.rx_ready),
+    .sb_rx_hdr(sb_linkmgmt.rx_msg.hdr),
+    .evt_stale_msg(evt_stale_msg)
+);

@@ -1,0 +1,46 @@
+// dnb_adapter_sva_pkg: records shared by the dnb_adapter_sva instances of the two dies. Each
+// instance claims a slot at time zero; per slot and beat number (modulo 256, the sequence space)
+// it keeps the signature of the FDI beat taken under that number and whether it is valid. The
+// partner's instance compares its deliveries against them. The retry window (at most 128 flits)
+// keeps a record alive until the partner has delivered its beat.
+package dnb_adapter_sva_pkg;
+
+  localparam int MAX_SLOTS = 2;
+  localparam int NUM_SEQ = 256;
+
+  int slots = 0;
+  logic [31:0] sig[MAX_SLOTS][NUM_SEQ];
+  bit sig_valid[MAX_SLOTS][NUM_SEQ];
+
+  // A new slot, or -1 when more adapters than MAX_SLOTS are bound.
+  function automatic int claim();
+    int s;
+    s = slots;
+    slots++;
+    if (s >= MAX_SLOTS) return -1;
+    for (int k = 0; k < NUM_SEQ; k++) sig_valid[s][k] = 1'b0;
+    return s;
+  endfunction
+
+  // The cross-die check runs only with exactly two adapters (the two-die testbench).
+  function automatic bit paired();
+    return slots == MAX_SLOTS;
+  endfunction
+
+  function automatic void record(int s, int num, logic [31:0] value);
+    sig[s][num%NUM_SEQ] = value;
+    sig_valid[s][num%NUM_SEQ] = 1'b1;
+  endfunction
+
+  function automatic void drop_all(int s);
+    for (int k = 0; k < NUM_SEQ; k++) sig_valid[s][k] = 1'b0;
+  endfunction
+
+  // A delivery matches when the sender's record of that number holds the same signature; a
+  // record dropped by the sender's link reset is not checked.
+  function automatic bit sig_equal(int s, int num, logic [31:0] value);
+    if (!sig_valid[s][num%NUM_SEQ]) return 1'b1;
+    return sig[s][num%NUM_SEQ] == value;
+  endfunction
+
+endpackage
