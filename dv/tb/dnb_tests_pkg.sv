@@ -21,6 +21,9 @@ package dnb_tests_pkg;
   `include "dv/tests/top/err_random_f68/dnb_err_random_f68_test.svh"
   `include "dv/tests/top/err_random_f256/dnb_err_random_f256_test.svh"
   `include "dv/tests/top/err_cost_f256/dnb_err_cost_f256_test.svh"
+  `include "dv/tests/top/err_directed_f68/dnb_err_directed_f68_test.svh"
+  `include "dv/tests/top/err_final_ack_f68/dnb_err_final_ack_f68_test.svh"
+  `include "dv/tests/top/err_escalate_f68/dnb_err_escalate_f68_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -67,6 +70,18 @@ package dnb_tests_pkg;
         dnb_err_cost_f256_test t = new();
         test = t;
       end
+      "err_directed_f68": begin
+        dnb_err_directed_f68_test t = new();
+        test = t;
+      end
+      "err_final_ack_f68": begin
+        dnb_err_final_ack_f68_test t = new();
+        test = t;
+      end
+      "err_escalate_f68": begin
+        dnb_err_escalate_f68_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -76,7 +91,8 @@ package dnb_tests_pkg;
   function automatic string names();
     return {
       "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput",
-      " f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68 err_random_f256"
+      " f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68 err_random_f256 err_cost_f256",
+      " err_directed_f68 err_final_ack_f68 err_escalate_f68"
     };
   endfunction
 

@@ -6,6 +6,10 @@
 //   LSM closes the stream (stop at a flit boundary), and the position is not a multiple of G, a PDS
 //   flit, pads the word with zeros (free granules are kept zero) and sends whole zero words up to
 //   the next multiple of G; the next flit starts there. restart returns the stream to offset 0.
+//   Where the partner's RDI word is wider (G above the word), the logical PHY sends a zero word in
+//   place of a missing one inside a block; the gearbox counts such a word in the stream position,
+//   so that the next PDS fill still ends at a multiple of G (the flit it split is a flit error at
+//   the partner, which RESYNC and the replay recover).
 // Latency: a flit that completes a word in cycle t is offered on the RDI in cycle t+1.
 // Handshakes: flit_valid/flit_ready (flit_ready from registers and the flit's replay flag, never
 //   from pl_trdy); RDI lp_valid/pl_trdy, lp_valid and lp_data from registers.
@@ -58,6 +62,7 @@ module dnb_gearbox_f68_tx #(
   localparam logic [CNT_W-1:0] ROOM_MAX = CNT_W'(STORE_GRANS - F68_GRANS);
   localparam logic [G_POS_W-1:0] FLIT_POS = G_POS_W'(F68_GRANS);
   localparam logic [G_POS_W:0] WORD_MASK_POS = (G_POS_W + 1)'(WORD_GRANS - 1);
+  localparam logic [G_POS_W-1:0] WORD_POS = G_POS_W'(WORD_GRANS);
   localparam logic [HEAD_W-1:0] HEAD_ONE = HEAD_W'(1);
   localparam logic [ZERO_W-1:0] ZERO_ONE = ZERO_W'(1);
   localparam logic [F68_W-1:0] PDS_FLIT = pds_flit();
@@ -76,40 +81,44 @@ module dnb_gearbox_f68_tx #(
   end
 
   // Control state
-  logic [      CNT_W-1:0] count_q;  // granules stored, head word first
-  logic [     HEAD_W-1:0] head_q;  // word of the store that goes out next
-  logic [      IDX_W-1:0] tail_q;  // granule where the next flit is written
-  logic [    G_POS_W-1:0] pos_q;  // stream position modulo the widest G
-  logic [     ZERO_W-1:0] zero_q;  // zero words still to send after the store drains
-  logic                   evt_pds_q;
-  logic [    PAUSE_W-1:0] starve_q;  // cycles the stream has waited for a flit
-  logic [      CNT_W-1:0] count_d;
-  logic [     HEAD_W-1:0] head_d;
-  logic [      IDX_W-1:0] tail_d;
-  logic [    G_POS_W-1:0] pos_d;
-  logic [     ZERO_W-1:0] zero_d;
+  logic [CNT_W-1:0] count_q;  // granules stored, head word first
+  logic [HEAD_W-1:0] head_q;  // word of the store that goes out next
+  logic [IDX_W-1:0] tail_q;  // granule where the next flit is written
+  logic [G_POS_W-1:0] pos_q;  // stream position modulo the widest G
+  logic [ZERO_W-1:0] zero_q;  // zero words still to send after the store drains
+  logic evt_pds_q;
+  logic [PAUSE_W-1:0] starve_q;  // cycles the stream has waited for a flit
+  logic [CNT_W-1:0] count_d;
+  logic [HEAD_W-1:0] head_d;
+  logic [IDX_W-1:0] tail_d;
+  logic [G_POS_W-1:0] pos_d;
+  logic [ZERO_W-1:0] zero_d;
+  logic [G_POS_W-1:0] wire_q;  // stream position of the next word on the wire, modulo the widest G
+  logic [G_POS_W-1:0] wire_d;
 
   // Datapath: the granule store (granule g in bits [32g+31:32g]); free granules hold zero
-  logic [    STORE_W-1:0] store_q;
+  logic [STORE_W-1:0] store_q;
 
-  logic [    G_POS_W-1:0] gmask;
-  logic                   aligned;
-  logic                   room;
-  logic                   word_ready;
-  logic                   zero_out;
-  logic                   pop_word;
-  logic                   pop_zero;
-  logic                   write_ok;
-  logic                   starved;
-  logic                   paused;
-  logic                   want_pds;
-  logic                   take;
-  logic                   wr_en;
-  logic [      F68_W-1:0] wr_flit;
-  logic [    STORE_W-1:0] wr_rot;
+  logic [G_POS_W-1:0] gmask;
+  logic aligned;
+  logic room;
+  logic word_ready;
+  logic zero_out;
+  logic pop_word;
+  logic pop_zero;
+  logic write_ok;
+  logic starved;
+  logic paused;
+  logic want_pds;
+  logic take;
+  logic wr_en;
+  logic [F68_W-1:0] wr_flit;
+  logic [STORE_W-1:0] wr_rot;
   logic [STORE_GRANS-1:0] wr_mask;
-  logic [      CNT_W-1:0] count_sum;
-  logic [     ZERO_W-1:0] fill_words;
+  logic [CNT_W-1:0] count_sum;
+  logic [ZERO_W-1:0] fill_words;
+  logic [ZERO_W-1:0] fill_words_ins;
+  logic inserted;
 
   // -------------------------------------------------------------------------------------------
   // Stream position, room and the slot decision (TG2)
@@ -140,6 +149,16 @@ module dnb_gearbox_f68_tx #(
   assign lp_valid = !restart && (word_ready || zero_out);
   assign pop_word = lp_valid && pl_trdy && word_ready;
   assign pop_zero = lp_valid && pl_trdy && !word_ready;
+
+  // A word slot of the PHY without lp_valid inside a block: the PHY sends a zero word there
+  // (chapter "Logical PHY", blocks). It only occurs where G is wider than the word.
+  assign inserted = pl_trdy && !lp_valid && !restart && ((wire_q & gmask) != '0);
+
+  always_comb begin
+    wire_d = wire_q;
+    if ((lp_valid && pl_trdy) || inserted) wire_d = wire_q + WORD_POS;
+    if (restart) wire_d = '0;
+  end
 
   always_comb begin
     lp_data = '0;
@@ -172,15 +191,20 @@ module dnb_gearbox_f68_tx #(
   // -------------------------------------------------------------------------------------------
 
   // Zero words after a PDS: from the word boundary that ends the PDS's word to the next G.
-  always_comb begin
+  function automatic logic [ZERO_W-1:0] fill_after(logic [G_POS_W-1:0] pds_pos,
+                                                   logic [G_POS_W-1:0] mask);
     logic [G_POS_W-1:0] after;
     logic [  G_POS_W:0] rounded;
     logic [  G_POS_W:0] span;
-    after      = (pos_q + FLIT_POS) & gmask;
-    rounded    = ({1'b0, after} + WORD_MASK_POS) & ~WORD_MASK_POS;
-    span       = {1'b0, gmask} + 1'b1 - rounded;
-    fill_words = (after == '0) ? '0 : ZERO_W'(span >> WORD_SHIFT);
-  end
+    after   = (pds_pos + FLIT_POS) & mask;
+    rounded = ({1'b0, after} + WORD_MASK_POS) & ~WORD_MASK_POS;
+    span    = {1'b0, mask} + 1'b1 - rounded;
+    return (after == '0) ? '0 : ZERO_W'(span >> WORD_SHIFT);
+  endfunction
+
+  // A zero word inserted in the same cycle goes out before the PDS and moves it one word on.
+  assign fill_words     = fill_after(pos_q, gmask);
+  assign fill_words_ins = fill_after(pos_q + WORD_POS, gmask);
 
   always_comb begin
     count_sum = count_q + (wr_en ? FLIT_CNT : '0) - (pop_word ? WORD_CNT : '0);
@@ -202,9 +226,11 @@ module dnb_gearbox_f68_tx #(
     zero_d = zero_q;
     if (want_pds) begin
       pos_d  = '0;
-      zero_d = fill_words;
+      zero_d = inserted ? fill_words_ins : fill_words;
     end else if (take) begin
-      pos_d = pos_q + FLIT_POS;
+      pos_d = pos_q + FLIT_POS + (inserted ? WORD_POS : '0);
+    end else if (inserted) begin
+      pos_d = pos_q + WORD_POS;
     end
     if (pop_zero) begin
       zero_d = zero_q - ZERO_ONE;
@@ -228,6 +254,7 @@ module dnb_gearbox_f68_tx #(
       tail_q    <= '0;
       pos_q     <= '0;
       zero_q    <= '0;
+      wire_q    <= '0;
       evt_pds_q <= 1'b0;
       starve_q  <= '0;
     end else begin
@@ -236,6 +263,7 @@ module dnb_gearbox_f68_tx #(
       tail_q    <= tail_d;
       pos_q     <= pos_d;
       zero_q    <= zero_d;
+      wire_q    <= wire_d;
       evt_pds_q <= want_pds;
       if (!starved || want_pds || aligned || restart) begin
         starve_q <= '0;
