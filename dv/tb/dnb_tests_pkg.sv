@@ -31,6 +31,15 @@ package dnb_tests_pkg;
   `include "dv/tests/top/aclk_reset_traffic/dnb_aclk_reset_traffic_test.svh"
   `include "dv/tests/top/aclk_reset_traffic_rfctl/dnb_aclk_reset_traffic_rfctl_test.svh"
   `include "dv/tests/top/perf_stream/dnb_perf_stream_test.svh"
+  `include "dv/tests/top/f68_wr_rfctl/dnb_f68_wr_rfctl_test.svh"
+  `include "dv/tests/top/raw_wr_rfctl/dnb_raw_wr_rfctl_test.svh"
+  `include "dv/tests/top/f68_wr_bbdfe/dnb_f68_wr_bbdfe_test.svh"
+  `include "dv/tests/top/err_random_f68/dnb_err_random_f68_test.svh"
+  `include "dv/tests/top/err_random_f256/dnb_err_random_f256_test.svh"
+  `include "dv/tests/top/err_cost_f256/dnb_err_cost_f256_test.svh"
+  `include "dv/tests/top/err_directed_f68/dnb_err_directed_f68_test.svh"
+  `include "dv/tests/top/err_final_ack_f68/dnb_err_final_ack_f68_test.svh"
+  `include "dv/tests/top/err_escalate_f68/dnb_err_escalate_f68_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -111,6 +120,40 @@ package dnb_tests_pkg;
       end
       "perf_stream": begin
         dnb_perf_stream_test t = new();
+      "f68_wr_rfctl": begin
+        dnb_f68_wr_rfctl_test t = new();
+        test = t;
+      end
+      "raw_wr_rfctl": begin
+        dnb_raw_wr_rfctl_test t = new();
+        test = t;
+      end
+      "f68_wr_bbdfe": begin
+        dnb_f68_wr_bbdfe_test t = new();
+        test = t;
+      end
+      "err_random_f68": begin
+        dnb_err_random_f68_test t = new();
+        test = t;
+      end
+      "err_random_f256": begin
+        dnb_err_random_f256_test t = new();
+        test = t;
+      end
+      "err_cost_f256": begin
+        dnb_err_cost_f256_test t = new();
+        test = t;
+      end
+      "err_directed_f68": begin
+        dnb_err_directed_f68_test t = new();
+        test = t;
+      end
+      "err_final_ack_f68": begin
+        dnb_err_final_ack_f68_test t = new();
+        test = t;
+      end
+      "err_escalate_f68": begin
+        dnb_err_escalate_f68_test t = new();
         test = t;
       end
       default: test = null;
@@ -125,7 +168,9 @@ package dnb_tests_pkg;
       " rd_random_both rd_random_both_rfctl mixed_both mixed_both_rfctl strm_tdest strm_tdest_rfctl"
           ,
       " linkdrop_wr linkdrop_wr_rfctl linkdrop_rd linkdrop_rd_rfctl retrain_traffic",
-      " retrain_traffic_rfctl aclk_reset_traffic aclk_reset_traffic_rfctl perf_stream"
+      " retrain_traffic_rfctl aclk_reset_traffic aclk_reset_traffic_rfctl perf_stream",
+      " f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68 err_random_f256 err_cost_f256",
+      " err_directed_f68 err_final_ack_f68 err_escalate_f68"
     };
   endfunction
 
