@@ -411,6 +411,7 @@
 #define DNB_REG_FERR_TIME_HI 0x50Cu
 #define DNB_REG_FERR_CONTEXT 0x510u
 #define DNB_REG_FERR_STATE   0x514u
+#define DNB_REG_FERR_MORE_COUNT 0x518u /* errors after the captured one, saturating 16 bits */
 
 #define DNB_FERR_STATUS_VALID_SHIFT     0u
 #define DNB_FERR_STATUS_VALID_MASK      0x00000001u

@@ -355,6 +355,14 @@ and expected in the current phase (it is then popped and acted on).
      - send ``LM_ACTIVE_REQ``; restart the timers
      - RESET.ACTIVATE
    * - RESET.PARAM
+     - partner's REQ answered and the partner's ``LM_ACTIVE_REQ`` waits at the head (implied
+       ``LM_PARAM_RSP``)
+     - as the row before: the partner sends ``LM_ACTIVE_REQ`` only after it answered this die's
+       REQ, so the answer was sent; when it was dropped (sideband CRC), the resent REQ could never
+       be answered because the waiting ``LM_ACTIVE_REQ`` blocks the queue ahead of the new RSP.
+       The selection is this die's own (PX2), which the partner checked.
+     - RESET.ACTIVATE
+   * - RESET.PARAM
      - no common format, or RSP's format differs from the local choice
      - ``ERR_NO_COMMON_FORMAT``
      - LINKERROR
@@ -375,9 +383,14 @@ and expected in the current phase (it is then popped and acted on).
      - send ``LM_ACTIVE_RSP``
      - (stay)
    * - RESET.ACTIVATE
-     - partner's ACTIVE_REQ answered and own ``LM_ACTIVE_RSP`` received
+     - partner's ACTIVE_REQ answered and own ``LM_ACTIVE_RSP`` received, or a mainband RDI word
+       without framing error received (implied ``LM_ACTIVE_RSP``: the partner sends mainband words
+       only in ACTIVE, which it enters only after it answered this die's REQ; a dropped RSP would
+       otherwise never be resent, because ``LM_ACTIVE_REQ`` is stale in ACTIVE). A real
+       ``LM_ACTIVE_RSP`` arriving later in ACTIVE.RUN is then popped without counting it stale.
      - ``link_up = 1``; ``credits_load`` pulse with the partner's pools; ``flit_fmt``, ``raw_mode``,
-       ``width_mismatch`` set; ``lp_state_req = NOP``; ``IRQ_LINK_UP``
+       ``width_mismatch`` set; ``ERR_WIDTH_MISMATCH`` reported when ``width_mismatch`` is 1 (context
+       the partner's ``axi_data_w``); ``lp_state_req = NOP``; ``IRQ_LINK_UP``
      - ACTIVE.RUN
    * - ACTIVE.any
      - ``pl_stall_req`` or ``pl_state_sts = RETRAIN`` (PHY-initiated retrain), escalation (first,
@@ -426,7 +439,9 @@ and expected in the current phase (it is then popped and acted on).
      - send ``LM_PM_NAK``; ``ERR_PM_TIMEOUT``
      - ACTIVE.RUN
    * - L1.IDLE, L2.IDLE
-     - FDI ``lp_valid`` (pending traffic), or ``PM_REQ = NONE``, or ``LINK_CMD.RETRAIN``
+     - FDI ``lp_valid`` (pending traffic), or ``PM_REQ = NONE`` where this die's ``PM_REQ`` asked
+       for L1 or L2 (at entry or since), or ``LINK_CMD.RETRAIN``. A responder whose ``PM_REQ`` stayed
+       0 does not wake on it: it waits for traffic or the partner's ``LM_WAKE_REQ``.
      - send ``LM_WAKE_REQ``; ``lp_state_req = ACTIVE``
      - WAKE of the same state
    * - L1.IDLE, L2.IDLE
@@ -443,10 +458,20 @@ and expected in the current phase (it is then popped and acted on).
      - send ``LM_ACTIVE_REQ``; answer the partner's; no parameter exchange (pools, format and epoch
        are kept)
      - ACTIVE.RUN when both ACTIVE handshakes are done
-   * - L2.WAKE
+   * - L2.WAKE, L2's ACTIVE handshake
      - receive ``LM_PARAM_REQ`` (the partner lost its state)
-     - link down as in the LINKERROR row, then handle the REQ in RESET.PARAM
-     - RESET.PARAM
+     - link down without ``LM_LINKERROR``: retry state cleared (TR14), ``link_up = 0``; the REQ
+       stays at the head (early in RESET.TRAIN) and is answered in RESET.PARAM. No
+       ``LM_LINKERROR`` is sent because the partner is already in RESET.PARAM, and the message
+       would end the exchange it started; no error is reported (the partner's restart is not an
+       error of this die).
+     - RESET.TRAIN
+   * - L1.WAKE, L2.WAKE
+     - resend timer expires while this die's ``LM_WAKE_REQ`` is unanswered
+     - send ``LM_WAKE_REQ`` again, at most ``TMR_RESEND_LIMIT`` times (a request dropped for a bad
+       sideband CRC would otherwise cost a LINKERROR at ``TMR_LSM_TIMEOUT``; a duplicate is
+       answered again in WAKE and ACTIVE.RUN, and a duplicate ``LM_WAKE_RSP`` is stale)
+     - (stay)
    * - L1.WAKE, L2.WAKE
      - ``TMR_LSM_TIMEOUT`` expires
      - ``ERR_PM_TIMEOUT``
@@ -464,6 +489,8 @@ and expected in the current phase (it is then popped and acted on).
 While ``pl_state_sts = RETRAIN`` in RESET.PARAM or RESET.ACTIVATE the exchange pauses (no
 message is sent; the timers keep running). A PHY retrain in ACTIVE.PM_* abandons the PM entry.
 ``TMR_*`` values are the effective ones (test-length values while ``LINK_CTRL.TEST_TIMERS`` is set).
+A ``TMR_LSM_TIMEOUT`` or ``TMR_RESEND_TIMEOUT`` of 0 never expires (register map, "Timers"); the
+LINKERROR hold, a minimum time and not a timeout, is then 0 cycles.
 
 Sideband message acceptance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

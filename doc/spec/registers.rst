@@ -1161,12 +1161,21 @@ First-error capture
 -------------------
 
 The register block takes one error report per unit group each ``lclk`` cycle (adapter, logical
-PHY and LTSM, sideband controller, protocol layer: ``err_report_t``, index ``err_src_e``). When
-``FERR_STATUS.VALID`` is 0 and a report is valid, it captures the report (lowest source index if
-several are valid in one cycle), the value of the ``TIME`` counter, and the link state, and sets
-``VALID`` and ``IRQ_STATUS.FIRST_ERROR``. While ``VALID`` is 1 further errors only set ``MORE``.
-Writing 1 to ``VALID`` clears ``VALID`` and ``MORE`` and re-arms the capture; the other
-``FERR_*`` registers keep the last capture until the next one.
+PHY and LTSM, sideband controller, protocol layer: ``err_report_t``, index ``err_src_e``), and per
+group a coincidence flag (``err_coincident``) for a second report of the group in the same cycle:
+the logical PHY group has two reporting units (LTSM and logical PHY receive), so has the protocol
+group (TX and RX bridge). When ``FERR_STATUS.VALID`` is 0 and a report is valid, it captures one
+report with the value of the ``TIME`` counter and the link state, and sets ``VALID`` and
+``IRQ_STATUS.FIRST_ERROR``. The priority among reports of one cycle is fixed: adapter, LTSM,
+logical PHY receive, sideband controller, TX bridge, RX bridge (lowest source index first, and
+within a group the unit named first). Every other error of the capture cycle, and every error
+while ``VALID`` is 1, sets ``MORE`` (sticky) and adds one to ``FERR_MORE_COUNT``, so no error goes
+unnoticed. Writing 1 to ``VALID`` clears ``VALID``, ``MORE`` and ``FERR_MORE_COUNT`` and re-arms the
+capture; an error in the cycle of that write is captured (the set wins). Writing 1 to ``MORE`` alone
+clears ``MORE`` and the count unless an error adds to them in that cycle. The other ``FERR_*``
+registers keep the last capture until the next one. Within one unit, two sources that report in
+the same cycle give the report of lowest code (section "Register block interface records"); the
+other is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -1225,6 +1234,13 @@ Writing 1 to ``VALID`` clears ``VALID`` and ``MORE`` and re-arms the capture; th
      - 4:0, 10:8, 13:12, 17:16, 20
      - RO
      - ``LTSM_STATE``, ``LSM_STATE``, ``RATE``, ``FORMAT``, ``LINK_UP`` at the capture
+     - implemented
+   * - ``0x518``
+     - ``FERR_MORE_COUNT``
+     - 15:0
+     - RO
+     - ``COUNT``: errors after the captured one (and beside it in its cycle) since the capture was
+       last re-armed or ``MORE`` cleared; saturates at ``0xFFFF``
      - implemented
 
 All ``FERR_*`` fields reset to 0.
@@ -1657,9 +1673,13 @@ cycle per event:
 indexed by ``err_src_e`` (adapter, PHY, sideband, protocol). A unit with several error sources
 reports the one of lowest code when two coincide.
 
-``mbox_req_t`` (``write``, ``addr``, ``wdata``, ``strb``) with a valid/ready handshake from the
-register block to the sideband controller, and ``mbox_rsp_t`` (``status``: ``mbox_status_e``,
-``rdata``) with a one-cycle valid back.
+``mbox_req_t`` (``write``, ``addr``, ``wdata``, ``strb``) from the register block to the sideband
+controller with ``mbox_go``, a one-cycle start pulse: ``mbox_req`` is valid in the cycle of
+``mbox_go`` and held unchanged until the completion. ``mbox_rsp_t`` (``status``: ``mbox_status_e``,
+``rdata``) comes back with ``mbox_done``, a one-cycle pulse; ``mbox_rsp`` is valid in that cycle.
+There is no ready signal: one access is in flight at a time (``MBOX_STATUS.BUSY``), the register
+block raises ``mbox_go`` only while no access is in flight, and the sideband controller takes
+every ``mbox_go`` it receives while idle.
 
 Programming notes
 -----------------

@@ -293,11 +293,12 @@ module dnb_regs_sva (
   assert property (@(posedge clk) disable iff (!l_armed || !rst_n) (ferr_w1c_valid && !ferr_capture)
                    |=> (!ferr_status[F_VALID] && !ferr_status[F_MORE]));
 
+  // MORE rises for an error after the capture or beside it in the capture cycle.
   a_ferr_more_needs_valid :
   assert property (@(posedge clk) disable iff (!l_armed || !rst_n) $rose(
       ferr_status[F_MORE]
   ) |-> $past(
-      ferr_status[F_VALID]
+      ferr_status[F_VALID] || ferr_capture
   ));
 
   a_mbox_done_sets :

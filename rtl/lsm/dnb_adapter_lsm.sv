@@ -95,6 +95,7 @@ module dnb_adapter_lsm #(
   logic                         req_retrain_q;  // this die asks the PHY for RETRAIN
   logic                         phy_left_q;  // the PHY has left ACTIVE since the retrain began
   logic                         pm_stopped_q;  // PM_ENTER: transmitter stopped
+  logic                         pm_asked_q;  // L1/L2.IDLE: this die's PM_REQ asked for a state
   logic                         wake_sent_q;  // this die sent LM_WAKE_REQ
   logic                         wake_rsp_q;  // and received LM_WAKE_RSP
   logic                         le_send_q;  // LM_LINKERROR still to send
@@ -207,6 +208,7 @@ module dnb_adapter_lsm #(
 
   logic                       lsm_restart;
   logic                       lsm_expired;
+  logic                       lsm_elapsed;
   logic                       resend_restart;
   logic                       resend_expired;
   logic                       idle_reached;
@@ -240,6 +242,7 @@ module dnb_adapter_lsm #(
       .lsm_restart   (lsm_restart),
       .lsm_timeout   (lsm_timeout),
       .lsm_expired   (lsm_expired),
+      .lsm_elapsed   (lsm_elapsed),
       .resend_restart(resend_restart),
       .resend_timeout(resend_timeout),
       .resend_expired(resend_expired),
@@ -348,7 +351,9 @@ module dnb_adapter_lsm #(
   logic                          a_pm_exit;
 
   logic      [ERR_CONTEXT_W-1:0] state_ctx;
+  logic                          partner_width_differs;
   assign state_ctx = ERR_CONTEXT_W'(phase_state(phase_q));
+  assign partner_width_differs = phy_partner.valid && (phy_partner.axi_data_w != LOCAL_AXI_W);
 
   // The ACTIVE.any row: PHY stall or retrain, escalation, software retrain, partner's request.
   logic       retrain_go;
@@ -505,6 +510,12 @@ module dnb_adapter_lsm #(
           phase_d   = PH_RUN;
           a_implied = !own_act_q;
           a_pm_exit = (phase_q == PH_L2_ACTIVATE);
+          // PX4: the link comes up, and a protocol width mismatch is reported once per link up.
+          if ((phase_q == PH_ACTIVATE) && partner_width_differs) begin
+            perr      = 1'b1;
+            perr_code = ERR_WIDTH_MISMATCH;
+            perr_ctx  = ERR_CONTEXT_W'(phy_partner.axi_data_w);
+          end
         end else if (h_param_req) begin
           if (can_send && !paused) begin
             act_pop                  = 1'b1;
@@ -668,7 +679,7 @@ module dnb_adapter_lsm #(
             a_wake   = 1'b1;
             phase_d  = (phase_q == PH_L1_IDLE) ? PH_L1_WAKE : PH_L2_WAKE;
           end
-        end else if (fdi_lp_valid || (pm_ctrl == PM_REQ_NONE) || sw_retrain_q) begin
+        end else if (fdi_lp_valid || (pm_asked_q && (pm_ctrl == PM_REQ_NONE)) || sw_retrain_q) begin
           if (can_send) begin
             snd               = 1'b1;
             snd_code          = LM_WAKE_REQ;
@@ -723,7 +734,7 @@ module dnb_adapter_lsm #(
         if (h_linkerror) begin
           act_pop = 1'b1;
         end
-        if (lsm_expired &&
+        if (lsm_elapsed &&
             ((pl_state_sts == RDI_STS_RESET) || (pl_state_sts == RDI_STS_LINKERROR))) begin
           phase_d = PH_LE_FLUSH;
         end
@@ -842,6 +853,18 @@ module dnb_adapter_lsm #(
     end
   end
 
+  // "Setting PM_REQ to 0 starts the exit": only a die whose PM_REQ asked for a power state (at
+  // entry or while in it) wakes on PM_REQ = NONE; a responder whose PM_REQ stayed 0 waits for
+  // traffic, LINK_CMD.RETRAIN or the partner's LM_WAKE_REQ.
+  logic pm_asked_d;
+
+  always_comb begin
+    pm_asked_d = 1'b0;
+    if ((phase_d == PH_L1_IDLE) || (phase_d == PH_L2_IDLE)) begin
+      pm_asked_d = (pm_asked_q && (phase_q == phase_d)) || (pm_ctrl != PM_REQ_NONE);
+    end
+  end
+
   logic                  wake_sent_d;
   logic                  wake_rsp_d;
   logic                  le_send_d;
@@ -925,6 +948,7 @@ module dnb_adapter_lsm #(
       req_retrain_q    <= 1'b0;
       phy_left_q       <= 1'b0;
       pm_stopped_q     <= 1'b0;
+      pm_asked_q       <= 1'b0;
       wake_sent_q      <= 1'b0;
       wake_rsp_q       <= 1'b0;
       le_send_q        <= 1'b0;
@@ -954,6 +978,7 @@ module dnb_adapter_lsm #(
       req_retrain_q   <= req_retrain_d;
       phy_left_q      <= phy_left_d;
       pm_stopped_q    <= pm_stopped_d;
+      pm_asked_q      <= pm_asked_d;
       wake_sent_q     <= wake_sent_d;
       wake_rsp_q      <= wake_rsp_d;
       le_send_q       <= le_send_d;
@@ -968,7 +993,7 @@ module dnb_adapter_lsm #(
         gran_code_q <= param_gran_code;
       end
       if (enter && (phase_q == PH_ACTIVATE) && (phase_d == PH_RUN)) begin
-        width_mismatch_q <= phy_partner.valid && (phy_partner.axi_data_w != LOCAL_AXI_W);
+        width_mismatch_q <= partner_width_differs;
       end else if (!phase_up(phase_d)) begin
         width_mismatch_q <= 1'b0;
       end

@@ -3,7 +3,9 @@
 //   LINKERROR hold), the resend timer (TMR_RESEND_TIMEOUT) and the transmit idle counter that
 //   gates a power-management entry (PM_IDLE_CYCLES cycles without FDI lp_valid). Each counter
 //   restarts at 0 on its restart input and saturates; a timer has expired while its count is at
-//   least its timeout value.
+//   least its timeout value, and a timeout value of 0 never expires (register map, "Timers").
+//   lsm_elapsed is the handshake count compared without that exception, for the LINKERROR hold,
+//   which is a minimum time and not a timeout (0: no hold).
 // Latency: expired and idle_reached are registered comparisons of the counts (one cycle after
 //   the count reaches the value).
 // Handshakes: none.
@@ -15,6 +17,7 @@ module dnb_lsm_timers (
     input  logic                            lsm_restart,
     input  logic [dnb_reg_pkg::TIMER_W-1:0] lsm_timeout,
     output logic                            lsm_expired,
+    output logic                            lsm_elapsed,
     // Resend timer
     input  logic                            resend_restart,
     input  logic [dnb_reg_pkg::TIMER_W-1:0] resend_timeout,
@@ -36,6 +39,7 @@ module dnb_lsm_timers (
   logic [TIMER_W-1:0] resend_d;
   logic [ IDLE_W-1:0] idle_d;
   logic               lsm_expired_q;
+  logic               lsm_elapsed_q;
   logic               resend_expired_q;
   logic               idle_reached_q;
 
@@ -72,19 +76,22 @@ module dnb_lsm_timers (
       resend_q         <= '0;
       idle_q           <= '0;
       lsm_expired_q    <= 1'b0;
+      lsm_elapsed_q    <= 1'b0;
       resend_expired_q <= 1'b0;
       idle_reached_q   <= 1'b0;
     end else begin
-      lsm_q            <= lsm_d;
-      resend_q         <= resend_d;
-      idle_q           <= idle_d;
-      lsm_expired_q    <= !lsm_restart && (lsm_q >= lsm_timeout);
-      resend_expired_q <= !resend_restart && (resend_q >= resend_timeout);
-      idle_reached_q   <= idle_count && (idle_q == IDLE_MAX);
+      lsm_q <= lsm_d;
+      resend_q <= resend_d;
+      idle_q <= idle_d;
+      lsm_expired_q <= !lsm_restart && (lsm_timeout != '0) && (lsm_q >= lsm_timeout);
+      lsm_elapsed_q <= !lsm_restart && (lsm_q >= lsm_timeout);
+      resend_expired_q <= !resend_restart && (resend_timeout != '0) && (resend_q >= resend_timeout);
+      idle_reached_q <= idle_count && (idle_q == IDLE_MAX);
     end
   end
 
   assign lsm_expired    = lsm_expired_q;
+  assign lsm_elapsed    = lsm_elapsed_q;
   assign resend_expired = resend_expired_q;
   assign idle_reached   = idle_reached_q;
 

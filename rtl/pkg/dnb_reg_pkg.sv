@@ -132,6 +132,7 @@ package dnb_reg_pkg;
   localparam reg_addr_t ADDR_FERR_TIME_HI = 16'h050C;
   localparam reg_addr_t ADDR_FERR_CONTEXT = 16'h0510;
   localparam reg_addr_t ADDR_FERR_STATE = 16'h0514;
+  localparam reg_addr_t ADDR_FERR_MORE_COUNT = 16'h0518;
 
   // Interrupts (0x600)
   localparam reg_addr_t ADDR_IRQ_STATUS = 16'h0600;
@@ -427,6 +428,8 @@ package dnb_reg_pkg;
   // FERR_STATUS (W1C)
   localparam int FERR_STATUS_VALID_LSB = 0;
   localparam int FERR_STATUS_MORE_LSB = 1;
+  // FERR_MORE_COUNT (RO): errors after the captured one, saturating
+  localparam int FERR_MORE_COUNT_W = 16;
   // FERR_CODE (RO)
   localparam int FERR_CODE_CODE_LSB = 0;
   localparam int FERR_CODE_CODE_W = ERR_CODE_W;
@@ -558,6 +561,8 @@ package dnb_reg_pkg;
   } err_report_t;
 
   typedef err_report_t [NUM_ERR_SRC-1:0] err_reports_t;  // indexed by err_src_e
+  // One bit per source group (index err_src_e): a second report of the group in the same cycle
+  typedef logic [NUM_ERR_SRC-1:0] err_src_mask_t;
 
   // ---------------------------------------------------------------------------------------------
   // Register block to units: effective control values (test-length select already applied,
@@ -902,7 +907,8 @@ package dnb_reg_pkg;
       ADDR_LANE_SEL: return ACC_RW;
       ADDR_LANE_ERR: return ACC_RO;
       ADDR_FERR_STATUS: return ACC_W1C;
-      ADDR_FERR_CODE, ADDR_FERR_TIME_LO, ADDR_FERR_TIME_HI, ADDR_FERR_CONTEXT, ADDR_FERR_STATE:
+      ADDR_FERR_CODE, ADDR_FERR_TIME_LO, ADDR_FERR_TIME_HI, ADDR_FERR_CONTEXT, ADDR_FERR_STATE,
+          ADDR_FERR_MORE_COUNT:
       return ACC_RO;
       ADDR_IRQ_STATUS: return ACC_W1C;
       ADDR_IRQ_ENABLE: return ACC_RW;

@@ -18,39 +18,41 @@ module dnb_regs #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
     // pclk domain: clock, domain reset, crossing reset (p_rst_n & l_rst_n synchronized into pclk)
-    input  logic                                                    pclk,
-    input  logic                                                    p_rst_n,
-    input  logic                                                    px_rst_n,
+    input  logic                                                     pclk,
+    input  logic                                                     p_rst_n,
+    input  logic                                                     px_rst_n,
     // APB4 completer (pclk); byte addresses, 32-bit data
-    input  logic                                                    apb_psel,
-    input  logic                                                    apb_penable,
-    input  logic                                                    apb_pwrite,
-    input  logic                      [    dnb_pkg::REG_ADDR_W-1:0] apb_paddr,
-    input  logic                      [    dnb_pkg::REG_DATA_W-1:0] apb_pwdata,
-    input  logic                      [dnb_reg_pkg::REG_STRB_W-1:0] apb_pstrb,
-    input  logic                      [                        2:0] apb_pprot,
-    output logic                                                    apb_pready,
-    output logic                      [    dnb_pkg::REG_DATA_W-1:0] apb_prdata,
-    output logic                                                    apb_pslverr,
+    input  logic                                                     apb_psel,
+    input  logic                                                     apb_penable,
+    input  logic                                                     apb_pwrite,
+    input  logic                       [    dnb_pkg::REG_ADDR_W-1:0] apb_paddr,
+    input  logic                       [    dnb_pkg::REG_DATA_W-1:0] apb_pwdata,
+    input  logic                       [dnb_reg_pkg::REG_STRB_W-1:0] apb_pstrb,
+    input  logic                       [                        2:0] apb_pprot,
+    output logic                                                     apb_pready,
+    output logic                       [    dnb_pkg::REG_DATA_W-1:0] apb_prdata,
+    output logic                                                     apb_pslverr,
     // Interrupt output (pclk flop)
-    output logic                                                    irq,
+    output logic                                                     irq,
     // lclk domain: clock, domain reset, crossing reset (p_rst_n & l_rst_n synchronized into lclk)
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic                                                    lx_rst_n,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     lx_rst_n,
     // The partner's remote accesses from the sideband controller (second host)
-           dnb_reg_if.dev                                           remote,
+           dnb_reg_if.dev                                            remote,
     // Effective control values toward the units
-    output dnb_reg_pkg::ctrl_t                                      ctrl,
+    output dnb_reg_pkg::ctrl_t                                       ctrl,
     // Status levels, counter events and error reports from the units
-    input  dnb_reg_pkg::status_t                                    status,
-    input  dnb_reg_pkg::events_t                                    events,
-    input  dnb_reg_pkg::err_reports_t                               err_reports,
+    input  dnb_reg_pkg::status_t                                     status,
+    input  dnb_reg_pkg::events_t                                     events,
+    input  dnb_reg_pkg::err_reports_t                                err_reports,
+    // Per source group: a second report of the group in the same cycle (not in err_reports)
+    input  dnb_reg_pkg::err_src_mask_t                               err_coincident,
     // Local mailbox toward the sideband controller
-    output logic                                                    mbox_go,
-    output dnb_reg_pkg::mbox_req_t                                  mbox_req,
-    input  logic                                                    mbox_done,
-    input  dnb_reg_pkg::mbox_rsp_t                                  mbox_rsp
+    output logic                                                     mbox_go,
+    output dnb_reg_pkg::mbox_req_t                                   mbox_req,
+    input  logic                                                     mbox_done,
+    input  dnb_reg_pkg::mbox_rsp_t                                   mbox_rsp
 );
 
   import dnb_regs_pkg::*;
@@ -300,27 +302,30 @@ module dnb_regs #(
   word_t rd_ferr_time_hi;
   word_t rd_ferr_context;
   word_t rd_ferr_state;
+  word_t rd_ferr_more_count;
 
   dnb_regs_ferr u_ferr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .err_reports(err_reports),
-      .ltsm_state (ltsm_state_q),
-      .lsm_state  (lsm_state_q),
-      .rate       (rate_q),
-      .format     (format_q),
-      .link_up    (link_up_q),
-      .time_now   (time_now),
-      .wr_sel     (wr.sel),
-      .wr_data    (wr.data[FERR_STATUS_W-1:0]),
-      .wr_mask    (wr.mask[FERR_STATUS_W-1:0]),
-      .capture    (ferr_capture),
-      .rd_status  (rd_ferr_status),
-      .rd_code    (rd_ferr_code),
-      .rd_time_lo (rd_ferr_time_lo),
-      .rd_time_hi (rd_ferr_time_hi),
-      .rd_context (rd_ferr_context),
-      .rd_state   (rd_ferr_state)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .err_reports   (err_reports),
+      .err_coincident(err_coincident),
+      .ltsm_state    (ltsm_state_q),
+      .lsm_state     (lsm_state_q),
+      .rate          (rate_q),
+      .format        (format_q),
+      .link_up       (link_up_q),
+      .time_now      (time_now),
+      .wr_sel        (wr.sel),
+      .wr_data       (wr.data[FERR_STATUS_W-1:0]),
+      .wr_mask       (wr.mask[FERR_STATUS_W-1:0]),
+      .capture       (ferr_capture),
+      .rd_status     (rd_ferr_status),
+      .rd_code       (rd_ferr_code),
+      .rd_time_lo    (rd_ferr_time_lo),
+      .rd_time_hi    (rd_ferr_time_hi),
+      .rd_context    (rd_ferr_context),
+      .rd_state      (rd_ferr_state),
+      .rd_more_count (rd_ferr_more_count)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -461,6 +466,7 @@ module dnb_regs #(
     rd_words[word_of(dnb_reg_pkg::ADDR_FERR_TIME_HI)] = rd_ferr_time_hi;
     rd_words[word_of(dnb_reg_pkg::ADDR_FERR_CONTEXT)] = rd_ferr_context;
     rd_words[word_of(dnb_reg_pkg::ADDR_FERR_STATE)] = rd_ferr_state;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FERR_MORE_COUNT)] = rd_ferr_more_count;
     // Interrupts (IRQ_SET is W1S and reads 0)
     rd_words[word_of(dnb_reg_pkg::ADDR_IRQ_STATUS)] = rd_irq_status;
     rd_words[word_of(dnb_reg_pkg::ADDR_IRQ_ENABLE)] = rd_irq_enable;

@@ -1,46 +1,50 @@
 // dnb_regs_ferr: first-error capture (FERR_STATUS, FERR_CODE, FERR_TIME_LO/HI, FERR_CONTEXT,
-// FERR_STATE).
+// FERR_STATE, FERR_MORE_COUNT).
 //
-// Function: the four error reports (index dnb_reg_pkg::err_src_e) are registered. When VALID is 0
-//   and a report is valid, the one of lowest source index is captured with its source, the TIME
-//   counter and the link state of the same cycle (ltsm and lsm state, rate, format, link up), and
-//   VALID rises (capture pulse toward IRQ_STATUS.FIRST_ERROR). While VALID is 1 a valid report
-//   only sets MORE. Writing 1 to VALID clears VALID and MORE and re-arms the capture; a report in
-//   that same cycle is captured (the set wins, no error is lost). Writing 1 to MORE clears MORE
-//   unless a report sets it in that cycle. Reports in the capture cycle other than the captured
-//   one do not set MORE (they did not occur after the capture).
+// Function: the four error reports (index dnb_reg_pkg::err_src_e) and the coincidence flags (a
+//   second report of the same group in that cycle, which the top level does not forward) are
+//   registered. When VALID is 0 and a report is valid, the one of lowest source index is captured
+//   with its source, the TIME counter and the link state of the same cycle, and VALID rises
+//   (capture pulse toward IRQ_STATUS.FIRST_ERROR). Every other error of the capture cycle and
+//   every error while VALID is 1 sets MORE and adds to FERR_MORE_COUNT (saturating), so no
+//   error goes unnoticed. Writing 1 to VALID clears VALID, MORE and the count and re-arms the
+//   capture; a report in that same cycle is captured (the set wins). Writing 1 to MORE clears
+//   MORE and the count unless an error adds to them in that cycle.
 // Latency: a report of cycle n is captured at the end of cycle n + 1 (capture pulse high in
 //   cycle n + 1); VALID and the FERR_* values show in cycle n + 2.
 // Handshakes: none.
 module dnb_regs_ferr (
     // lclk domain
-    input  logic                                                            clk,
-    input  logic                                                            rst_n,
+    input  logic                                                             clk,
+    input  logic                                                             rst_n,
     // Error reports of the units (not registered)
-    input  dnb_reg_pkg::err_reports_t                                       err_reports,
+    input  dnb_reg_pkg::err_reports_t                                        err_reports,
+    input  dnb_reg_pkg::err_src_mask_t                                       err_coincident,
     // Link state and time, registered once like the reports here
-    input  logic                      [dnb_reg_pkg::LTSM_STATE_FIELD_W-1:0] ltsm_state,
-    input  dnb_pkg::lsm_state_e                                             lsm_state,
-    input  dnb_pkg::rate_e                                                  rate,
-    input  dnb_pkg::flit_fmt_e                                              format,
-    input  logic                                                            link_up,
-    input  logic                      [       dnb_reg_pkg::TIMESTAMP_W-1:0] time_now,
+    input  logic                       [dnb_reg_pkg::LTSM_STATE_FIELD_W-1:0] ltsm_state,
+    input  dnb_pkg::lsm_state_e                                              lsm_state,
+    input  dnb_pkg::rate_e                                                   rate,
+    input  dnb_pkg::flit_fmt_e                                               format,
+    input  logic                                                             link_up,
+    input  logic                       [       dnb_reg_pkg::TIMESTAMP_W-1:0] time_now,
     // Write bus (register select and the bits of FERR_STATUS)
-    input  dnb_regs_pkg::wr_sel_t                                           wr_sel,
-    input  logic                      [    dnb_regs_pkg::FERR_STATUS_W-1:0] wr_data,
-    input  logic                      [    dnb_regs_pkg::FERR_STATUS_W-1:0] wr_mask,
+    input  dnb_regs_pkg::wr_sel_t                                            wr_sel,
+    input  logic                       [    dnb_regs_pkg::FERR_STATUS_W-1:0] wr_data,
+    input  logic                       [    dnb_regs_pkg::FERR_STATUS_W-1:0] wr_mask,
     // Capture pulse (IRQ_STATUS.FIRST_ERROR)
-    output logic                                                            capture,
+    output logic                                                             capture,
     // Read values
-    output dnb_regs_pkg::word_t                                             rd_status,
-    output dnb_regs_pkg::word_t                                             rd_code,
-    output dnb_regs_pkg::word_t                                             rd_time_lo,
-    output dnb_regs_pkg::word_t                                             rd_time_hi,
-    output dnb_regs_pkg::word_t                                             rd_context,
-    output dnb_regs_pkg::word_t                                             rd_state
+    output dnb_regs_pkg::word_t                                              rd_status,
+    output dnb_regs_pkg::word_t                                              rd_code,
+    output dnb_regs_pkg::word_t                                              rd_time_lo,
+    output dnb_regs_pkg::word_t                                              rd_time_hi,
+    output dnb_regs_pkg::word_t                                              rd_context,
+    output dnb_regs_pkg::word_t                                              rd_state,
+    output dnb_regs_pkg::word_t                                              rd_more_count
 );
 
   import dnb_regs_pkg::*;
+  import dnb_reg_pkg::FERR_MORE_COUNT_W;
 
   localparam int NS = dnb_reg_pkg::NUM_ERR_SRC;
 
@@ -49,14 +53,17 @@ module dnb_regs_ferr (
   // ---------------------------------------------------------------------------------------------
 
   logic                      [NS-1:0] rep_valid_q;
+  logic                      [NS-1:0] rep_extra_q;
   dnb_reg_pkg::err_reports_t          rep_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rep_valid_q <= '0;
+      rep_extra_q <= '0;
     end else begin
       for (int s = 0; s < NS; s++) begin
         rep_valid_q[s] <= err_reports[s].valid;
+        rep_extra_q[s] <= err_reports[s].valid && err_coincident[s];
       end
     end
   end
@@ -97,19 +104,41 @@ module dnb_regs_ferr (
   assign clear_more   = status_ones[dnb_reg_pkg::FERR_STATUS_MORE_LSB];
   assign capture      = any_report && (!valid_q || clear_valid);
 
+  // Errors of the cycle beyond the captured one: all of them while VALID stays, all but one in
+  // a capture cycle.
+  localparam int NUM_W = $clog2(2 * NS + 1);
+  localparam logic [FERR_MORE_COUNT_W-1:0] MORE_MAX = '1;
+
+  logic [            NUM_W-1:0] num_errors;
+  logic [            NUM_W-1:0] num_more;
+  logic [FERR_MORE_COUNT_W-1:0] more_cnt_q;
+  logic [  FERR_MORE_COUNT_W:0] more_sum;
+  logic [FERR_MORE_COUNT_W-1:0] more_base;
+
+  always_comb begin
+    num_errors = '0;
+    for (int s = 0; s < NS; s++) begin
+      num_errors = num_errors + NUM_W'(rep_valid_q[s]) + NUM_W'(rep_extra_q[s]);
+    end
+  end
+
+  assign num_more  = capture ? (num_errors - 1'b1) : (valid_q ? num_errors : '0);
+  assign more_base = (clear_valid || clear_more) ? '0 : more_cnt_q;
+  assign more_sum  = {1'b0, more_base} + (FERR_MORE_COUNT_W + 1)'(num_more);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
-      more_q  <= 1'b0;
+      valid_q    <= 1'b0;
+      more_q     <= 1'b0;
+      more_cnt_q <= '0;
     end else begin
       valid_q <= capture || (valid_q && !clear_valid);
-      if (clear_valid) begin
-        more_q <= 1'b0;
-      end else if (valid_q && any_report) begin
+      if (num_more != '0) begin
         more_q <= 1'b1;
-      end else if (clear_more) begin
+      end else if (clear_valid || clear_more) begin
         more_q <= 1'b0;
       end
+      more_cnt_q <= more_sum[FERR_MORE_COUNT_W] ? MORE_MAX : more_sum[FERR_MORE_COUNT_W-1:0];
     end
   end
 
@@ -165,5 +194,10 @@ module dnb_regs_ferr (
   assign rd_time_hi = time_q[2*DATA_W-1:DATA_W];
   assign rd_context = context_q;
   assign rd_state   = state_q;
+
+  always_comb begin
+    rd_more_count = '0;
+    rd_more_count[FERR_MORE_COUNT_W-1:0] = more_cnt_q;
+  end
 
 endmodule

@@ -8,7 +8,9 @@
 //   at the head of its queue is popped at once: one whose tag and code match the outstanding
 //   request ends it with MBOX_OK, or MBOX_REMOTE_ERROR when its error bit is set
 //   (ERR_REMOTE_ERROR, context address); any other is discarded. Timer expiry ends it with
-//   MBOX_TIMEOUT (ERR_REMOTE_TIMEOUT, context address); the tag is not used again for it.
+//   MBOX_TIMEOUT (ERR_REMOTE_TIMEOUT, context address); the tag is not used again for it. A
+//   remote_timeout of 0 at mbox_go never expires (register map, "Timers"): the access then ends
+//   only with its completion.
 // Latency: mbox_done is a one-cycle pulse, 1 cycle after mbox_go (no sideband), after the cycle
 //   in which the matching completion is at the queue head, or after remote_timeout + 1 cycles.
 //   mbox_rsp is registered and holds until the next mbox_done. The request reaches the queue 2
@@ -58,6 +60,7 @@ module dnb_sb_requester (
   logic                 [  TAG_W-1:0] tag_d;
   logic                 [TIMER_W-1:0] timer_q;
   logic                 [TIMER_W-1:0] timer_d;
+  logic                               no_timeout_q;
   logic                               start;
   logic                               refuse;
   logic                               expired;
@@ -82,7 +85,7 @@ module dnb_sb_requester (
 
   assign start = (state_q == REQ_IDLE) && mbox_go && sb_up;
   assign refuse = (state_q == REQ_IDLE) && mbox_go && !sb_up;
-  assign expired = (timer_q == '0);
+  assign expired = (timer_q == '0) && !no_timeout_q;
   assign handoff = (state_q == REQ_SEND) && !out_valid_q && !expired;
 
   // Tag: one step per request, so a request never reuses the tag of the one before it
@@ -199,6 +202,15 @@ module dnb_sb_requester (
   always_ff @(posedge clk) begin
     if (start) begin
       req_q <= mbox_req;
+    end
+  end
+
+  // The timeout value of the access is fixed at its start.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      no_timeout_q <= 1'b0;
+    end else if (start) begin
+      no_timeout_q <= (remote_timeout == '0);
     end
   end
 

@@ -300,6 +300,7 @@ module dnb_d2d_top #(
   dnb_reg_pkg::status_t                                       status;
   dnb_reg_pkg::events_t                                       events;
   dnb_reg_pkg::err_reports_t                                  err_reports;
+  dnb_reg_pkg::err_src_mask_t                                 err_coincident;
   dnb_reg_pkg::status_phy_t                                   ltsm_status;
   dnb_reg_pkg::status_adapter_t                               adapter_status;
   dnb_reg_pkg::ev_adapter_t                                   adapter_events;
@@ -737,44 +738,48 @@ module dnb_d2d_top #(
   end
 
   // Two units share the PHY and the protocol error sources. When both units of a source report
-  // in the same cycle, the LTSM's (or the TX bridge's) report is the one the register block sees;
-  // the other is not captured.
+  // in the same cycle, the LTSM's (or the TX bridge's) report is the one the register block can
+  // capture, and err_coincident tells it of the other, which then counts as a further error.
   always_comb begin : p_err_reports
     err_reports[dnb_reg_pkg::ERR_SRC_ADAPTER] = adapter_err;
     err_reports[dnb_reg_pkg::ERR_SRC_PHY] = ltsm_err.valid ? ltsm_err : phy_rx_err;
     err_reports[dnb_reg_pkg::ERR_SRC_SIDEBAND] = sb_err;
     err_reports[dnb_reg_pkg::ERR_SRC_PROTOCOL] = txb_err.valid ? txb_err : rxb_err;
+    err_coincident = '0;
+    err_coincident[dnb_reg_pkg::ERR_SRC_PHY] = ltsm_err.valid && phy_rx_err.valid;
+    err_coincident[dnb_reg_pkg::ERR_SRC_PROTOCOL] = txb_err.valid && rxb_err.valid;
   end
 
   dnb_regs #(
       .CFG(CFG)
   ) u_regs (
-      .pclk       (pclk),
-      .p_rst_n    (p_rst_sync_n),
-      .px_rst_n   (px_rst_n),
-      .apb_psel   (apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pwrite (apb_pwrite),
-      .apb_paddr  (apb_paddr),
-      .apb_pwdata (apb_pwdata),
-      .apb_pstrb  (apb_pstrb),
-      .apb_pprot  (apb_pprot),
-      .apb_pready (apb_pready),
-      .apb_prdata (apb_prdata),
-      .apb_pslverr(apb_pslverr),
-      .irq        (irq),
-      .clk        (lclk),
-      .rst_n      (l_rst_sync_n),
-      .lx_rst_n   (lpx_rst_n),
-      .remote     (u_reg_remote),
-      .ctrl       (ctrl),
-      .status     (status),
-      .events     (events),
-      .err_reports(err_reports),
-      .mbox_go    (mbox_go),
-      .mbox_req   (mbox_req),
-      .mbox_done  (mbox_done),
-      .mbox_rsp   (mbox_rsp)
+      .pclk          (pclk),
+      .p_rst_n       (p_rst_sync_n),
+      .px_rst_n      (px_rst_n),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_pprot     (apb_pprot),
+      .apb_pready    (apb_pready),
+      .apb_prdata    (apb_prdata),
+      .apb_pslverr   (apb_pslverr),
+      .irq           (irq),
+      .clk           (lclk),
+      .rst_n         (l_rst_sync_n),
+      .lx_rst_n      (lpx_rst_n),
+      .remote        (u_reg_remote),
+      .ctrl          (ctrl),
+      .status        (status),
+      .events        (events),
+      .err_reports   (err_reports),
+      .err_coincident(err_coincident),
+      .mbox_go       (mbox_go),
+      .mbox_req      (mbox_req),
+      .mbox_done     (mbox_done),
+      .mbox_rsp      (mbox_rsp)
   );
 
 endmodule

@@ -331,7 +331,7 @@ class dnb_regs_apb_test;
         16'h47C,
         16'h488,
         16'h4FC,
-        16'h518,
+        16'h51C,
         16'h5FC,
         16'h610,
         16'h6FC,
@@ -653,7 +653,7 @@ class dnb_regs_apb_test;
   endfunction
 
   task automatic read_ferr();
-    for (int a = 'h500; a <= 'h514; a += 4) rd(16'(a));
+    for (int a = 'h500; a <= 'h518; a += 4) rd(16'(a));
     rd(16'h0600);
   endtask
 
@@ -667,12 +667,12 @@ class dnb_regs_apb_test;
     read_ferr();
     for (int it = 0; it < 16; it++) begin
       // The first report (one to four sources in one cycle: the lowest source is captured)
-      agent.report(rand_reports($urandom_range(1, 4)));
+      agent.report(rand_reports($urandom_range(1, 4)), 4'($urandom));
       agent.settle();
       read_ferr();
-      // Later reports only set MORE
+      // Later reports only set MORE and count
       if ($urandom_range(0, 2) != 0) begin
-        agent.report(rand_reports($urandom_range(1, 4)));
+        agent.report(rand_reports($urandom_range(1, 4)), 4'($urandom));
         agent.settle();
         read_ferr();
       end

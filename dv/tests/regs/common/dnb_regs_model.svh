@@ -32,6 +32,7 @@ class dnb_regs_model;
   bit ferr_any;  // a capture happened since reset
   bit ferr_valid;
   bit ferr_more;
+  int ferr_more_cnt;  // FERR_MORE_COUNT, saturating at 0xFFFF
   bit [7:0] ferr_code;
   bit [1:0] ferr_src;
   bit [31:0] ferr_ctx;
@@ -168,6 +169,7 @@ class dnb_regs_model;
     add("FERR_TIME_HI", 'h50C, ACC_RO, 0, 0);
     add("FERR_CONTEXT", 'h510, ACC_RO, 0, 0);
     add("FERR_STATE", 'h514, ACC_RO, 0, 0);
+    add("FERR_MORE_COUNT", 'h518, ACC_RO, 0, 0);
     // Interrupts
     add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_0FFF);
     add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_0FFF);
@@ -245,6 +247,7 @@ class dnb_regs_model;
     ferr_any = 0;
     ferr_valid = 0;
     ferr_more = 0;
+    ferr_more_cnt = 0;
     ferr_code = 0;
     ferr_src = 0;
     ferr_ctx = 0;
@@ -333,10 +336,12 @@ class dnb_regs_model;
           16'h0500: begin
             if (ones[0]) begin
               ferr_valid = 0;
-              ferr_more  = 0;
+              ferr_more = 0;
+              ferr_more_cnt = 0;
             end
             if (ones[1]) begin
               ferr_more = 0;
+              ferr_more_cnt = 0;
             end
           end
           16'h0600: irq_status &= ~ones[11:0];
@@ -398,25 +403,30 @@ class dnb_regs_model;
     st = s;
   endfunction
 
-  // Error reports of one cycle (t: testbench lclk cycle count of that cycle)
-  function void apply_reports(dnb_reg_pkg::err_reports_t r, longint unsigned t);
+  // Error reports of one cycle (t: testbench lclk cycle count of that cycle); extra[s]: a second
+  // report of source group s in the same cycle (register map, "First-error capture")
+  function void apply_reports(dnb_reg_pkg::err_reports_t r, bit [3:0] extra, longint unsigned t);
+    int n;
+    n = 0;
     for (int s = 0; s < 4; s++) begin
-      if (r[s].valid) begin
-        if (!ferr_valid) begin
-          ferr_any = 1;
-          ferr_valid = 1;
-          ferr_code = r[s].code;
-          ferr_src = 2'(s);
-          ferr_ctx = r[s].err_context;
-          ferr_time = t;
-          ferr_state = link_state_word();
-          irq_status[10] = 1;
-          // Reports of other sources in the capture cycle are not errors after the capture
-          return;
-        end else begin
-          ferr_more = 1;
-        end
+      if (r[s].valid) n += 1 + int'(extra[s]);
+    end
+    for (int s = 0; s < 4; s++) begin
+      if (r[s].valid && !ferr_valid) begin
+        ferr_any = 1;
+        ferr_valid = 1;
+        ferr_code = r[s].code;
+        ferr_src = 2'(s);
+        ferr_ctx = r[s].err_context;
+        ferr_time = t;
+        ferr_state = link_state_word();
+        irq_status[10] = 1;
+        n--;  // the captured one
       end
+    end
+    if (n > 0) begin
+      ferr_more = 1;
+      ferr_more_cnt = (ferr_more_cnt + n > 'hFFFF) ? 'hFFFF : ferr_more_cnt + n;
     end
   endfunction
 
@@ -531,6 +541,7 @@ class dnb_regs_model;
             16'h050C: v = 0;
             16'h0510: v = ferr_ctx;
             16'h0514: v = ferr_state;
+            16'h0518: v = 32'(ferr_more_cnt);
             16'h0600: v = 32'(irq_status);
             16'h060C: v = 32'(irq_status & rw[16'h0604][11:0]);
             16'h070C:

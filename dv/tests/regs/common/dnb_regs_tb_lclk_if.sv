@@ -6,18 +6,19 @@
 interface dnb_regs_tb_lclk_if (
     input logic clk
 );
-  logic                      l_rst_pin;  // lclk domain reset input, asynchronous, active low
-  logic                      rst_n;  // synchronized lclk domain reset
-  logic                      lx_rst_n;  // crossing reset synchronized into lclk
-  longint unsigned           lcyc;  // rising edges of clk with rst_n high since its release
-  dnb_reg_pkg::ctrl_t        ctrl;
-  dnb_reg_pkg::status_t      status;
-  dnb_reg_pkg::events_t      events;
-  dnb_reg_pkg::err_reports_t err_reports;
-  logic                      mbox_go;
-  dnb_reg_pkg::mbox_req_t    mbox_req;
-  logic                      mbox_done;
-  dnb_reg_pkg::mbox_rsp_t    mbox_rsp;
+  logic                            l_rst_pin;  // lclk domain reset input, asynchronous, active low
+  logic                            rst_n;  // synchronized lclk domain reset
+  logic                            lx_rst_n;  // crossing reset synchronized into lclk
+  longint unsigned                 lcyc;  // rising edges of clk with rst_n high since its release
+  dnb_reg_pkg::ctrl_t              ctrl;
+  dnb_reg_pkg::status_t            status;
+  dnb_reg_pkg::events_t            events;
+  dnb_reg_pkg::err_reports_t       err_reports;
+  logic                      [3:0] err_coincident;
+  logic                            mbox_go;
+  dnb_reg_pkg::mbox_req_t          mbox_req;
+  logic                            mbox_done;
+  dnb_reg_pkg::mbox_rsp_t          mbox_rsp;
 
   initial lcyc = 0;
 

@@ -20,6 +20,7 @@ class dnb_regs_unit_agent;
   bit                                status_pending;
   dnb_reg_pkg::events_t              ev_q                                             [$];
   dnb_reg_pkg::err_reports_t         rep_q                                            [$];
+  bit                         [ 3:0] rep_extra_q                                      [$];
   bit                         [ 1:0] done_status_q                                    [$];
   bit                         [31:0] done_rdata_q                                     [$];
   bit                                random_on;
@@ -70,6 +71,7 @@ class dnb_regs_unit_agent;
     vif.status = cur_status;
     vif.events = '0;
     vif.err_reports = '0;
+    vif.err_coincident = '0;
     vif.mbox_done = 1'b0;
     vif.mbox_rsp = dnb_reg_pkg::mbox_rsp_t'({$urandom, $urandom});
   endfunction
@@ -96,8 +98,10 @@ class dnb_regs_unit_agent;
     ev_q.push_back(e);
   endfunction
 
-  function void report(dnb_reg_pkg::err_reports_t r);
+  // extra[s]: a second report of source group s in the same cycle (only with r[s].valid)
+  function void report(dnb_reg_pkg::err_reports_t r, bit [3:0] extra = '0);
     rep_q.push_back(r);
+    rep_extra_q.push_back(extra);
   endfunction
 
   function void complete(bit [1:0] status, bit [31:0] rdata);
@@ -214,6 +218,7 @@ class dnb_regs_unit_agent;
   function void step();
     dnb_reg_pkg::events_t e = '0;
     dnb_reg_pkg::err_reports_t r = '0;
+    bit [3:0] rx = '0;
     bit done = 0;
     bit [1:0] dst = 0;
     bit [31:0] drd = $urandom;
@@ -237,7 +242,8 @@ class dnb_regs_unit_agent;
         e = random_events();
       end
       if (rep_q.size() != 0) begin
-        r = rep_q.pop_front();
+        r  = rep_q.pop_front();
+        rx = rep_extra_q.pop_front();
       end
       if (done_status_q.size() != 0) begin
         done = 1;
@@ -245,7 +251,7 @@ class dnb_regs_unit_agent;
         drd  = done_rdata_q.pop_front();
       end
       model.apply_events(e);
-      model.apply_reports(r, vif.lcyc);
+      model.apply_reports(r, rx, vif.lcyc);
       if (done) begin
         dnb_regs_log::check(in_flight, "testbench: mailbox completion without an access");
         in_flight = 0;
@@ -260,6 +266,7 @@ class dnb_regs_unit_agent;
     vif.status = cur_status;
     vif.events = e;
     vif.err_reports = r;
+    vif.err_coincident = rx;
     vif.mbox_done = done;
     vif.mbox_rsp.status = dnb_reg_pkg::mbox_status_e'(dst);
     vif.mbox_rsp.rdata = drd;
