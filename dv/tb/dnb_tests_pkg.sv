@@ -15,6 +15,15 @@ package dnb_tests_pkg;
   `include "dv/tests/top/bringup_rfctl/dnb_bringup_rfctl_test.svh"
   `include "dv/tests/top/wr_random_both/dnb_wr_random_both_test.svh"
   `include "dv/tests/top/wr_4k_throughput/dnb_wr_4k_throughput_test.svh"
+  `include "dv/sw/dnb_sw_host.svh"
+  `include "dv/tests/top/regs_common/dnb_regs_top_test_base.svh"
+  `include "dv/tests/top/pm_l1/dnb_pm_l1_test.svh"
+  `include "dv/tests/top/pm_l2/dnb_pm_l2_test.svh"
+  `include "dv/tests/top/pm_unacked/dnb_pm_unacked_test.svh"
+  `include "dv/tests/top/rra_mailbox/dnb_rra_mailbox_test.svh"
+  `include "dv/tests/top/regs_top/dnb_regs_top_test.svh"
+  `include "dv/tests/top/regs_loopback/dnb_regs_loopback_test.svh"
+  `include "dv/tests/top/regs_sw/dnb_regs_sw_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -37,6 +46,34 @@ package dnb_tests_pkg;
         dnb_wr_4k_throughput_test t = new();
         test = t;
       end
+      "pm_l1": begin
+        dnb_pm_l1_test t = new();
+        test = t;
+      end
+      "pm_l2": begin
+        dnb_pm_l2_test t = new();
+        test = t;
+      end
+      "pm_unacked": begin
+        dnb_pm_unacked_test t = new();
+        test = t;
+      end
+      "rra_mailbox": begin
+        dnb_rra_mailbox_test t = new();
+        test = t;
+      end
+      "regs_top": begin
+        dnb_regs_top_test t = new();
+        test = t;
+      end
+      "regs_loopback": begin
+        dnb_regs_loopback_test t = new();
+        test = t;
+      end
+      "regs_sw": begin
+        dnb_regs_sw_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -44,7 +81,8 @@ package dnb_tests_pkg;
 
   // Names known to create(), for the message on an unknown name.
   function automatic string names();
-    return "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput";
+    return {"bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput pm_l1 pm_l2 pm_unacked ",
+            "rra_mailbox regs_top regs_loopback regs_sw"};
   endfunction
 
 endpackage

@@ -19,3 +19,5 @@ dv/models/dnb_afe_sb_channel.sv
 dv/models/dnb_afe_channel.sv
 dv/tb/dnb_tb_die.sv
 dv/tb/dnb_tb_top.sv
+dv/sw/dnb_sw_dpi.c
+sw/dnb_drv.c

@@ -321,15 +321,44 @@ module dnb_adapter_lsm #(
   // Phase transitions and their actions
   // -------------------------------------------------------------------------------------------
 
-  // Actions of the cycle (with act_pop, snd, snd_code and snd_data)
+  // The transition block selects the data of a message it sends (snd_sel) and the context of
+  // an error it reports (kind and message code) with small codes; the wide values are formed once
+  // from them below, so that the many branches steer a few bits instead of 64 and 32.
+  typedef enum logic [3:0] {
+    SD_NONE,
+    SD_OFFER,
+    SD_OFFER_SEL,
+    SD_OFFER_FMT,
+    SD_PM_OWN,
+    SD_PM_AGREE,
+    SD_PM_STATE,
+    SD_RETRAIN,
+    SD_LE_REASON
+  } snd_data_e;
+
+  typedef enum logic [2:0] {
+    CTX_STATE_MSG,    // state | message code in [15:8]
+    CTX_FMT_PARTNER,  // the recorded partner formats and the local mask
+    CTX_FMT_HEAD,     // the formats of the LM_PARAM_REQ at the head and the local mask
+    CTX_PARTNER_LE,   // state | LM_LINKERROR and its reason
+    CTX_WIDTH         // the partner's protocol data width
+  } ctx_kind_e;
+
+  snd_data_e snd_sel;
+
+  // Actions of the cycle (with act_pop, snd, snd_code and snd_sel)
   logic                          le;  // enter LINKERROR
   logic                          le_send;
   logic                          le_report;
   err_code_e                     le_code;
   logic      [ERR_CONTEXT_W-1:0] le_ctx;
+  ctx_kind_e                     le_ctx_kind;
+  logic      [              7:0] le_ctx_msg;
   logic                          perr;  // an error report that does not take the link down
   err_code_e                     perr_code;
   logic      [ERR_CONTEXT_W-1:0] perr_ctx;
+  ctx_kind_e                     perr_ctx_kind;
+  logic      [              7:0] perr_ctx_msg;
   logic                          a_record_req;
   logic                          a_own_rsp;
   logic      [   FMT_MASK_W-1:0] a_own_rsp_fmt;
@@ -386,20 +415,28 @@ module dnb_adapter_lsm #(
     end
   end
 
+  // One-hot form of the phase for the transition block: each branch then selects on one bit, not
+  // on a compare of the phase code per assigned signal.
+  localparam int NUM_PHASES = int'(PH_LE_FLUSH) + 1;
+  logic [NUM_PHASES-1:0] ph;
+  assign ph = NUM_PHASES'(1) << phase_q;
+
   always_comb begin : fsm
     phase_d            = phase_q;
     act_pop            = 1'b0;
     snd                = 1'b0;
     snd_code           = '0;
-    snd_data           = '0;
+    snd_sel            = SD_NONE;
     le                 = 1'b0;
     le_send            = 1'b1;
     le_report          = 1'b0;
     le_code            = ERR_NONE;
-    le_ctx             = state_ctx;
+    le_ctx_kind        = CTX_STATE_MSG;
+    le_ctx_msg         = '0;
     perr               = 1'b0;
     perr_code          = ERR_NONE;
-    perr_ctx           = state_ctx;
+    perr_ctx_kind      = CTX_STATE_MSG;
+    perr_ctx_msg       = '0;
     a_record_req       = 1'b0;
     a_own_rsp          = 1'b0;
     a_own_rsp_fmt      = sel_mask;
@@ -420,8 +457,8 @@ module dnb_adapter_lsm #(
     a_pm_entry         = 1'b0;
     a_pm_exit          = 1'b0;
 
-    case (phase_q)
-      PH_IDLE: begin
+    unique case (1'b1)
+      ph[PH_IDLE]: begin
         if (h_linkerror) begin
           act_pop = 1'b1;  // ignored in RESET
         end
@@ -430,29 +467,29 @@ module dnb_adapter_lsm #(
         end
       end
 
-      PH_TRAIN: begin
+      ph[PH_TRAIN]: begin
         if (h_linkerror) begin
           act_pop = 1'b1;
         end
         if ((pl_state_sts == RDI_STS_ACTIVE) && can_send) begin
           snd      = 1'b1;
           snd_code = LM_PARAM_REQ;
-          snd_data = offer_data;
+          snd_sel  = SD_OFFER;
           phase_d  = PH_PARAM;
         end
       end
 
-      PH_PARAM: begin
+      ph[PH_PARAM]: begin
         if (lsm_expired) begin
           le        = 1'b1;
           le_report = 1'b1;
           le_code   = ERR_PARAM_TIMEOUT;
-          le_ctx    = state_ctx | {16'h0, LM_PARAM_REQ, 8'h0};
+          le_ctx_msg = LM_PARAM_REQ;
         end else if (rsp_mismatch) begin
           le        = 1'b1;
           le_report = 1'b1;
           le_code   = ERR_NO_COMMON_FORMAT;
-          le_ctx    = {25'h0, partner_formats, 1'b0, local_mask};
+          le_ctx_kind = CTX_FMT_PARTNER;
         end else if (partner_valid && own_rsp) begin
           if (can_send && !paused) begin
             snd      = 1'b1;
@@ -465,14 +502,13 @@ module dnb_adapter_lsm #(
             le        = 1'b1;
             le_report = 1'b1;
             le_code   = ERR_NO_COMMON_FORMAT;
-            le_ctx    = {25'h0, head_param.formats, 1'b0, local_mask};
+            le_ctx_kind = CTX_FMT_HEAD;
           end else if (can_send && !paused) begin
             act_pop                  = 1'b1;
             a_record_req             = 1'b1;
             snd                      = 1'b1;
             snd_code                 = LM_PARAM_RSP;
-            snd_data                 = offer_data;
-            snd_data[FMT_MASK_W-1:0] = head_sel;
+            snd_sel                  = SD_OFFER_SEL;
           end
         end else if (h_param_rsp) begin
           act_pop       = 1'b1;
@@ -487,22 +523,22 @@ module dnb_adapter_lsm #(
             le        = 1'b1;
             le_report = 1'b1;
             le_code   = ERR_PARAM_TIMEOUT;
-            le_ctx    = state_ctx | {16'h0, LM_PARAM_REQ, 8'h0};
+            le_ctx_msg = LM_PARAM_REQ;
           end else if (can_send && !paused) begin
             snd      = 1'b1;
             snd_code = LM_PARAM_REQ;
-            snd_data = offer_data;
+            snd_sel  = SD_OFFER;
             a_resend = 1'b1;
           end
         end
       end
 
-      PH_ACTIVATE, PH_L2_ACTIVATE: begin
+      ph[PH_ACTIVATE], ph[PH_L2_ACTIVATE]: begin
         if (lsm_expired) begin
           le        = 1'b1;
           le_report = 1'b1;
           le_code   = (phase_q == PH_ACTIVATE) ? ERR_PARAM_TIMEOUT : ERR_PM_TIMEOUT;
-          le_ctx    = state_ctx | {16'h0, LM_ACTIVE_REQ, 8'h0};
+          le_ctx_msg = LM_ACTIVE_REQ;
         end else if ((phase_q == PH_L2_ACTIVATE) && h_param_req) begin
           // The partner lost its state: link down, then the exchange anew (the REQ waits).
           phase_d = PH_TRAIN;
@@ -514,15 +550,14 @@ module dnb_adapter_lsm #(
           if ((phase_q == PH_ACTIVATE) && partner_width_differs) begin
             perr      = 1'b1;
             perr_code = ERR_WIDTH_MISMATCH;
-            perr_ctx  = ERR_CONTEXT_W'(phy_partner.axi_data_w);
+            perr_ctx_kind = CTX_WIDTH;
           end
         end else if (h_param_req) begin
           if (can_send && !paused) begin
             act_pop                  = 1'b1;
             snd                      = 1'b1;
             snd_code                 = LM_PARAM_RSP;
-            snd_data                 = offer_data;
-            snd_data[FMT_MASK_W-1:0] = fmt_mask(sel_fmt_q);
+            snd_sel                  = SD_OFFER_FMT;
           end
         end else if (h_active_req) begin
           if (can_send && !paused) begin
@@ -547,7 +582,7 @@ module dnb_adapter_lsm #(
             le        = 1'b1;
             le_report = 1'b1;
             le_code   = ERR_PARAM_TIMEOUT;
-            le_ctx    = state_ctx | {16'h0, LM_ACTIVE_REQ, 8'h0};
+            le_ctx_msg = LM_ACTIVE_REQ;
           end else if (resend_left && can_send && !paused) begin
             snd      = 1'b1;
             snd_code = LM_ACTIVE_REQ;
@@ -556,14 +591,14 @@ module dnb_adapter_lsm #(
         end
       end
 
-      PH_RUN, PH_PM_DRAIN, PH_PM_WAIT, PH_PM_REMOTE: begin
+      ph[PH_RUN], ph[PH_PM_DRAIN], ph[PH_PM_WAIT], ph[PH_PM_REMOTE]: begin
         if (retrain_go) begin
           phase_d            = PH_RETRAIN_STOP;
           a_req_retrain      = retrain_req_val;
           act_pop            = retrain_pop;
           snd                = retrain_snd;
           snd_code           = LM_RETRAIN_REQ;
-          snd_data           = 64'(retrain_reason);
+          snd_sel            = SD_RETRAIN;
           a_esc_retrain_done = retrain_snd && esc_retrain_q;
           a_sw_retrain_done  = retrain_snd && !esc_retrain_q;
         end else begin
@@ -572,7 +607,7 @@ module dnb_adapter_lsm #(
               phase_d   = PH_RUN;
               perr      = 1'b1;
               perr_code = ERR_PM_TIMEOUT;
-              perr_ctx  = state_ctx | {16'h0, LM_PM_REQ, 8'h0};
+              perr_ctx_msg = LM_PM_REQ;
             end else if (h_pm_req) begin
               act_pop        = 1'b1;
               phase_d        = PH_PM_REMOTE;
@@ -597,7 +632,7 @@ module dnb_adapter_lsm #(
               // Power-management entry starts only with the retry buffer empty.
               snd      = 1'b1;
               snd_code = LM_PM_REQ;
-              snd_data = 64'(pm_own_q);
+              snd_sel  = SD_PM_OWN;
               phase_d  = PH_PM_WAIT;
             end
           end else if (phase_q == PH_PM_WAIT) begin
@@ -605,7 +640,7 @@ module dnb_adapter_lsm #(
               phase_d   = PH_RUN;
               perr      = 1'b1;
               perr_code = ERR_PM_TIMEOUT;
-              perr_ctx  = state_ctx | {16'h0, LM_PM_REQ, 8'h0};
+              perr_ctx_msg = LM_PM_REQ;
             end else if (h_pm_ack) begin
               act_pop        = 1'b1;
               phase_d        = PH_PM_ENTER;
@@ -619,7 +654,7 @@ module dnb_adapter_lsm #(
               act_pop  = 1'b1;
               snd      = 1'b1;
               snd_code = LM_PM_ACK;
-              snd_data = 64'(pm_agree(pm_own_q, head_pm));
+              snd_sel  = SD_PM_AGREE;
             end
           end else begin  // PH_PM_REMOTE
             if (lsm_expired) begin
@@ -629,19 +664,19 @@ module dnb_adapter_lsm #(
                 phase_d   = PH_RUN;
                 perr      = 1'b1;
                 perr_code = ERR_PM_TIMEOUT;
-                perr_ctx  = state_ctx | {16'h0, LM_PM_ACK, 8'h0};
+                perr_ctx_msg = LM_PM_ACK;
               end
             end else if (drained && can_send) begin
               snd      = 1'b1;
               snd_code = LM_PM_ACK;
-              snd_data = 64'(pm_state_q);
+              snd_sel  = SD_PM_STATE;
               phase_d  = PH_PM_ENTER;
             end
           end
         end
       end
 
-      PH_PM_ENTER: begin
+      ph[PH_PM_ENTER]: begin
         if (pl_state_sts == RDI_STS_L1) begin
           phase_d    = PH_L1_IDLE;
           a_pm_entry = 1'b1;
@@ -654,11 +689,11 @@ module dnb_adapter_lsm #(
           le        = 1'b1;
           le_report = 1'b1;
           le_code   = ERR_PM_TIMEOUT;
-          le_ctx    = state_ctx | {16'h0, LM_PM_ACK, 8'h0};
+          le_ctx_msg = LM_PM_ACK;
         end
       end
 
-      PH_RETRAIN_STOP, PH_RETRAIN: begin
+      ph[PH_RETRAIN_STOP], ph[PH_RETRAIN]: begin
         if (h_retrain_req) begin
           act_pop = 1'b1;  // already retraining
         end
@@ -670,7 +705,7 @@ module dnb_adapter_lsm #(
         end
       end
 
-      PH_L1_IDLE, PH_L2_IDLE: begin
+      ph[PH_L1_IDLE], ph[PH_L2_IDLE]: begin
         if (h_wake_req) begin
           if (can_send) begin
             act_pop  = 1'b1;
@@ -691,12 +726,12 @@ module dnb_adapter_lsm #(
         end
       end
 
-      PH_L1_WAKE, PH_L2_WAKE: begin
+      ph[PH_L1_WAKE], ph[PH_L2_WAKE]: begin
         if (lsm_expired) begin
           le        = 1'b1;
           le_report = 1'b1;
           le_code   = ERR_PM_TIMEOUT;
-          le_ctx    = state_ctx | {16'h0, LM_WAKE_REQ, 8'h0};
+          le_ctx_msg = LM_WAKE_REQ;
         end else if ((phase_q == PH_L2_WAKE) && h_param_req) begin
           // The partner lost its state: link down, then the exchange anew (the REQ waits).
           phase_d = PH_TRAIN;
@@ -725,11 +760,11 @@ module dnb_adapter_lsm #(
         end
       end
 
-      PH_LINKERROR: begin
+      ph[PH_LINKERROR]: begin
         if (le_send_q && can_send) begin
           snd      = 1'b1;
           snd_code = LM_LINKERROR;
-          snd_data = 64'(le_reason_q);
+          snd_sel  = SD_LE_REASON;
         end
         if (h_linkerror) begin
           act_pop = 1'b1;
@@ -740,7 +775,7 @@ module dnb_adapter_lsm #(
         end
       end
 
-      PH_LE_FLUSH: begin  // the receive queue is emptied, then RESET.IDLE
+      ph[PH_LE_FLUSH]: begin  // the receive queue is emptied, then RESET.IDLE
         if (!head_valid) begin
           phase_d = PH_IDLE;
         end
@@ -755,11 +790,12 @@ module dnb_adapter_lsm #(
       le_send   = down_send;
       le_report = down_report;
       le_code   = down_code;
-      le_ctx    = state_ctx;
+      le_ctx_kind = CTX_STATE_MSG;
+      le_ctx_msg = '0;
       act_pop   = down_pop;
       snd       = 1'b0;
       if (down_code == ERR_PARTNER_LINKERROR) begin
-        le_ctx = state_ctx | {8'h0, head_param[LM_REASON_W-1:0], LM_LINKERROR, 8'h0};
+        le_ctx_kind = CTX_PARTNER_LE;
       end
     end
     if (le) begin
@@ -767,6 +803,42 @@ module dnb_adapter_lsm #(
       a_pm_exit  = 1'b0;
       a_pm_entry = 1'b0;
     end
+  end
+
+  function automatic logic [ERR_CONTEXT_W-1:0] ctx_value(ctx_kind_e kind, logic [7:0] msg);
+    case (kind)
+      CTX_FMT_PARTNER: return {25'h0, partner_formats, 1'b0, local_mask};
+      CTX_FMT_HEAD: return {25'h0, head_param.formats, 1'b0, local_mask};
+      CTX_PARTNER_LE: return state_ctx | {8'h0, head_param[LM_REASON_W-1:0], LM_LINKERROR, 8'h0};
+      CTX_WIDTH: return ERR_CONTEXT_W'(phy_partner.axi_data_w);
+      CTX_STATE_MSG: return state_ctx | {16'h0, msg, 8'h0};
+      default: return state_ctx;
+    endcase
+  endfunction
+
+  assign le_ctx   = ctx_value(le_ctx_kind, le_ctx_msg);
+  assign perr_ctx = ctx_value(perr_ctx_kind, perr_ctx_msg);
+
+  always_comb begin
+    snd_data = '0;
+    case (snd_sel)
+      SD_OFFER: snd_data = offer_data;
+      SD_OFFER_SEL: begin
+        snd_data                 = offer_data;
+        snd_data[FMT_MASK_W-1:0] = head_sel;
+      end
+      SD_OFFER_FMT: begin
+        snd_data                 = offer_data;
+        snd_data[FMT_MASK_W-1:0] = fmt_mask(sel_fmt_q);
+      end
+      SD_PM_OWN: snd_data = 64'(pm_own_q);
+      SD_PM_AGREE: snd_data = 64'(pm_agree(pm_own_q, head_pm));
+      SD_PM_STATE: snd_data = 64'(pm_state_q);
+      SD_RETRAIN: snd_data = 64'(retrain_reason);
+      SD_LE_REASON: snd_data = 64'(le_reason_q);
+      SD_NONE: snd_data = '0;
+      default: snd_data = '0;
+    endcase
   end
 
   assign enter = (phase_d != phase_q);
