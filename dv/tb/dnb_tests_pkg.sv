@@ -40,6 +40,15 @@ package dnb_tests_pkg;
   `include "dv/tests/top/err_directed_f68/dnb_err_directed_f68_test.svh"
   `include "dv/tests/top/err_final_ack_f68/dnb_err_final_ack_f68_test.svh"
   `include "dv/tests/top/err_escalate_f68/dnb_err_escalate_f68_test.svh"
+  `include "dv/sw/dnb_sw_host.svh"
+  `include "dv/tests/top/regs_common/dnb_regs_top_test_base.svh"
+  `include "dv/tests/top/pm_l1/dnb_pm_l1_test.svh"
+  `include "dv/tests/top/pm_l2/dnb_pm_l2_test.svh"
+  `include "dv/tests/top/pm_unacked/dnb_pm_unacked_test.svh"
+  `include "dv/tests/top/rra_mailbox/dnb_rra_mailbox_test.svh"
+  `include "dv/tests/top/regs_top/dnb_regs_top_test.svh"
+  `include "dv/tests/top/regs_loopback/dnb_regs_loopback_test.svh"
+  `include "dv/tests/top/regs_sw/dnb_regs_sw_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -154,6 +163,32 @@ package dnb_tests_pkg;
       end
       "err_escalate_f68": begin
         dnb_err_escalate_f68_test t = new();
+      "pm_l1": begin
+        dnb_pm_l1_test t = new();
+        test = t;
+      end
+      "pm_l2": begin
+        dnb_pm_l2_test t = new();
+        test = t;
+      end
+      "pm_unacked": begin
+        dnb_pm_unacked_test t = new();
+        test = t;
+      end
+      "rra_mailbox": begin
+        dnb_rra_mailbox_test t = new();
+        test = t;
+      end
+      "regs_top": begin
+        dnb_regs_top_test t = new();
+        test = t;
+      end
+      "regs_loopback": begin
+        dnb_regs_loopback_test t = new();
+        test = t;
+      end
+      "regs_sw": begin
+        dnb_regs_sw_test t = new();
         test = t;
       end
       default: test = null;
@@ -172,6 +207,8 @@ package dnb_tests_pkg;
       " f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68 err_random_f256 err_cost_f256",
       " err_directed_f68 err_final_ack_f68 err_escalate_f68"
     };
+    return {"bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput pm_l1 pm_l2 pm_unacked ",
+            "rra_mailbox regs_top regs_loopback regs_sw"};
   endfunction
 
 endpackage
