@@ -106,6 +106,120 @@ Top level
        or ``MISSED``); also the rate at the receiving manager port per lclk cycle. A missed
        target is reported, not failed. The scoreboard checks all data as in ``wr_random_both``.
 
+Training at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests ``dv/tests/top/train_*`` share ``dnb_train_test_base``
+(``dv/tests/top/train_common``): each injects faults through the channel model (in the
+receiving die's receive numbering) and sets the outcome that chapter "Link training state
+machine" gives for them (repair records and verdicts, degrade rules, reversal, error codes of
+chapter "Register map"). With the link up, both dies' LINK_STATUS, LINK_PARAMS (rate, format,
+width, module mask, active lanes), TRAIN_STATUS.REVERSED, LANE_REPAIR and REPAIR_MAP_M<m> and
+the front-end model's PLL rate and relock count are checked, then random AXI4 writes in both
+directions (the knobs of ``wr_random_both``, 100 per direction) run with the reference model and
+the scoreboard. With TRAINERROR expected, the test waits for IRQ_STATUS.TRAIN_ERROR and checks
+that a die captured the expected first error (FERR_CODE with source PHY, FERR_CONTEXT fields)
+and that no die captured another code. Lane skew is injected toward both dies in every test.
+RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test (``dv/tests/top/``)
+     - Fault
+     - Expected outcome (specification)
+   * - ``train_repair_stuck_rfctl``
+     - lane 5 toward B stuck at 0, lane 12 toward A stuck at 1
+     - REPAIR: one spare per direction, full width, 4 GT/s, F68; traffic
+   * - ``train_repair_noisy_rfctl``
+     - lane 3 toward A and lane 14 toward B flip a bit in 30 % of words
+     - REPAIR as above; traffic
+   * - ``train_repair_spares_rfctl``
+     - two failures per direction (as many as the spares): stuck, stuck, noisy
+     - REPAIR of both lanes per direction, LANE_REPAIR 2; traffic
+   * - ``train_repair_half_rfctl``
+     - three stuck lanes in the low half toward B
+     - WIDTH: half width on both dies, die B in the upper half, nothing repaired; traffic
+   * - ``train_repair_over_rfctl``
+     - three stuck lanes in each half toward B
+     - TRAINERROR ``ERR_LANE_REPAIR``, context 6 failed lanes, module 0
+   * - ``train_track_lane_rfctl``
+     - track lane toward B stuck at 0
+     - TRAINERROR ``ERR_CLOCK_REPAIR``, module 0 (no spare track lane)
+   * - ``train_clock_lane_rfctl``
+     - forwarded clock toward A never locks
+     - TRAINERROR ``ERR_CLOCK_REPAIR``, module 0
+   * - ``train_valid_lane_rfctl``
+     - valid lane toward A stuck at 0
+     - TRAINERROR ``ERR_VALID_REPAIR``, module 0 (no spare valid lane)
+   * - ``train_reversal_rfctl``
+     - reversed wiring both ways
+     - REVERSED 1 on both dies, no repair; traffic
+   * - ``train_reversal_repair_rfctl``
+     - reversed toward B with receive lane 3 stuck (fails right after reversal detect); lane 10
+       toward A noisy
+     - REVERSED 1 on B, B repairs receive lane 3, A lane 10; traffic
+   * - ``train_crossed_rfctl``
+     - receive lanes 2 and 9 toward B crossed
+     - identity kept, both crossed lanes repaired; traffic
+   * - ``train_retrain_repair_rfctl``
+     - lane 6 toward B sticks at 0 in ACTIVE under traffic (300 writes per direction)
+     - RETRAIN, DATATRAIN, MBTRAIN.REPAIR, back to ACTIVE with lane 6 on a spare, CNT_RETRAIN;
+       scoreboard: nothing lost or duplicated; ``LATENCY retrain_repair cycles=N target=4000``,
+       fails when missed
+   * - ``train_pll_slow_rfctl``
+     - PLL relock of 1,200 cycles, TMR_PLL_RELOCK programmed to 1,500 (TEST_TIMERS 0, other
+       timers at their test values)
+     - 4 GT/s after one relock per die of at least 1,200 cycles; traffic
+   * - ``train_pll_timeout_rfctl``
+     - the same relock with the test-length TMR_PLL_RELOCK of 200
+     - TRAINERROR ``ERR_PLL_LOCK``, context rate 4 GT/s
+   * - ``train_pll_fail_rfctl``
+     - die A's PLL never relocks after the speed-change request
+     - TRAINERROR ``ERR_PLL_LOCK``, context rate 4 GT/s; no AFE rule broken afterwards (rate
+       changes only with a relock request)
+   * - ``train_speed_degrade_rfctl``
+     - every lane toward B 20 % errors at 4 GT/s only
+     - SPEEDDEGRADE, link at 2 GT/s, full width, no repair, two relocks per die; traffic
+   * - ``train_speed_degrade_bbdfe``
+     - every lane toward A 20 % errors at 8 GT/s only
+     - link at 4 GT/s, full width, two modules, F256; traffic
+   * - ``train_repair_bbdfe``
+     - module 1 lane 40 and module 0 lane 7 (noisy) toward A; four stuck lanes of module 1
+       toward B (as many as spares)
+     - REPAIR per module, LANE_REPAIR and REPAIR_MAP per module, 8 GT/s; traffic
+   * - ``train_repair_half_bbdfe``
+     - five stuck lanes of module 0 (low half) and lane 50 of module 1 toward B
+     - half width on every module, module 0 upper half, module 1 lower half, nothing repaired;
+       traffic
+   * - ``train_reversal_bbdfe``
+     - module 1 reversed toward A, module 0 reversed toward B with lane 20 stuck
+     - REVERSED per module (A 0b10, B 0b01), B repairs lane 20 of module 0; traffic
+   * - ``train_eq_presets_rfctl``
+     - random EQ_PRESET_M0 per rate and die; the channel model errors every lane of a direction
+       while a preset is wrong for the PLL's rate
+     - trains to 4 GT/s without repair or degrade; in ACTIVE the presets equal the 4 GT/s fields
+       and changed at least twice; no ACTIVE word with a wrong preset; traffic
+   * - ``train_sb_delay_rfctl``
+     - sideband B to A delayed 110 words, TMR_RESEND_TIMEOUT 400 (shorter than a round trip)
+     - trains to 4 GT/s; CNT_SB_STALE above 0 (resent copies of passed states discarded); the
+       LTSM checker asserts that no message is acted on outside its state; traffic
+   * - ``train_late_reset_rfctl``
+     - die B held in reset 6,000 cycles after die A enabled its link
+     - trains to 4 GT/s; traffic
+   * - ``train_mixed``
+     - Baseband-DFE die A against RF-control die B (``dv/tb/tb_mixed.f``, ``DNB_TB_MIXED``)
+     - 4 GT/s, one module, die A quarter width (16 lanes), die B full width, F68,
+       WIDTH_MISMATCH 1 on both dies, every write answered SLVERR (reference model)
+
+Every top-level test also runs the bound LTSM checker ``dnb_ltsm_sva`` (legal states and
+transitions of the chapter, messages acted on only in their state and attempt, the TRAIN
+transmit handshake, relock pulse and rate changes only with it, the relock floor of
+SPEEDCHANGE, the stall handshake, equalization presets from EQ_PRESET_M<m> per rate) and its
+covergroups (states, transitions, rate x width x format, spare used, narrower width, speed
+degrade, reversal).
+
 Unit level
 ~~~~~~~~~~
 

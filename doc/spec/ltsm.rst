@@ -187,8 +187,10 @@ Training attempt number
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 An 8-bit number, modulo 256, carried in every TRAIN and LINKMGMT message (header bits [19:12]) and
-shown in ``TRAIN_STATUS.ATTEMPT``. ``newer(a, b)`` is ``b`` when ``(b - a) mod 256`` is 1..127, else
-``a``.
+shown in ``TRAIN_STATUS.ATTEMPT``. ``newer(a, b)`` is ``b`` when ``(b - a) mod 256`` is 1..127,
+the larger of ``a`` and ``b`` (unsigned) when it is 128, else ``a``. The tie-break at 128 makes
+``newer`` symmetric: without it each die would keep its own number when the two are 128 apart
+and A1 would give the dies different attempts.
 
 A1. At the exit of SBINIT: ``attempt = newer(local, partner) + 1``, with ``partner`` the attempt
 field of the partner's ``SBINIT_DONE_REQ``. Both dies compute the same value.
@@ -319,8 +321,10 @@ Each entry gives: entry, sideband, logical PHY, exit, timeout.
 RESET
 ~~~~~
 
-* **Entry:** ``rst_n``; from TRAINERROR after the hold. Mainband off, ``afe_rate = RATE_GT2``,
-  lane maps cleared (straight, no failed lanes, full width, all modules), ``pl_state_sts =
+* **Entry:** ``rst_n``; from TRAINERROR after the hold. Mainband off; ``afe_rate`` keeps its value
+  (``RATE_GT2`` after ``rst_n``): it may change only together with ``afe_pll_relock_req``
+  (chapter "Top-level ports", AFE), and MBINIT.CAL relocks to 2 GT/s when the PLL runs at another
+  rate; lane maps cleared (straight, no failed lanes, full width, all modules), ``pl_state_sts =
   RDI_STS_RESET``. Sideband transmit sends ``SB_IDLE``.
 * **Exit** to SBINIT when ``ctrl_t.link.link_en = 1`` and ``lp_state_req = RDI_REQ_ACTIVE``.
   No timeout.
@@ -409,8 +413,11 @@ MBINIT.REPAIRVAL
 * **Result:** ``RESULT_REQ`` bits [27:24] = ``cmp_valid_fail``; bits [31:28] = modules with no
   aligned data lane. Data lanes that did not align are added to the local failed mask ``F[m]``.
 * **Exit:** both results zero: MBINIT.REVERSAL. A valid-lane failure is TRAINERROR
-  ``ERR_VALID_REPAIR`` (``ERR_DESKEW`` when the valid lane locked but was beyond the skew limit);
-  a module without an aligned data lane is ``ERR_MODULE_FAIL``.
+  ``ERR_VALID_REPAIR``, whether the valid lane did not lock or locked beyond the skew limit: the
+  logical PHY reports one valid-lane result per module (``cmp_valid_fail``; ``cmp_lane_skew``
+  covers data and spare lanes only), there is no spare valid lane, and the outcome is the same
+  in both cases. ``ERR_DESKEW`` is the logical PHY's report of a deskew FIFO error after
+  alignment. A module without an aligned data lane is ``ERR_MODULE_FAIL``.
 
 MBINIT.REVERSAL
 ~~~~~~~~~~~~~~~
@@ -448,7 +455,8 @@ RETRAIN
 ~~~~~~~
 
 * **Entry** (A2 applies: attempt + 1): from ACTIVE after the stall handshake, on
-  ``lp_state_req = RDI_REQ_RETRAIN`` or the partner's ``RETRAIN_REQ``; from L1 on wake
+  ``lp_state_req = RDI_REQ_RETRAIN``, the partner's ``RETRAIN_REQ``, ``LINK_CMD.RETRAIN`` or
+  ``align_done`` falling (section ACTIVE); from L1 on wake
   (``lp_state_req = RDI_REQ_ACTIVE``) or the partner's ``RETRAIN_REQ``. Restart
   ``TMR_MBTRAIN_TIMEOUT``; ``pl_state_sts = RDI_STS_RETRAIN`` (kept until ACTIVE);
   ``phy.retrain`` event (``CNT_RETRAIN``, ``IRQ_STATUS.RETRAIN``); ``MB_ON``; ``tx_data_en = 0``;
@@ -493,7 +501,10 @@ MBTRAIN.REPAIR
   narrower if ``V = WIDTH`` or already narrower); wait ``MAP_SETTLE_CYCLES``; send
   ``REPAIR_DONE_REQ`` (bits [27:26] width).
 * **Exit** to MBTRAIN.DATATRAIN (A2: attempt + 1) when the handshake is complete; the partner's
-  width must equal the local one (else ``ERR_CAP_MISMATCH``).
+  active lanes per module (its ``phys_lanes_cfg`` shifted right by its width code) must equal the
+  local ones, ``N >> width`` (else ``ERR_CAP_MISMATCH``). The width codes themselves differ in a
+  mixed pair (a 64-lane module at quarter width against a 16-lane module at full width, both on
+  16 lanes), so they are not compared.
 
 MBTRAIN.SPEEDDEGRADE
 ~~~~~~~~~~~~~~~~~~~~
@@ -509,8 +520,9 @@ LINKINIT
 * **Entry:** restart ``TMR_LINKINIT_TIMEOUT``; ``tx_pattern = PAT_DATA`` with ``tx_data_en = 0``
   (idle strobes: scrambled zeros, ``VALID_IDLE``); ``rx_frame_en = 1``. Send ``LINKINIT_REQ``
   (bits [25:24] rate, [27:26] width, [31:28] module mask).
-* **Exit** to ACTIVE when the handshake is complete, the partner's rate, width and mask equal the
-  local ones (else ``ERR_CAP_MISMATCH``), and ``rx_scr_sync = 1``.
+* **Exit** to ACTIVE when the handshake is complete, the partner's rate and mask equal the local
+  ones and its active lanes per module equal the local ones (as in MBTRAIN.REPAIR) (else
+  ``ERR_CAP_MISMATCH``), and ``rx_scr_sync = 1``.
 
 ACTIVE
 ~~~~~~
@@ -524,8 +536,12 @@ ACTIVE
   transmitter finishes its block and sends idle. Causes, first applicable:
 
   - ``lp_state_req = RDI_REQ_LINKERROR``: TRAINERROR (no error report; the adapter reports).
-  - the partner's ``RETRAIN_REQ`` (``d = 1``) at the queue head, or ``lp_state_req =
-    RDI_REQ_RETRAIN``: RETRAIN.
+  - the partner's ``RETRAIN_REQ`` (``d = 1``) at the queue head, ``lp_state_req =
+    RDI_REQ_RETRAIN``, ``LINK_CMD.RETRAIN`` written by software, or ``align_done`` falling (a
+    deskew FIFO over- or underflow, ``ERR_DESKEW``: the lanes no longer line up and only a
+    DATATRAIN aligns them again): RETRAIN, ``RETRAIN_REQ`` reason 0. ``LINK_CMD.RETRAIN`` reaches
+    the LTSM directly as well as through the adapter, so a retrain requested by software does not
+    depend on the adapter's state; the two requests lead to the same single retrain.
   - ``lp_state_req = RDI_REQ_L1`` or ``RDI_REQ_L2``: send ``PM_REQ`` (bit [24]: 0 L1, 1 L2); the
     partner's ``PM_REQ`` is answered with ``PM_RSP`` whenever it arrives in ACTIVE and recorded.
     When the own ``PM_REQ`` is answered and the partner's was received: L2 if both asked L2, else
@@ -577,7 +593,11 @@ its direction (layout ``repair_rec_t``, chapter "Sideband controller"). ``F[m]``
 * ``verdict``, first rule that holds:
 
   1. ``valid_fail``: SPEED.
-  2. no lane carrying a logical lane in the current map failed in this compare: PASS.
+  2. no lane of ``F[m]`` carries a logical lane in the current map: PASS. ``F[m]`` holds the
+     failures of this compare and, in MBINIT.REPAIRMB, those of REPAIRVAL and REVERSAL: a lane
+     stuck at 0 passes the self-synchronizing PRBS compare (chapter "Logical PHY"), so only the
+     earlier lane checks find it, and it must still be repaired. Lanes of ``F[m]`` already
+     mapped out (an earlier repair) carry no logical lane.
   3. the current region has at most ``Sc`` failed lanes: REPAIR.
   4. narrower width eligible: the current width is the base width, ``Lb / 2 >= max(N, partner
      N) / 4``, the gearbox stays at most 8, the region ``half_upper`` selects has at most ``Sc``

@@ -235,14 +235,15 @@ Transitions
      - Work and exit condition
      - Next; failures
    * - RESET
-     - ``link_en`` and ``lp_state_req`` = ACTIVE
+     - ``link_en`` and ``lp_state_req`` = ACTIVE; ``afe_rate`` is kept (it changes only with a
+       relock request; MBINIT.CAL relocks to 2 GT/s when the PLL runs at another rate)
      - SBINIT
    * - SBINIT
      - TRAIN queue flushed at entry; per module, once its receiver is locked and its alignment
        tail is sent, ``SBINIT_DONE_REQ`` on that module (lock mask in [27:24]); answers per
        module; a module is up when both directions are done; exit ``SB_SETTLE_CYCLES`` after the
        first module came up, with no module response pending; attempt = ``newer(local,
-       partner) + 1``
+       partner) + 1`` (``attempt_newer``: numbers 128 apart give the larger, so both dies agree)
      - MBINIT.PARAM; timeout only while no module is up
    * - MBINIT.PARAM
      - offer sampled at entry and sent; negotiation on the partner's ``PARAM_REQ``; exit when the
@@ -390,8 +391,10 @@ Results (``dnb_ltsm_results``): ``cmp_start`` is registered from the partner's f
 ``cmp_track_fail`` mask at once; otherwise one ``dnb_ltsm_lane_scan`` per module walks the
 physical lanes, one per cycle, counting the failed lanes of F (in ``[0, Lb + Sc)``) overall, in
 the current region and in the lower and upper regions, listing the first 8 failed lanes overall
-and in the upper region, counting identity and mirror passes, and noting whether a lane that
-carries a logical lane in the current receive map failed; a post cycle forms the record
+and in the upper region, counting identity and mirror passes, and noting whether a lane of F
+carries a logical lane in the current receive map (rule 2: F holds this compare's failures and
+the earlier lane checks', so a lane stuck at 0, which passes the PRBS compare of REPAIRMB, is
+still repaired); a post cycle forms the record
 (``half_upper``, lane list, count, verdict by the five rules of "Repair records and verdicts")
 and the reversal decision (reversed when mirror passes exceed identity passes, inconclusive when
 equal). F gains the failing lanes of REPAIRVAL, REPAIRMB and DATATRAIN, and in REVERSAL the lanes
@@ -444,21 +447,13 @@ Not built in this release
 
 * The scrambler enable is not a control: ``scr_en`` is tied to 1 (the chapter "Logical PHY" calls
   it a debug setting).
-* ``ERR_DESKEW`` for a valid lane that locked but lay beyond the skew limit: REPAIRVAL reports
-  ``ERR_VALID_REPAIR`` for every valid-lane failure; ``cmp_lane_skew`` is not used.
 
 Differences from the specification
 ----------------------------------
 
-* ACTIVE also leaves for RETRAIN on ``LINK_CMD.RETRAIN`` and when ``align_done`` falls; the
-  chapter lists neither among the causes of leaving ACTIVE (``LINK_CMD.RETRAIN`` is the adapter's
-  in the chapter "Die-to-die adapter").
 * ``tx_data_en`` stays 1 during the stall handshake until ``lp_stall_ack``; the state table says
   "1 only in ACTIVE with the stall handshake idle", the ACTIVE section drops it after the
   acknowledge.
-* MBTRAIN.REPAIR and LINKINIT compare the partner's active lanes (its lane count shifted by its
-  width code) with the local ones, not the width codes, so a mixed pair with different width
-  codes on the same lanes passes; the chapter says the widths must be equal.
 
 Verification
 ------------

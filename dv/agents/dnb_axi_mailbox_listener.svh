@@ -3,7 +3,7 @@
 // mb.get(). The put never blocks.
 class dnb_axi_mailbox_listener extends dnb_axi_listener;
 
-  mailbox #(dnb_axi_txn) mb;
+  std::mailbox #(dnb_axi_txn) mb;
 
   function new();
     mb = new();

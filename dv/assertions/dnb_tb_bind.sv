@@ -132,3 +132,35 @@ bind dnb_d2d_top dnb_fdi_checker #(
     .flit_fmt(u_link.flit_fmt),
     .partner_stack_id(u_link.partner_stack_id)
 );
+
+// LTSM checker (dnb_ltsm_sva): states, transitions, message acceptance, the TRAIN transmit
+// handshake, rate and relock, the stall handshake, equalization presets and training coverage.
+bind dnb_d2d_top dnb_ltsm_sva #(
+    .CFG(CFG)
+) u_ltsm_sva (
+    .clk(lclk),
+    .rst_n(l_rst_sync_n),
+    .state(u_ltsm.state),
+    .attempt(u_ltsm.attempt),
+    .act(u_ltsm.act),
+    .notify(u_ltsm.notify),
+    .rx_hdr(u_sb_train.rx_msg.hdr),
+    .tx_valid(u_sb_train.tx_valid),
+    .tx_ready(u_sb_train.tx_ready),
+    .tx_msg(u_sb_train.tx_msg),
+    .afe_rate(afe_rate),
+    .afe_pll_relock_req(afe_pll_relock_req),
+    .pll_relock(ctrl.ltsm.pll_relock),
+    .afe_tx_eq_preset(afe_tx_eq_preset),
+    .afe_rx_eq_preset(afe_rx_eq_preset),
+    .eq_ctrl(ctrl.eq),
+    .module_active(u_ltsm.module_active),
+    .pl_stall_req(u_rdi.pl_stall_req),
+    .lp_stall_ack(u_rdi.lp_stall_ack),
+    .width(u_ltsm.width),
+    .base_width(u_ltsm.base_width),
+    .rate_target(u_ltsm.rate_target),
+    .reversed(u_ltsm.reversed_local),
+    .repaired(u_ltsm.repaired),
+    .flit_fmt(u_link.flit_fmt)
+);

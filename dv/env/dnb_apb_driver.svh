@@ -10,7 +10,7 @@ class dnb_apb_driver extends dnb_component;
   int timeout;
   int reads = 0;
   int writes = 0;
-  protected semaphore bus;
+  protected std::semaphore bus;
 
   function new(string name, int die, apb_vif_t vif, int timeout);
     super.new(name, die);

@@ -68,6 +68,13 @@ virtual class dnb_test_base;
   // Runs per-die steps in parallel. Components' threads are children of the same process, so
   // completion is counted explicitly rather than with wait fork.
   virtual task bring_up();
+    program_dies();
+    enable_dies();
+    wait_dies_up();
+  endtask
+
+  // program_die() on both dies, each once its resets are released.
+  task program_dies();
     int pending;
     pending = NUM_DIES;
     foreach (die[i]) begin
@@ -81,6 +88,11 @@ virtual class dnb_test_base;
       join_none
     end
     wait (pending == 0);
+  endtask
+
+  // enable_link() on both dies at once; enable_cycle is the die A cycle after both.
+  task enable_dies();
+    int pending;
     pending = NUM_DIES;
     foreach (die[i]) begin
       automatic dnb_die d = die[i];
@@ -93,6 +105,11 @@ virtual class dnb_test_base;
     end
     wait (pending == 0);
     enable_cycle = die[DIE_A].cycles();
+  endtask
+
+  // wait_link_up() on both dies; bringup_cycles from enable_cycle to the later link up.
+  task wait_dies_up();
+    int pending;
     pending = NUM_DIES;
     foreach (die[i]) begin
       automatic dnb_die d = die[i];

@@ -66,12 +66,17 @@ interface dnb_tb_afe_if (
   longint word_err_index[MAX_WORD_ERRORS] = '{default: 0};
   logic [15:0] word_err_mask[MAX_WORD_ERRORS] = '{default: 16'h0000};
   // Equalization check: when eq_check is 1, module m of this direction gets eq_bad_ppm random
-  // errors on every lane while the transmitter's preset differs from eq_tx_required[m] or the
-  // receiver's preset differs from eq_rx_required[m].
+  // errors on every lane while the transmitter's preset differs from eq_tx_required[m][r] or the
+  // receiver's preset differs from eq_rx_required[m][r], r the rate the transmit PLL runs at
+  // (dnb_pkg::rate_e). Each preset change is counted in eq_tx_changes[m] and eq_rx_changes[m].
   bit eq_check = 1'b0;
-  logic [3:0] eq_tx_required[MAX_MODULES] = '{default: 4'h0};
-  logic [3:0] eq_rx_required[MAX_MODULES] = '{default: 4'h0};
+  logic [3:0] eq_tx_required[MAX_MODULES][4] = '{default: '{default: 4'h0}};
+  logic [3:0] eq_rx_required[MAX_MODULES][4] = '{default: '{default: 4'h0}};
   int eq_bad_ppm = 100000;
+  // Rate-dependent errors: while the transmit PLL runs at rate r, every data and spare lane of
+  // this direction gets at least rate_err_ppm[r] random errors per million words (a channel that
+  // is good at low rates only).
+  int rate_err_ppm[4] = '{default: 0};
 
   // ---------------------------------------------------------------------------------------------
   // Transmit PLL of the transmitting die
@@ -142,6 +147,11 @@ interface dnb_tb_afe_if (
   logic [1:0] mb_power[MAX_MODULES] = '{default: 2'd0};  // transmitting die's afe_mb_power
   logic [3:0] tx_eq_preset[MAX_MODULES] = '{default: 4'h0};
   logic [3:0] rx_eq_preset[MAX_MODULES] = '{default: 4'h0};
+  int eq_tx_changes[MAX_MODULES] = '{default: 0};
+  int eq_rx_changes[MAX_MODULES] = '{default: 0};
+  // Equalization presets wrong for the rate while the transmit strobe ran (eq_check or not):
+  // words sent with a mismatch, per module.
+  longint eq_bad_words[MAX_MODULES] = '{default: 0};
   int protocol_errors = 0;
   string last_protocol_error = "";
 

@@ -3,10 +3,11 @@
 // data, spare, valid and track lane of every module.
 // Per transmit strobe (afe_tx_strobe) the words are taken; a lane whose driver is disabled
 // (afe_tx_lane_en 0, or its module not powered on) sends 0. Wiring (per module reversal, then
-// crossed pairs) gives each receive lane its source; then, per receive lane: random and directed
-// bit errors, bit-level skew (the lane's bit stream delayed by skew_ui bits, through a 64-word
-// history), stuck-at. The result enters a delay line of latency_cycles link-clock cycles
-// (plus module_delay_cycles per module) and is presented in the receiving die's link clock with
+// crossed pairs) gives each receive lane its source; then, per receive lane: random bit errors
+// (err_ppm, rate_err_ppm at the transmit PLL's rate, eq_bad_ppm while an equalization preset is
+// wrong for the rate), directed bit errors, bit-level skew (the lane's bit stream delayed by
+// skew_ui bits, through a 64-word history), stuck-at. The result enters a delay line of
+// latency_cycles link-clock cycles (plus module_delay_cycles per module) and is presented in the receiving die's link clock with
 // the strobe afe_rx_strobe[m], while the forwarded clock of module m is locked. afe_rx_clk_lock[m]
 // rises fwd_lock_cycles after the forwarded clock arrives (transmit PLL locked and the module
 // powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations
@@ -117,10 +118,16 @@ module dnb_afe_lane_channel #(
   endfunction
 
   // Per-module equalization mismatch: extra random errors on every lane of the module.
+  function automatic bit eq_mismatch(int m);
+    int r;
+    if (m >= TX_NM) return 1'b0;
+    r = int'(knobs.pll_rate);
+    return afe_tx_eq_preset[m*4+:4] != knobs.eq_tx_required[m][r] ||
+        afe_rx_eq_preset[m*4+:4] != knobs.eq_rx_required[m][r];
+  endfunction
+
   function automatic bit eq_bad(int m);
-    if (!knobs.eq_check || m >= TX_NM) return 1'b0;
-    return afe_tx_eq_preset[m*4+:4] != knobs.eq_tx_required[m] ||
-        afe_rx_eq_preset[m*4+:4] != knobs.eq_rx_required[m];
+    return knobs.eq_check && eq_mismatch(m);
   endfunction
 
   function automatic int lane_module(int x);
@@ -141,9 +148,13 @@ module dnb_afe_lane_channel #(
     for (int m = 0; m < knobs.MAX_MODULES; m++) begin
       if (m < TX_NM) begin
         knobs.mb_power[m] = afe_mb_power[m*2+:2];
+        if (knobs.tx_eq_preset[m] != afe_tx_eq_preset[m*4+:4]) knobs.eq_tx_changes[m]++;
         knobs.tx_eq_preset[m] = afe_tx_eq_preset[m*4+:4];
       end
-      if (m < RX_NM) knobs.rx_eq_preset[m] = afe_rx_eq_preset[m*4+:4];
+      if (m < RX_NM) begin
+        if (knobs.rx_eq_preset[m] != afe_rx_eq_preset[m*4+:4]) knobs.eq_rx_changes[m]++;
+        knobs.rx_eq_preset[m] = afe_rx_eq_preset[m*4+:4];
+      end
     end
     if (!reversal_warned && TX_P != RX_P) begin
       for (int m = 0; m < RX_NM; m++) begin
@@ -161,7 +172,10 @@ module dnb_afe_lane_channel #(
     if (afe_tx_strobe) begin
       index = knobs.tx_words;
       knobs.tx_words = index + 1;
-      for (int m = 0; m < RX_NM; m++) module_eq_bad[m] = eq_bad(m);
+      for (int m = 0; m < RX_NM; m++) begin
+        module_eq_bad[m] = eq_bad(m);
+        if (module_on(m) && eq_mismatch(m)) knobs.eq_bad_words[m]++;
+      end
       // Wiring and drivers
       for (int x = 0; x < RX_NL; x++) begin
         int src;
@@ -178,6 +192,9 @@ module dnb_afe_lane_channel #(
       for (int x = 0; x < RX_LT; x++) begin
         int ppm;
         ppm = knobs.err_ppm[x];
+        if (x < RX_NL && knobs.rate_err_ppm[knobs.pll_rate] > ppm) begin
+          ppm = knobs.rate_err_ppm[knobs.pll_rate];
+        end
         if (module_eq_bad[lane_module(x)] && knobs.eq_bad_ppm > ppm) ppm = knobs.eq_bad_ppm;
         if (ppm != 0 && ($urandom % 1000000) < ppm) begin
           int bit_idx;

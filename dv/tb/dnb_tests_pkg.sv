@@ -15,6 +15,33 @@ package dnb_tests_pkg;
   `include "dv/tests/top/bringup_rfctl/dnb_bringup_rfctl_test.svh"
   `include "dv/tests/top/wr_random_both/dnb_wr_random_both_test.svh"
   `include "dv/tests/top/wr_4k_throughput/dnb_wr_4k_throughput_test.svh"
+  `include "dv/tests/top/train_common/dnb_train_test_base.svh"
+  `include "dv/tests/top/train_repair_stuck_rfctl/dnb_train_repair_stuck_rfctl_test.svh"
+  `include "dv/tests/top/train_repair_noisy_rfctl/dnb_train_repair_noisy_rfctl_test.svh"
+  `include "dv/tests/top/train_repair_spares_rfctl/dnb_train_repair_spares_rfctl_test.svh"
+  `include "dv/tests/top/train_repair_half_rfctl/dnb_train_repair_half_rfctl_test.svh"
+  `include "dv/tests/top/train_repair_over_rfctl/dnb_train_repair_over_rfctl_test.svh"
+  `include "dv/tests/top/train_track_lane_rfctl/dnb_train_track_lane_rfctl_test.svh"
+  `include "dv/tests/top/train_clock_lane_rfctl/dnb_train_clock_lane_rfctl_test.svh"
+  `include "dv/tests/top/train_valid_lane_rfctl/dnb_train_valid_lane_rfctl_test.svh"
+  `include "dv/tests/top/train_reversal_rfctl/dnb_train_reversal_rfctl_test.svh"
+  `include "dv/tests/top/train_reversal_repair_rfctl/dnb_train_reversal_repair_rfctl_test.svh"
+  `include "dv/tests/top/train_crossed_rfctl/dnb_train_crossed_rfctl_test.svh"
+  `include "dv/tests/top/train_retrain_repair_rfctl/dnb_train_retrain_repair_rfctl_test.svh"
+  `include "dv/tests/top/train_pll_slow_rfctl/dnb_train_pll_slow_rfctl_test.svh"
+  `include "dv/tests/top/train_pll_fail_rfctl/dnb_train_pll_fail_rfctl_test.svh"
+  `include "dv/tests/top/train_pll_timeout_rfctl/dnb_train_pll_timeout_rfctl_test.svh"
+  `include "dv/tests/top/train_speed_degrade_rfctl/dnb_train_speed_degrade_rfctl_test.svh"
+  `include "dv/tests/top/train_speed_degrade_bbdfe/dnb_train_speed_degrade_bbdfe_test.svh"
+  `include "dv/tests/top/train_repair_bbdfe/dnb_train_repair_bbdfe_test.svh"
+  `include "dv/tests/top/train_repair_half_bbdfe/dnb_train_repair_half_bbdfe_test.svh"
+  `include "dv/tests/top/train_reversal_bbdfe/dnb_train_reversal_bbdfe_test.svh"
+  `include "dv/tests/top/train_eq_presets_rfctl/dnb_train_eq_presets_rfctl_test.svh"
+  `include "dv/tests/top/train_sb_delay_rfctl/dnb_train_sb_delay_rfctl_test.svh"
+  `include "dv/tests/top/train_late_reset_rfctl/dnb_train_late_reset_rfctl_test.svh"
+  `include "dv/tests/top/train_mixed/dnb_train_mixed_test.svh"
+  `include "dv/tests/top/train_sb_stale_rfctl/dnb_train_sb_stale_rfctl_test.svh"
+  `include "dv/tests/top/train_cmd_retrain_rfctl/dnb_train_cmd_retrain_rfctl_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -37,6 +64,110 @@ package dnb_tests_pkg;
         dnb_wr_4k_throughput_test t = new();
         test = t;
       end
+      "train_repair_stuck_rfctl": begin
+        dnb_train_repair_stuck_rfctl_test t = new();
+        test = t;
+      end
+      "train_repair_noisy_rfctl": begin
+        dnb_train_repair_noisy_rfctl_test t = new();
+        test = t;
+      end
+      "train_repair_spares_rfctl": begin
+        dnb_train_repair_spares_rfctl_test t = new();
+        test = t;
+      end
+      "train_repair_half_rfctl": begin
+        dnb_train_repair_half_rfctl_test t = new();
+        test = t;
+      end
+      "train_repair_over_rfctl": begin
+        dnb_train_repair_over_rfctl_test t = new();
+        test = t;
+      end
+      "train_track_lane_rfctl": begin
+        dnb_train_track_lane_rfctl_test t = new();
+        test = t;
+      end
+      "train_clock_lane_rfctl": begin
+        dnb_train_clock_lane_rfctl_test t = new();
+        test = t;
+      end
+      "train_valid_lane_rfctl": begin
+        dnb_train_valid_lane_rfctl_test t = new();
+        test = t;
+      end
+      "train_reversal_rfctl": begin
+        dnb_train_reversal_rfctl_test t = new();
+        test = t;
+      end
+      "train_reversal_repair_rfctl": begin
+        dnb_train_reversal_repair_rfctl_test t = new();
+        test = t;
+      end
+      "train_crossed_rfctl": begin
+        dnb_train_crossed_rfctl_test t = new();
+        test = t;
+      end
+      "train_retrain_repair_rfctl": begin
+        dnb_train_retrain_repair_rfctl_test t = new();
+        test = t;
+      end
+      "train_pll_slow_rfctl": begin
+        dnb_train_pll_slow_rfctl_test t = new();
+        test = t;
+      end
+      "train_pll_fail_rfctl": begin
+        dnb_train_pll_fail_rfctl_test t = new();
+        test = t;
+      end
+      "train_pll_timeout_rfctl": begin
+        dnb_train_pll_timeout_rfctl_test t = new();
+        test = t;
+      end
+      "train_speed_degrade_rfctl": begin
+        dnb_train_speed_degrade_rfctl_test t = new();
+        test = t;
+      end
+      "train_speed_degrade_bbdfe": begin
+        dnb_train_speed_degrade_bbdfe_test t = new();
+        test = t;
+      end
+      "train_repair_bbdfe": begin
+        dnb_train_repair_bbdfe_test t = new();
+        test = t;
+      end
+      "train_repair_half_bbdfe": begin
+        dnb_train_repair_half_bbdfe_test t = new();
+        test = t;
+      end
+      "train_reversal_bbdfe": begin
+        dnb_train_reversal_bbdfe_test t = new();
+        test = t;
+      end
+      "train_eq_presets_rfctl": begin
+        dnb_train_eq_presets_rfctl_test t = new();
+        test = t;
+      end
+      "train_sb_delay_rfctl": begin
+        dnb_train_sb_delay_rfctl_test t = new();
+        test = t;
+      end
+      "train_late_reset_rfctl": begin
+        dnb_train_late_reset_rfctl_test t = new();
+        test = t;
+      end
+      "train_mixed": begin
+        dnb_train_mixed_test t = new();
+        test = t;
+      end
+      "train_sb_stale_rfctl": begin
+        dnb_train_sb_stale_rfctl_test t = new();
+        test = t;
+      end
+      "train_cmd_retrain_rfctl": begin
+        dnb_train_cmd_retrain_rfctl_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -44,7 +175,19 @@ package dnb_tests_pkg;
 
   // Names known to create(), for the message on an unknown name.
   function automatic string names();
-    return "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput";
+    return {
+      "bringup_bbdfe bringup_rfctl wr_random_both wr_4k_throughput",
+      " train_repair_stuck_rfctl train_repair_noisy_rfctl",
+      " train_repair_spares_rfctl train_repair_half_rfctl",
+      " train_repair_over_rfctl train_track_lane_rfctl train_clock_lane_rfctl",
+      " train_valid_lane_rfctl train_reversal_rfctl",
+      " train_reversal_repair_rfctl train_crossed_rfctl",
+      " train_retrain_repair_rfctl train_pll_slow_rfctl train_pll_fail_rfctl",
+      " train_pll_timeout_rfctl train_speed_degrade_rfctl",
+      " train_speed_degrade_bbdfe train_repair_bbdfe train_repair_half_bbdfe",
+      " train_reversal_bbdfe train_eq_presets_rfctl train_sb_delay_rfctl",
+      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl"
+    };
   endfunction
 
 endpackage

@@ -9,3 +9,4 @@ dv/assertions/dnb_tb_bind.sv
 dv/assertions/dnb_rx_bridge_sva.sv
 dv/assertions/dnb_regs_sva.sv
 dv/assertions/dnb_sideband_sva.sv
+dv/assertions/dnb_ltsm_sva.sv

@@ -836,7 +836,6 @@ module dnb_ltsm_fsm #(
       relock_req_q <= relock_start && !change;
       align_done_q <= align_done;
       if (relock_start && !change) afe_rate_q <= relock_rate;
-      else if (state_q == LTSM_RESET) afe_rate_q <= RATE_GT2;
       if (to_retrain) begin
         if (state_q == LTSM_L1) begin
           reason_q <= leave_retrain ? RETRAIN_REASON_PARTNER : RETRAIN_REASON_L1_EXIT;

@@ -6,8 +6,8 @@
 //   REPAIRVAL "no aligned data lane"), and for a repair record (REPAIRMB, DATATRAIN, section
 //   "Repair records and verdicts") the failed lanes of F in [0, Lb + Sc) counted in the current
 //   region [H, H + L + Sc), the lower region [0, Lb/2 + Sc) and the upper region [Lb/2, Lb + Sc),
-//   the first 8 failed lanes overall and in the upper region (ascending), and whether a lane that
-//   carries a logical lane in the current receive map failed in this compare. A post cycle forms
+//   the first 8 failed lanes overall and in the upper region (ascending), and whether a lane of F
+//   carries a logical lane in the current receive map. A post cycle forms
 //   the record (half_upper, lane list, count, verdict) and the reversal decision.
 // Latency: done pulses NP + 1 cycles after start; the outputs hold until the next start.
 // Handshakes: none. The per-lane inputs must be held from start until done.
@@ -139,7 +139,10 @@ module dnb_ltsm_lane_scan #(
         if (in_cur) cnt_cur_q <= cnt_cur_q + 1'b1;
       end
       if (carries) carried_q <= carried_q + 1'b1;
-      if (carries && cmp_fail[idx_q[IDX_W-1:0]]) any_fail_q <= 1'b1;
+      // A lane of F that carries a logical lane: F holds this compare's failures and, in
+      // MBINIT.REPAIRMB, those of REPAIRVAL and REVERSAL (a lane stuck at 0 passes the
+      // self-synchronizing PRBS check, so it is found only by the earlier lane checks).
+      if (carries && failed) any_fail_q <= 1'b1;
       if (in_range && !cmp_fail[idx_q[IDX_W-1:0]]) n_id_q <= n_id_q + 1'b1;
       if (in_range && allow_reversal && cmp_mirror[idx_q[IDX_W-1:0]]) n_mir_q <= n_mir_q + 1'b1;
     end

@@ -128,11 +128,16 @@ package dnb_ltsm_pkg;
     return r;
   endfunction
 
-  // newer(a, b) of the attempt rule: b when (b - a) mod 256 is 1..127, else a.
+  // newer(a, b) of the attempt rule: b when (b - a) mod 256 is 1..127, the larger of the two
+  // (unsigned) when it is 128, else a. The tie-break makes newer symmetric, so both dies compute
+  // the same number from the same pair whichever is local.
   function automatic logic [ATTEMPT_W-1:0] attempt_newer(logic [ATTEMPT_W-1:0] a,
                                                          logic [ATTEMPT_W-1:0] b);
     logic [ATTEMPT_W-1:0] d;
+    logic                 half;
     d = b - a;
+    half = (d == {1'b1, {(ATTEMPT_W - 1) {1'b0}}});
+    if (half) return (b > a) ? b : a;
     return ((d != '0) && !d[ATTEMPT_W-1]) ? b : a;
   endfunction
 

@@ -439,10 +439,6 @@ class dnb_ltsm_checker;
                             LTSM_MBTRAIN_DATATRAIN}) begin
       void'(dnb_ltsm_log::check(!o.rx_frame_en, $sformatf("rx_frame_en 1 in state %0d", st)));
     end
-    if (st == LTSM_RESET) begin
-      void'(dnb_ltsm_log::check(o.afe_rate == RATE_GT2,
-                                $sformatf("afe_rate %0d in RESET", o.afe_rate)));
-    end
     // Presets: 2 GT/s in MBINIT.CAL, the current rate from DATATRAIN on
     if (st == LTSM_MBINIT_CAL ||
         st inside {LTSM_MBTRAIN_DATATRAIN, LTSM_LINKINIT, LTSM_ACTIVE}) begin
@@ -598,9 +594,9 @@ class dnb_ltsm_checker;
       relocks.push_back(r);
       void'(dnb_ltsm_log::check(!prev_relock, "afe_pll_relock_req longer than one cycle"));
     end
-    // RESET sets 2 GT/s without a relock (MBINIT.CAL relocks when needed).
-    if (!first && o.afe_rate != prev_rate &&
-        !(st inside {LTSM_RESET, LTSM_SBINIT, LTSM_TRAINERROR})) begin
+    // afe_rate changes only with a relock request, in every state (RESET keeps the rate the PLL
+    // runs at; MBINIT.CAL relocks to 2 GT/s when needed).
+    if (!first && o.afe_rate != prev_rate) begin
       void'(dnb_ltsm_log::check(
           o.afe_pll_relock_req || prev_relock,
           $sformatf(

@@ -3,10 +3,12 @@
 // MBINIT.PARAM, the repair record of a compare without failures, and message helpers.
 class dnb_ltsm_ref;
 
-  // newer(a, b) of chapter "Link training state machine", "Training attempt number".
+  // newer(a, b) of chapter "Link training state machine", "Training attempt number" (with the
+  // tie-break of numbers 128 apart: the larger).
   static function logic [7:0] newer(logic [7:0] a, logic [7:0] b);
     logic [7:0] d;
     d = b - a;
+    if (d == 8'd128) return (b > a) ? b : a;
     return (d >= 8'd1 && d <= 8'd127) ? b : a;
   endfunction
 

@@ -53,10 +53,10 @@ class dnb_ltsm_scn;
       end
     end
     partner_offer = dnb_ltsm_ref::local_offer(link_ctrl);
-    // Not 128: with attempts 128 apart rule A1 gives the two dies different numbers (newer()
-    // keeps each die's own), which the specification does not cover; the unit starts from 0.
+    // Any start, 128 included (the unit starts from 0; rule A1's tie-break for numbers 128
+    // apart), and 128 itself in one run out of four.
     partner_attempt0 = 8'($urandom_range(255));
-    if (partner_attempt0 == 8'd128) partner_attempt0 = 8'd129;
+    if ($urandom_range(3) == 0) partner_attempt0 = 8'd128;
     silent_state = LTSM_RESET;
     silent_mode = SIL_NONE;
     partner_min_delay = 2;
