@@ -38,24 +38,84 @@ times. The class-based environment (``dv/env``) holds per die the APB4 driver an
 source and sink), plus one reference model and one scoreboard for the pair.
 
 Reference model (``dnb_ref_model``)
-  Written from the chapter "Protocol layer". For each write accepted on a die's subordinate port
-  (reported by the manager agent at the AW handshake) it predicts whether it is forwarded (link
-  usable, equal data widths, no AXI rule broken) or answered locally with SLVERR; for a forwarded
-  write, the write at the partner's manager port (every AW attribute, every data, strobe and WUSER
-  beat unchanged, AWID a tag below the source's write tags); and the response (one B with the
-  original ID, the partner memory's BRESP and BUSER, or SLVERR). At link loss every outstanding
-  write becomes *at risk*: it may be absent at the partner or end in all-zero beats, and its
-  response is SLVERR or the partner's. It predicts no tag values, no order across IDs and no
-  timing (section "Reference model notes").
+  Written from the chapter "Protocol layer". For each write or read accepted on a die's
+  subordinate port (reported by the manager agent at the AW or AR handshake) it predicts whether
+  it is forwarded (link usable, equal data widths, no AXI rule broken) or answered locally with
+  SLVERR. For a forwarded write it predicts the write at the partner's manager port (every AW
+  attribute, every data, strobe and WUSER beat unchanged, AWID a tag below the source's write
+  tags) and the response (one B with the original ID, the partner memory's BRESP and BUSER, or
+  SLVERR). For a forwarded read it predicts the read at the partner's manager port (every AR
+  attribute unchanged, ARID a tag below the source's read tags) and the response: one R burst of
+  ARLEN + 1 beats with the original ID, RLAST on the last beat only, each beat's RDATA, RRESP and
+  RUSER as the partner's memory returned that beat; a locally answered read returns ARLEN + 1
+  SLVERR beats with RDATA 0. For each transfer accepted on a die's ``s_axis`` it predicts, while
+  the link is usable, the same transfer at the partner's ``m_axis`` (TDATA, TSTRB, TKEEP, TLAST
+  unchanged; TID, TDEST, TUSER truncated to both dies' widths), in acceptance order across every
+  TID and TDEST; while the link is not usable it predicts nothing (the transfer is discarded).
+  Link loss (``link_lost()``, told by the test when it drops the link, or a port reset): every
+  outstanding request and every stream transfer in flight becomes *at risk*, and so does
+  everything accepted while the test's link view is "changing" (from the drop until the link has
+  trained again and settled). A write at risk may be absent at the partner or end in all-zero
+  beats, and its response is SLVERR or the partner's; a read at risk returns a prefix of the
+  partner's beats followed by SLVERR beats with RDATA and RUSER 0, ARLEN + 1 beats in all; a
+  stream transfer at risk may be missing but never out of order or twice. The model predicts no
+  tag values, no order across IDs, no length of a failed read's real prefix and no timing (section
+  "Reference model notes").
 
-Scoreboard (``dnb_scoreboard``)
-  Compares the model's predictions with the memory agents' observed writes (exactly once, by
-  content), with the manager agents' completions (one B per write, per-ID order, BRESP and BUSER
-  as the partner's memory gave them, never before the partner's B handshake), and checks on the
-  testbench interfaces directly: AWs at each manager port in the source's acceptance order, AWID
-  below the tag count and unique among the writes outstanding there, and handshake counts equal to
-  what the agents reported. ``drain()`` waits until nothing is pending; ``report()`` fails on
-  anything missing or extra.
+Scoreboard (``dnb_scoreboard``, ``dnb_sb_reads``, ``dnb_sb_stream``)
+  Writes: compares the model's predictions with the memory agents' observed writes (exactly once,
+  by content), with the manager agents' completions (one B per write, per-ID order, BRESP and
+  BUSER as the partner's memory gave them, never before the partner's B handshake), and checks on
+  the testbench interfaces directly: AWs at each manager port in the source's acceptance order,
+  AWID below the tag count and unique among the writes outstanding there. Reads: on each manager
+  port, ARs in the source's acceptance order with every attribute, ARID below the read tags and
+  unique among the reads outstanding there, and every R beat the memory returns recorded per tag;
+  on each subordinate port, one R burst per read, in per-ID acceptance order, every beat equal to
+  the partner's beat of the same number (RDATA on the whole bus, RRESP, RUSER), and R bursts never
+  interleaved across IDs (rule R6: one burst at a time; a beat of another RID inside a burst
+  fails). Stream: every expected transfer once, in order, with every field; for each direction
+  the time from the ``s_axis`` handshake to the ``m_axis`` handshake in link-clock cycles, and the
+  count per TDEST. Handshake counts on all ports equal what the agents and the model reported.
+  A reset of one die's aclk domain (``port_reset()``) forgets that die's outstanding requests
+  (their port is reset; no response is expected) and stops comparing its manager port's counts.
+  ``drain()`` waits until nothing is pending; ``report()`` fails on anything missing or extra.
+
+Agents
+  The manager agent issues writes and reads with IDs, every burst type, size and length, random
+  gaps, W before or after AW, and random BREADY and RREADY; the memory agent answers from a byte
+  memory with random AWREADY, WREADY and ARREADY, B and R out of order across tags after a random
+  latency, R beats of different tags interleaved and gapped, responses per burst or per beat
+  (OKAY, EXOKAY for exclusive accesses, SLVERR, DECERR), and can withhold every B or R (a stalled
+  completer). The stream source sends TDEST, TID, TUSER, TLAST and sparse TKEEP and TSTRB with
+  random gaps; the sink applies random or long TREADY backpressure. Each agent can be told that its
+  port may be reset under traffic (it then drops what it holds instead of failing).
+
+Coverage (``dv/coverage``)
+  ``dnb_cov_collector`` samples the testbench interfaces of both dies: burst type x length x size
+  at every AW and AR handshake on ``s_axi`` (length bins 1, 2, 3-4, 5-8, 9-16, 17-64, 65-256;
+  sizes 0 to 7); the response code of every B and every R beat on ``s_axi``; the TKEEP pattern of
+  every ``s_axis`` transfer (all ones, all zero, contiguous from byte 0, sparse) crossed with
+  TSTRB differing from TKEEP; and the reorder depth of every B and last R beat on ``s_axi`` (how
+  many requests of the same direction accepted earlier on that port were still outstanding; bins
+  0, 1, 2-3, 4-7, 8-15, 16-63, 64 and more). ``dnb_cov_credit``, bound into ``dnb_tx_credits``,
+  classes the available count of each of the six partner pools every cycle with credits loaded:
+  empty (0), low (at most a quarter of the pool), high, full (the whole pool). The covergroups are
+  compiled only when Verilator is given ``--coverage-user``; without it (the runner's default)
+  they are ignored and cost nothing. ``get_coverage()`` returns 0 in Verilator 5.052, so no test
+  asserts on coverage. How the coverage is read: build a top-level test with the flag, for example
+  ``VFLAGS=--coverage-user`` added to a copy of its ``test.cfg``, or by hand ``verilator
+  --binary --timing --assert --coverage-user --top-module dnb_tb_top -f dv/tb/tb_rfctl.f``; each
+  run writes ``coverage.dat`` in its working folder, one line per bin with its hit count
+  (covergroup, coverpoint or cross and bin name in the line's key); ``verilator_coverage
+  --write-info`` or a ``grep`` of the bin names reads it, and runs of several tests are merged with
+  ``verilator_coverage --write merged.dat a.dat b.dat``. No coverage run is part of ``make test``.
+
+FDI probes (``dnb_fdi_probe``)
+  Bound into every DUT top: they record each transmit FDI handshake (``lp_valid`` and
+  ``pl_trdy``) and each receive ``pl_valid`` with its time and number, for the FDI-to-FDI
+  latency of ``perf_stream``. In F256 and F68 the adapter delivers every payload flit once and in
+  order, so transmit flit n of one die is receive flit n of the other; the test checks that the
+  counts agree at the end.
 
 Protocol checkers
   AXI4 and FDI checkers (``dv/assertions``, bound into the testbench) and the bound checkers of
@@ -103,8 +163,80 @@ Top level
      - Prints AXI data beats per cycle at each die's subordinate W channel, in cycles of the
        sending die's aclk, from the 64th W handshake to the last but 64th
        (``THROUGHPUT dir=A->B beats_per_cycle=... target=0.900``, then ``THROUGHPUT RESULT: MET``
-       or ``MISSED``); also the rate at the receiving manager port per lclk cycle. A missed
-       target is reported, not failed. The scoreboard checks all data as in ``wr_random_both``.
+       or ``MISSED``); also the rate at the receiving manager port per lclk cycle. The target has
+       been met, so the test fails when either direction is below 0.9. The scoreboard checks all
+       data as in ``wr_random_both``.
+   * - ``rd_random_both``, ``rd_random_both_rfctl``
+     - Baseband-DFE pair (RF-control pair) trained with lane skew; 40 writes from each die to
+       part of its window, then 300 random reads from each die at once (half with IDs 0..3; INCR,
+       WRAP and FIXED of 1 to 16 beats, a tenth of them INCR up to 64 beats; narrow and full
+       sizes; random AR gaps; RREADY at 70 %). Both memories: ARREADY at 70 %, first R beat after
+       0..40 cycles, out of order across tags, beats of different tags interleaved and gapped,
+       response per beat (3 % SLVERR, 2 % DECERR, EXOKAY for exclusive reads). Seeds 1 2 3.
+     - Scoreboard (reads): every read once at the partner with its attributes and a unique tag;
+       one R burst of ARLEN + 1 beats per read, RLAST on the last only, per-ID order, each beat's
+       RDATA, RRESP, RUSER as the partner's memory returned it; no interleaving of bursts on
+       ``s_axi``; handshake counts.
+   * - ``mixed_both``, ``mixed_both_rfctl``
+     - Writes, reads (every burst type, 1 to 16 beats, narrow sizes, partial strobes, IDs 0..7 on
+       half) and 400 stream transfers (random TDEST, TID, TUSER, TLAST, sparse TKEEP and TSTRB)
+       from each die at once, with gaps and backpressure on every channel (memories at 80 %,
+       ``m_axis`` TREADY at 75 %), error responses. Seeds 1 2 3.
+     - Scoreboard for writes, reads and stream together; the stream transfers of each die in
+       acceptance order and unchanged.
+   * - ``strm_tdest``, ``strm_tdest_rfctl``
+     - 1,500 stream transfers from each die at once over every TDEST value of the die's width,
+       a third with null bytes (sparse TKEEP), a third with position bytes (TSTRB below TKEEP),
+       one in 50 with every keep bit clear; source gaps; ``m_axis`` TREADY in stretches of 50 to
+       400 cycles low, at 30 % or high. Seeds 1 2 3.
+     - Every transfer once, in order across TID and TDEST, with every field; every TDEST value
+       sent arrives (counted per TDEST); no loss under backpressure (the stream credits hold the
+       sender back).
+   * - ``linkdrop_wr``, ``linkdrop_wr_rfctl``
+     - For die A, then die B: the partner's memory withholds every B; the die issues as many short
+       writes as it has write tags (64; 8 on RF-control), the test waits until the partner's
+       memory holds all of them, then writes ``LINK_CMD.LINK_ERROR`` on one of the two dies; the
+       link goes down and trains again; the memory then releases its B; 60 random writes and
+       reads per direction follow. Seeds 1 2 3.
+     - Every outstanding write answered exactly once with SLVERR, in per-ID order; the die's
+       ``CNT_LINKDOWN_SLVERR`` counts each once; the old-epoch B released later are dropped (no
+       B without a request on ``s_axi``); the traffic after link-up completes as the model
+       predicts (tags reused safely).
+   * - ``linkdrop_rd``, ``linkdrop_rd_rfctl``
+     - The same with reads outstanding (64 reads of 1 or 2 beats, which fit the reorder buffer
+       together; 8 on RF-control) and the partner's memory withholding every R beat. Seeds 1 2 3.
+     - Every outstanding read returns ARLEN + 1 beats with RRESP = SLVERR and RDATA = 0, RLAST
+       on the last, in per-ID order, once; ``CNT_LINKDOWN_SLVERR`` counts each once; old-epoch
+       R beats dropped; traffic after link-up as the model predicts.
+   * - ``retrain_traffic``, ``retrain_traffic_rfctl``
+     - Writes, reads and stream both ways; three ``LINK_CMD.RETRAIN`` requests on random dies at
+       random times while traffic is pending. Seeds 1 2 3.
+     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again; ``LINK_UP`` never
+       0; nothing lost, duplicated, reordered or answered with an error (the model keeps the
+       link usable).
+   * - ``aclk_reset_traffic``, ``aclk_reset_traffic_rfctl``
+     - Writes, reads and stream both ways; at a random time ``a_rst_n`` of a random die is
+       pulsed for 20 aclk cycles; after the link has trained again by itself, 100 requests and
+       100 transfers per direction. Seeds 1 2 3.
+     - The partner's outstanding requests each get exactly one response (SLVERR or the real one)
+       in per-ID order; stream transfers may be lost at the reset but never duplicated or
+       reordered; the link comes back without software; the traffic after it as the model
+       predicts.
+   * - ``perf_stream``
+     - Baseband-DFE pair, F256, 6-cycle channel. Idle link, one direction at a time: 32 single
+       full stream beats 300 cycles apart from each die. Then 4 KB writes (as
+       ``wr_4k_throughput``) and saturated ``s_axis`` (full beats, TREADY high) in both
+       directions; a 10,000-cycle window after 3,000 cycles of warm-up. Seeds 1 2 3.
+     - ``LATENCY stream fdi_to_fdi idle cycles=... target=14`` (transmit FDI handshake to
+       receive ``pl_valid`` of the same flit, in receiver link-clock edges, maximum over the beats
+       of both dies) and ``LATENCY stream axi_to_axi idle cycles=... target=32`` (``s_axis``
+       handshake to ``m_axis`` handshake with TREADY high, link-clock cycles);
+       ``THROUGHPUT dir=... payload_pct=... target=85.0 w_beats_per_cycle=...
+       stream_beats_per_cycle=...`` per direction (W and stream data bytes at the receiver over
+       the window divided by 256 bytes per cycle); latencies under load printed with the idle
+       targets beside them. Each figure MET or MISSED; a missed target is reported, not failed,
+       until it has been met. The scoreboard checks every write and beat; the FDI flit counts of
+       the two dies must agree.
 
 Unit level
 ~~~~~~~~~~

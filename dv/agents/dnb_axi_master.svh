@@ -169,7 +169,7 @@ class dnb_axi_master extends dnb_component;
 
   // Reset under traffic (allow_reset): everything put and not completed is dropped.
   protected function void forget_all();
-    abandoned += pending();
+    abandoned += longint'(pending());
     wr_q.delete();
     w_q.delete();
     rd_q.delete();

@@ -242,7 +242,7 @@ class dnb_axi_memory extends dnb_component;
 
   // Reset under traffic (allow_reset): every accepted request is dropped without a response.
   protected function void forget_all();
-    abandoned += pending();
+    abandoned += longint'(pending());
     aw_wq.delete();
     b_pend.delete();
     r_pend.delete();

@@ -55,7 +55,7 @@ class dnb_axis_source extends dnb_component;
           if (!allow_reset) begin
             fail("port reset with transfers pending (reset under traffic is not supported)");
           end
-          abandoned += q.size();
+          abandoned += longint'(q.size());
           q.delete();
         end
         vif.drive_idle_mst();

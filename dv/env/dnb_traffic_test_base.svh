@@ -93,7 +93,7 @@ virtual class dnb_traffic_test_base extends dnb_test_base;
 
   // Wait until LINK_STATUS.LINK_UP of die d reads up, at most max_cycles cycles of die A's link
   // clock; fail otherwise.
-  task wait_link_status(dnb_die d, bit up, longint max_cycles);
+  task wait_link_status(dnb_die d, bit up, int max_cycles);
     longint deadline;
     reg_data_t status;
     deadline = die[DIE_A].cycles() + max_cycles;

@@ -143,7 +143,7 @@ class dnb_sb_stream;
            received_count[d],
            dests,
            $sformatf(
-               "%0d at risk not delivered", lost_at_risk[d] + exp_q[d].size()
+               "%0d at risk not delivered", lost_at_risk[d] + longint'(exp_q[d].size())
            )
            ));
     end

@@ -26,7 +26,7 @@ class dnb_linkdrop_wr_test extends dnb_traffic_test_base;
   virtual task configure();
     if (die[DIE_A].cfg != die[DIE_B].cfg) fail("this test needs two dies of one configuration");
     super.configure();
-    drop_on_partner = $urandom_range(1, 0);
+    drop_on_partner = 1'($urandom_range(1, 0));
     foreach (die[d]) begin
       mst[d].max_wr_outstanding = die[d].cfg.wr_tags;
       mst[d].max_rd_outstanding = die[d].cfg.rd_tags;

@@ -180,7 +180,7 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
       if (c > fdi_max) fdi_max = c;
     end
     axi_max = sb.stream.lat_max[o];
-    if (sb.stream.lat_count[o] != num_idle) begin
+    if (sb.stream.lat_count[o] != longint'(num_idle)) begin
       fail($sformatf(
            "%0d of %0d idle-link beats from die %s arrived",
            sb.stream.lat_count[o],
