@@ -156,6 +156,8 @@ package dnb_tests_pkg;
       end
       "perf_stream": begin
         dnb_perf_stream_test t = new();
+        test = t;
+      end
       "f68_wr_rfctl": begin
         dnb_f68_wr_rfctl_test t = new();
         test = t;
@@ -190,6 +192,8 @@ package dnb_tests_pkg;
       end
       "err_escalate_f68": begin
         dnb_err_escalate_f68_test t = new();
+        test = t;
+      end
       "pm_l1": begin
         dnb_pm_l1_test t = new();
         test = t;
@@ -216,6 +220,8 @@ package dnb_tests_pkg;
       end
       "regs_sw": begin
         dnb_regs_sw_test t = new();
+        test = t;
+      end
       "train_repair_stuck_rfctl": begin
         dnb_train_repair_stuck_rfctl_test t = new();
         test = t;
