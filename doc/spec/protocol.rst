@@ -162,8 +162,19 @@ starts a burst when its tag is at the head of its ID's read list and its first b
 the tag is locally answered or failed, see "Link loss and epochs"). It then returns the beats in
 order, each as soon as it is present; RID = original ARID; RDATA, RRESP, RUSER as received; RLAST on
 beat ``ARLEN`` (counted; an RLAST from the partner that disagrees is a message error, counted, and
-the count wins). Each returned beat frees its slot (and a reserved slot, as R3 says). When the
-reorder buffer holds nothing for the burst being returned, an arriving beat bypasses the RAM.
+the count wins). Each returned beat frees its slot (and a reserved slot, as R3 says).
+
+R6a. Interleaving: reads of different IDs (and different reads of one ID) interleave on ``s_axi``
+R per burst, never per beat: once the first beat of a burst has been returned, every R beat up to
+and including its RLAST belongs to that burst. Between two bursts, any other ready burst may go
+first (T2). The reference model and the tests check exactly this.
+
+R6b. Bypass: a beat of a read whose tag is the head of its ID goes straight to R without a reorder
+buffer write and read when nothing is buffered for that read and the return engine can take it in
+the cycle it reaches the response queue head: either its burst is the one being returned, or it is
+the burst's first beat, no burst is being returned and no other burst is ready to start (the
+engine then starts the burst with this beat). Otherwise the beat is written into the buffer (R5)
+and returned from there. The bypass changes latency only, never order or content.
 
 R7. An R message whose tag is not outstanding in the current epoch, or that exceeds the burst's beat
 count, is dropped and counted (``ERR_MSG_RSVD``, context names the tag).

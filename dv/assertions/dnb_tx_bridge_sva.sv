@@ -3,11 +3,12 @@
 // Checks, in aclk: the AXI4 and AXI4-Stream handshake rules on every channel the bridge receives
 // (valid held until ready, payload stable while waiting); tag bookkeeping (a tag allocated by an
 // intake, for reads behind the AR register slice, was free, outstanding tags never exceed the tag
-// count and equal the busy flags, a release names a busy head, head, failed and data-done flags only on busy tags); the reorder reservation never
-// exceeds the unreserved slots. In lclk: every available-credit counter stays within 0 .. pool
-// and a credit is consumed only when available; class outputs hold while waiting (link usable)
-// and carry the unit count of their header; W beats never reach the packer before the AW of their
-// write; credits_load comes only with link_up.
+// count and equal the busy flags, a release names a busy head, head, failed and data-done flags
+// only on busy tags); the reorder reservation never exceeds the unreserved slots. In lclk: every
+// available-credit counter stays within 0 .. pool and a credit is consumed only when available;
+// class outputs hold while waiting (link usable) and carry the unit count of their header; W
+// beats never reach the packer before the AW of their write; credits_load comes only with
+// link_up.
 // Measurement: the credit round trip per pool, from the cycle a credit is consumed to the cycle
 // the partner's credit return that gives it back reaches the counters (credits of a pool come
 // back in the order they were spent: one ingress FIFO per pool, messages in order); printed at

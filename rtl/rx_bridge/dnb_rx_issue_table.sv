@@ -2,12 +2,12 @@
 //
 // Function: one issued flag and one stale flag per tag value below TAGS (the partner's tags are
 //   the m_axi IDs and are below this die's tag count of the direction; the RX bridge drops a
-//   request with a larger tag as a message error, so no other value reaches the table). The AW (AR) handshake sets issued, and sets stale when the request belongs to an
-//   ended epoch; a link loss marks every issued entry stale; the completion report of the TX
-//   bridge (B handshake, or R handshake with RLAST, one cycle later) clears both. stale tells the
-//   TX bridge to discard the response and holds back a request of the new epoch that uses the
-//   same tag value. Keeping a stale flag instead of the epoch of issue cannot alias when the
-//   4-bit epoch wraps.
+//   request with a larger tag as a message error, so no other value reaches the table). The AW
+//   (AR) handshake sets issued, and stale when the request belongs to an ended epoch; a link loss
+//   marks every issued entry stale; the completion report of the TX bridge (B handshake, or R
+//   handshake with RLAST, one cycle later) clears both. stale tells the TX bridge to discard the
+//   response and holds back a request of the new epoch that uses the same tag value. A stale
+//   flag instead of the epoch of issue cannot alias when the 4-bit epoch wraps.
 // Latency: flags change on the edge after the event.
 // Handshakes: none; a completion never meets an issue of the same tag value (a tag value is
 //   issued again only after its completion has cleared it).

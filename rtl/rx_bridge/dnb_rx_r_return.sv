@@ -7,13 +7,14 @@
 //   each other without interleaving. For the active burst, each cycle with room in the output
 //   queue issues one beat: the tag's next beat from the reorder buffer when one is there, else
 //   the R queue head when it is the tag's next beat (bypass: no RAM write and read), else, for a
-//   local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise it waits. RID = the original ARID; RLAST on beat ARLEN (counted). A failed read therefore
-//   returns the beats it has, then SLVERR beats. Each issued beat of a read with a reservation
-//   releases one reserved slot while no more than rob_beats of its beats remain (a long read
-//   keeps the whole buffer until then). The R handshake with RLAST releases the tag; a picked tag
-//   stays masked until then. A failed read with at least one SLVERR beat counts one slverr_rd.
-// Latency: beat issued in cycle t (RAM read or bypass register), output queue from t + 1, RVALID
-//   from t + 2; a bypassed beat thus reaches RVALID 2 cycles after it is at the R queue head.
+//   local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise it waits.
+//   With no active burst and no pick, a queue head that is the first beat of a head tag starts
+//   its burst directly (bypass of the first beat). RID = the original ARID; RLAST on beat ARLEN
+//   (counted). A failed read returns the beats it has, then SLVERR beats. Each issued beat of a
+//   reserved read frees one reserved slot while at most rob_beats of its beats remain. The R
+//   handshake with RLAST releases the tag; a picked tag stays masked until then. A failed read
+//   with at least one SLVERR beat counts one slverr_rd.
+// Latency: a beat issued in t (RAM read or bypass) is in the output queue at t + 1, RVALID t + 2.
 // Handshakes: AXI4 R valid/ready from a two-entry output queue (dnb_fifo_sync); a beat is issued
 //   only when the queue will have room for it, so one beat per cycle is sustained.
 // Reset: synchronous; no active burst, output queue empty. Data registers are not reset.
@@ -99,6 +100,11 @@ module dnb_rx_r_return #(
   logic               gen;
   logic               byp_ok;
   logic               last;
+  logic               first_ok;
+  logic               direct;
+  logic [   TAGS-1:0] direct_onehot;
+  logic               direct_last;
+  logic               direct_rsv;
 
   // Read stage and output queue
   logic               s1_valid_q;
@@ -146,14 +152,26 @@ module dnb_rx_r_return #(
     // beat is the queue head when the head names that tag.
     byp_ok      = !have && byp_valid && (byp_tag == act_tag_q);
     issue       = act_valid_q && (have || byp_ok || gen_ok) && room;
-    bypass      = issue && byp_ok;
     gen         = issue && !have && !byp_ok;
     last        = (act_left_q == LEFT_W'(1'b1));
     take        = pick_valid && (!act_valid_q || (issue && last));
     deq_valid   = issue && have;
     deq_tag     = act_tag_q;
-    rsv_release = issue && act_rsv_q && (act_left_q <= ROB_BEATS);
+    rsv_release = (issue && act_rsv_q && (act_left_q <= ROB_BEATS)) || (direct && direct_rsv);
     slverr_rd   = issue && last && rd_failed[act_tag_q] && (act_gen_q || gen);
+  end
+
+  // Direct start: with no burst active and none picked, the queue head starts its burst when it
+  // is the first beat of a head tag (nothing buffered and not picked: no beat of it has arrived).
+  // The beat is issued in this cycle as a bypass; the rest of the burst follows as usual.
+  always_comb begin
+    first_ok = byp_valid && rd_head[byp_tag] && !has_beat[byp_tag] && !picked_q[byp_tag];
+    direct = !act_valid_q && !pick_valid && first_ok && room;
+    direct_last = (rd_len[byp_tag] == 8'd0);
+    direct_rsv = reserved[byp_tag] && ((LEFT_W'(rd_len[byp_tag]) + LEFT_W'(1'b1)) <= ROB_BEATS);
+    bypass = (issue && byp_ok) || direct;
+    direct_onehot = '0;
+    direct_onehot[byp_tag] = direct;
   end
 
   always_ff @(posedge clk) begin
@@ -161,8 +179,8 @@ module dnb_rx_r_return #(
       act_valid_q <= 1'b0;
       s1_valid_q  <= 1'b0;
     end else begin
-      act_valid_q <= take || (act_valid_q && !(issue && last));
-      s1_valid_q  <= issue;
+      act_valid_q <= take || (act_valid_q && !(issue && last)) || (direct && !direct_last);
+      s1_valid_q  <= issue || direct;
     end
   end
 
@@ -172,6 +190,12 @@ module dnb_rx_r_return #(
       act_id_q   <= rd_id[pick_tag];
       act_left_q <= LEFT_W'(rd_len[pick_tag]) + LEFT_W'(1'b1);
       act_rsv_q  <= |(pick_onehot & reserved);
+      act_gen_q  <= 1'b0;
+    end else if (direct) begin
+      act_tag_q  <= byp_tag;
+      act_id_q   <= rd_id[byp_tag];
+      act_left_q <= LEFT_W'(rd_len[byp_tag]);
+      act_rsv_q  <= reserved[byp_tag];
       act_gen_q  <= 1'b0;
     end else if (issue) begin
       act_left_q <= act_left_q - LEFT_W'(1'b1);
@@ -183,6 +207,12 @@ module dnb_rx_r_return #(
       s1_id_q       <= act_id_q;
       s1_last_q     <= last;
       s1_tag_q      <= act_tag_q;
+    end else if (direct) begin
+      s1_from_ram_q <= 1'b0;
+      s1_bypass_q   <= 1'b1;
+      s1_id_q       <= rd_id[byp_tag];
+      s1_last_q     <= direct_last;
+      s1_tag_q      <= byp_tag;
     end
   end
 
@@ -244,7 +274,7 @@ module dnb_rx_r_return #(
     for (int unsigned t = 0; t < TAGS; t++) begin
       release_hit[t] = rd_release_valid && (rd_release_tag == TW'(t));
     end
-    picked_d = (picked_q | (take ? pick_onehot : '0)) & ~release_hit;
+    picked_d = (picked_q | (take ? pick_onehot : '0) | direct_onehot) & ~release_hit;
   end
 
   always_ff @(posedge clk) begin

@@ -5,7 +5,8 @@
 // reservation excepted): an event of cycle n (allocation, release, link loss, last W beat) shows in
 // every vector from cycle n + 1, and the alloc, promote and done events of cycle n + 1 agree. A
 // vector bit of a free tag is 0. The reservation (rsv_*) is the AR intake's acceptance of a read
-// (behind the AR register slice): the RX bridge subtracts it on that edge. The full contract is in the unit chapter "Protocol TX bridge".
+// (behind the AR register slice): the RX bridge subtracts it on that edge. The full contract is in
+// the unit chapter "Protocol TX bridge".
 interface dnb_tracker_if #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 );
