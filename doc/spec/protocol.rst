@@ -290,9 +290,12 @@ ingress buffer; the partner then stalls on STRM_DATA credits; ``s_axis_tready`` 
 S4. While the link is not usable, ``s_axis`` transfers are accepted and discarded; a stream has no
 response to carry an error, and a source that never stalls on a dead link is the safer behaviour for
 sample streams. Transfers already in the block's queues when the link goes down are discarded the
-same way. Release 1 has no counter of discarded stream transfers; ``IRQ_LINK_DOWN`` and
-``IRQ_WIDTH_MISMATCH`` tell software that they occur. During RETRAIN, L1 and
-L2 (link still up) transfers wait, and pending transfers wake the link from L1 or L2.
+same way. Every transfer that the transmitting die discards before it reaches the flit packer
+(at ``s_axis`` or in the TX bridge's queues) counts once in ``CNT_STREAM_DROP`` (event
+``stream_drop``, chapter "Register map"); transfers lost after that point (in the packer, in flits
+in flight, in the partner's ingress buffer or crossing queue) are not counted. ``IRQ_LINK_DOWN``
+and ``IRQ_WIDTH_MISMATCH`` tell software why. During RETRAIN, L1 and L2 (link still up) transfers
+wait, and pending transfers wake the link from L1 or L2.
 
 Packing and unpacking
 ---------------------

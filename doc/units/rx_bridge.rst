@@ -324,9 +324,13 @@ an acceptable beat of the active tag (bypass, rule R6: the reorder buffer accept
 slot, a RAM write or a list entry, and a datapath register holds it for the output queue), else,
 for a local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise the burst
 waits. Beats of one tag arrive in order, so with nothing buffered for the active tag the head is
-its next beat. The first beat of a burst always goes through the buffer (the tag becomes ready
-only when that beat is there). RID = ``rd_id``, RLAST on
-beat ARLEN (counted). A failed read thus returns the beats it has, then SLVERR beats (rule E3); a
+its next beat. The first beat of a burst bypasses the buffer too when no burst is active and no
+tag is picked: a queue head that is an acceptable beat of a head tag with nothing buffered and not
+picked (so no beat of it has arrived yet) starts its burst directly (*direct start*: the tag is
+marked picked and becomes the active burst with ARLEN beats left, and the beat is issued in the
+same cycle). Otherwise the first beat goes into the buffer, the tag becomes ready and the pick
+starts the burst (rule R6b). Bursts never interleave either way (rule R6a). RID = ``rd_id``,
+RLAST on beat ARLEN (counted). A failed read thus returns the beats it has, then SLVERR beats (rule E3); a
 local read returns ARLEN + 1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R
 handshake with RLAST is ``trk.rd_release``. A failed read with at least one SLVERR beat counts one
 ``slverr_rd``.
@@ -453,9 +457,9 @@ Known limitations
 * W bursts on ``m_axi`` are framed by AWLEN: WLAST is the counted last beat, equal to the message's
   last flag in every correct stream (rule M2 names the message's flag); a disagreeing flag is not
   reported.
-* The reorder-buffer bypass serves the beats after the first of a burst; the first beat always
-  goes through the RAM (3 aclk cycles from the queue head to ``s_axi`` instead of 2). The
-  specification gives reads no latency target.
+* The first beat of a burst bypasses the reorder buffer only when the return engine is idle (no
+  active burst, no pick); behind another burst it goes through the RAM and the pick (a few aclk
+  cycles more). The specification gives reads no latency target.
 * Ready tags are found by a two-stage round-robin pick over the tag vectors instead of the ready
   FIFOs of rule T3; the tracker's alloc, promote and done events are not used.
 * Same-ID read bursts: the next burst of an ID can start only after the previous one's RLAST

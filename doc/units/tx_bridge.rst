@@ -289,8 +289,12 @@ Merge and output. ``dnb_tx_msg_out`` per class: REQ merges AW, W, AR, RSP merges
 (``dnb_rr_arb`` among the eligible heads), STRM has one source. When the output register is empty
 or being taken, the granted head is read, its credit consumed and the message loaded; the packer
 sees it the next cycle. One message per class per cycle is sustained. While the link is not usable
-the output register is emptied (its credit is void: the counters are reloaded at the next link up)
-and nothing is loaded; a stream message emptied this way is counted as a stream drop.
+nothing is loaded. A message already in an output register stays there until the packer takes it
+as long as ``link_up`` is high (the crossing reset or a width mismatch alone never withdraws a
+message the running packer may be taking, rule P4); when ``link_up`` falls the register is emptied
+(its credit is void: the counters are reloaded at the next link up), and a stream message emptied
+this way is counted as a stream drop. A request that leaves this way after the crossing reset has
+risen reaches the partner in the ending epoch; the partner discards its response (rule M4).
 
 Events and error reports (X8, TX part)
 --------------------------------------

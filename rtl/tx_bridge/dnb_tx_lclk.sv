@@ -149,7 +149,7 @@ module dnb_tx_lclk #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     usable = link.link_up && !link.width_mismatch && x_rst_n;
-    flush = !usable;
+    flush = !link.link_up;
     head_valid = '0;
     head_valid[P_AW] = aw_valid;
     head_valid[P_W] = w_valid;
@@ -225,6 +225,7 @@ module dnb_tx_lclk #(
   ) u_req_out (
       .clk          (clk),
       .rst_n        (rst_n),
+      .stop         (!usable),
       .flush        (flush),
       .src_elig     ({elig[P_AR], elig[P_W], elig[P_AW]}),
       .src_units    ({ar_units, w_units, aw_units}),
@@ -243,6 +244,7 @@ module dnb_tx_lclk #(
   ) u_rsp_out (
       .clk          (clk),
       .rst_n        (rst_n),
+      .stop         (!usable),
       .flush        (flush),
       .src_elig     ({elig[P_R], elig[P_B]}),
       .src_units    ({r_units, b_units}),
@@ -261,6 +263,7 @@ module dnb_tx_lclk #(
   ) u_strm_out (
       .clk          (clk),
       .rst_n        (rst_n),
+      .stop         (!usable),
       .flush        (flush),
       .src_elig     (elig[P_S]),
       .src_units    (s_units),
@@ -295,7 +298,7 @@ module dnb_tx_lclk #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     aw_ahead_d = aw_ahead_q;
-    if (flush) begin
+    if (!usable) begin
       aw_ahead_d = '0;
     end else if (take[P_AW]) begin
       aw_ahead_d = aw_ahead_q + 1'b1;

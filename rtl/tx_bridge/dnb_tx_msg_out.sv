@@ -3,11 +3,13 @@
 // Function: N sources offer a message each (src_elig: present, not stale, its pool has a credit).
 //   When the output register is empty or being taken, dnb_rr_arb picks one eligible source, which
 //   is taken (src_take: its queue is read and its credit consumed) and loaded into the output
-//   register. flush (link not usable) empties the register and takes nothing.
+//   register. stop (link not usable) takes nothing; flush (link down) also empties the register.
+//   A message already offered while the link is up but not usable (crossing reset) stays until
+//   the packer takes it, so the packer never sees a withdrawn message while it runs.
 // Latency: a source taken in cycle t is offered to the packer from cycle t + 1.
 // Handshakes: dnb_msg_if valid/ready toward the packer; out_valid and the message are registers
-//   and hold until the transfer, except that flush withdraws them (the packer takes nothing while
-//   the link is down). src_take is one-hot or zero.
+//   and hold until the transfer, except that flush withdraws them (the packer takes nothing and
+//   discards its stream while the link is down). src_take is one-hot or zero.
 // Reset: synchronous; output register empty, arbiter at source 0. Message registers not reset.
 module dnb_tx_msg_out #(
     parameter int unsigned N = 3,
@@ -17,7 +19,8 @@ module dnb_tx_msg_out #(
     // Clock and reset (lclk)
     input  logic                            clk,
     input  logic                            rst_n,
-    // Link not usable: drop the output and take nothing
+    // Link not usable: take nothing; link down: also drop the output
+    input  logic                            stop,
     input  logic                            flush,
     // Sources
     input  logic [      N-1:0]              src_elig,
@@ -55,7 +58,7 @@ module dnb_tx_msg_out #(
   );
 
   always_comb begin
-    load     = !flush && (src_elig != '0) && (!valid_q || out_ready);
+    load     = !stop && !flush && (src_elig != '0) && (!valid_q || out_ready);
     src_take = load ? gnt : '0;
     valid_d  = !flush && (load || (valid_q && !out_ready));
   end
