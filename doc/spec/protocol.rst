@@ -400,24 +400,36 @@ pools) or beats (data pools). Sizes are configuration fields:
      - equal to the partner's write tags: every outstanding write has a B slot
    * - RSP_DATA (``pool_rsp_data``)
      - R beats
-     - 64
+     - 96
      - 32
-     - covers the round trip; the response ingress never waits (reorder space is reserved)
+     - covers the round trip at one R beat per cycle (see below); the response ingress never
+       waits (reorder space is reserved)
    * - STRM_DATA (``pool_strm_data``)
      - stream beats
-     - 64
+     - 96
      - 32
-     - covers the round trip at full stream rate
+     - covers the round trip at one stream beat per cycle (see below)
 
-Round-trip check (Baseband-DFE): the budget of a credit spent at the packer is about 47 lclk
-cycles (packer 2, FDI to FDI 14, unpacker 2, ingress drain 1, threshold wait up to 9 at 0.9
-beats/cycle with a threshold of 8, return message 18, counter update 1), about 42 beats in flight
-at 0.9 beats per cycle. Measured in the top-level 4 KB write test, a WREQ_DATA pool of 64 held the
-writes to 0.84 beats per cycle, which means a round trip of about 76 cycles in the design as
-built; WREQ_DATA is therefore 128 beats, which covers it with margin. STRM_DATA and RSP_DATA keep
-64 beats; their round trip at full rate has not been measured. RF-control runs at most 16 bytes per cycle (one 32-byte RDI word every second cycle at 4
-GT/s), i.e. at most 0.4 beats per cycle of 256 bits; its round trip is longer (gearbox), about 70
-cycles, or 28 beats, under 32.
+Round-trip check (Baseband-DFE). A data pool sustains a class at ``r`` beats per cycle only if
+``pool >= r x RTT``, where RTT is the credit round trip: from the cycle a credit is consumed (the
+message is loaded toward the packer) to the cycle the credit return that gives it back reaches the
+counter. Its budget is about 47 lclk cycles: TX bridge output register 1, packer 2, FDI to FDI 14,
+unpacker 2 (the ingress bypass and drain free the credit in the delivery cycle), threshold wait
+(mean about 4, at most about 9 at 0.9 beats per cycle with a threshold of 8), credit-return
+register 1, return message 20 (packer 2, FDI to FDI 14, unpacker 2, plus the flit it waits for),
+counter update 1. Of these only the three registers and the threshold wait are in the bridges.
+Measured (bound checker of the TX bridge, per pool, mean over every credit of the run; test
+``wr_4k_throughput`` and ``perf_stream``, seeds 1 to 3): WREQ_DATA 67 to 69 cycles (minimum 61),
+STRM_DATA 67, RSP_HDR 66; test ``rd_random_both``: RSP_DATA 69, RREQ_HDR 70 to 72. The threshold
+wait (credit freed to return taken by the packer) is 4.6 cycles on average at full rate. The
+difference from the budget is the FDI-to-FDI latency, measured at 26 cycles against 14 in each
+direction (chapter "Latency and throughput budget"); without it the round trip is the budget.
+With RTT = 69, WREQ_DATA = 128 covers 1 beat per cycle with margin, and RSP_DATA and STRM_DATA
+are 96 beats so that R and stream beats at 1 beat per cycle each (the rate of ``s_axi`` R and of
+``s_axis``) are not credit-limited (64 would hold them near 0.93). The header pools carry one
+message per burst and are never the limit at these rates. RF-control runs at most 16 bytes per
+cycle (one 32-byte RDI word every second cycle at 4 GT/s), i.e. at most 0.4 beats per cycle of
+256 bits; its round trip is longer (gearbox), about 70 cycles, or 28 beats, under 32.
 
 Initial exchange
 ~~~~~~~~~~~~~~~~

@@ -199,11 +199,11 @@ format after a corrupted credit return, rule U4).
      - 30 / 30
    * - RSP_DATA (R)
      - 1,051 / 283
-     - 64 / 32
+     - 96 / 32
      - 1,055 / 287
    * - STRM_DATA (stream)
      - 1,329 / 369
-     - 64 / 32
+     - 96 / 32
      - 1,333 / 373
 
 Drain and credit release

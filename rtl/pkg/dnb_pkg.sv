@@ -100,8 +100,8 @@ package dnb_pkg;
       pool_wreq_data: 128,
       pool_rreq_hdr: 32,
       pool_rsp_hdr: 64,
-      pool_rsp_data: 64,
-      pool_strm_data: 64,
+      pool_rsp_data: 96,
+      pool_strm_data: 96,
       wdb_beats: 128,
       rob_beats: 128
   };
