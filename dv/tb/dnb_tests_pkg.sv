@@ -31,6 +31,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/aclk_reset_traffic/dnb_aclk_reset_traffic_test.svh"
   `include "dv/tests/top/aclk_reset_traffic_rfctl/dnb_aclk_reset_traffic_rfctl_test.svh"
   `include "dv/tests/top/perf_stream/dnb_perf_stream_test.svh"
+  `include "dv/tests/top/mixed_width/dnb_mixed_width_test.svh"
   `include "dv/tests/top/f68_wr_rfctl/dnb_f68_wr_rfctl_test.svh"
   `include "dv/tests/top/raw_wr_rfctl/dnb_raw_wr_rfctl_test.svh"
   `include "dv/tests/top/f68_wr_bbdfe/dnb_f68_wr_bbdfe_test.svh"
@@ -326,6 +327,10 @@ package dnb_tests_pkg;
         dnb_train_cmd_retrain_rfctl_test t = new();
         test = t;
       end
+      "mixed_width": begin
+        dnb_mixed_width_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -348,7 +353,8 @@ package dnb_tests_pkg;
       " train_pll_fail_rfctl train_pll_timeout_rfctl train_speed_degrade_rfctl",
       " train_speed_degrade_bbdfe train_repair_bbdfe train_repair_half_bbdfe",
       " train_reversal_bbdfe train_eq_presets_rfctl train_sb_delay_rfctl",
-      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl"
+      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl",
+      " mixed_width"
     };
   endfunction
 

@@ -18,7 +18,9 @@
 //      rate (beats per link-clock cycle) and the stream rate are printed beside it; the FDI and
 //      AXI stream latencies under load are printed as well (no target under load).
 // Each figure is printed on a THROUGHPUT or LATENCY line beside its target with MET or MISSED.
-// A missed target is reported, not failed, until the target has been met. The scoreboard checks
+// A target that has been met fails the test when it is missed: the plusarg +ENFORCE names those
+// targets (comma-separated: fdi, axi, payload; default all three, test.cfg lists the met ones);
+// a target not named is reported with its figure and MISSED, not failed. The scoreboard checks
 // every write, response and stream beat as in every traffic test.
 class dnb_perf_stream_test extends dnb_traffic_test_base;
 
@@ -43,12 +45,30 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
   protected longint s_beats[NUM_DIES];  // stream handshakes at die d's m_axis in the window
   protected longint s_bytes[NUM_DIES];
   protected bit all_met = 1'b1;
+  string enforce = "fdi,axi,payload";  // targets that fail the test when missed, plusarg +ENFORCE
+  protected string enforced_misses = "";  // enforced targets missed, failed at the end
 
   function new();
     void'($value$plusargs("NUM_IDLE=%d", num_idle));
     void'($value$plusargs("IDLE_GAP=%d", idle_gap));
     void'($value$plusargs("WARMUP_CYCLES=%d", warmup_cycles));
     void'($value$plusargs("WINDOW_CYCLES=%d", window_cycles));
+    void'($value$plusargs("ENFORCE=%s", enforce));
+  endfunction
+
+  // True when target (fdi, axi, payload) is named in the +ENFORCE list.
+  protected function bit enforced(string target);
+    string item;
+    item = "";
+    for (int i = 0; i <= enforce.len(); i++) begin
+      if (i == enforce.len() || enforce[i] == ",") begin
+        if (item == target) return 1'b1;
+        item = "";
+      end else begin
+        item = {item, enforce.substr(i, i)};
+      end
+    end
+    return 1'b0;
   endfunction
 
   virtual function string name();
@@ -142,9 +162,11 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
     end
   endtask
 
-  protected function void verdict(string kind, string line, bit met);
+  // Print a figure beside its target; a missed target that is enforced fails the test.
+  protected function void verdict(string kind, string target, string line, bit met);
     $display("%s %s %s", kind, line, met ? "MET" : "MISSED");
     if (!met) all_met = 1'b0;
+    if (!met && enforced(target)) enforced_misses = {enforced_misses, " ", target};
   endfunction
 
   // Receiver link-clock edges from the transmit handshake at t_tx to the receive edge at t_rx.
@@ -215,10 +237,10 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
            axi_max[x]
            ), 0);
     end
-    verdict("LATENCY", $sformatf(
+    verdict("LATENCY", "fdi", $sformatf(
             "stream fdi_to_fdi idle cycles=%0d target=%0d", fdi_all, int'(TARGET_FDI)),
             real'(fdi_all) <= TARGET_FDI);
-    verdict("LATENCY", $sformatf(
+    verdict("LATENCY", "axi", $sformatf(
             "stream axi_to_axi idle cycles=%0.2f target=%0d", axi_all, int'(TARGET_AXI)),
             axi_all <= TARGET_AXI);
     // 2. Load: 4 KB writes and saturated stream in both directions
@@ -255,7 +277,7 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
       pct = 100.0 * real'(w_bytes[o] + s_bytes[o]) / (real'(window_cycles) * FLIT_BYTES);
       w_rate = real'(w_beats[o]) / real'(window_cycles);
       s_rate = real'(s_beats[o]) / real'(window_cycles);
-      verdict("THROUGHPUT", $sformatf(
+      verdict("THROUGHPUT", "payload", $sformatf(
               "dir=%s->%s payload_pct=%0.1f target=%0.1f w_beats_per_cycle=%0.3f %s%0.3f",
               die[x].name,
               die[o].name,
@@ -307,6 +329,9 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
     end
     if (all_met) $display("THROUGHPUT RESULT: MET");
     else $display("THROUGHPUT RESULT: MISSED");
+    if (enforced_misses != "") begin
+      fail($sformatf("enforced targets missed:%s (+ENFORCE=%s)", enforced_misses, enforce));
+    end
   endtask
 
 endclass
