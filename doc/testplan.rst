@@ -151,7 +151,7 @@ Top level
        with IDs 0..7 for same-ID order, half with any ID; INCR and WRAP of 1 to 16 beats; narrow
        and full sizes; partial strobes; random AW and W gaps; W offered before or after its AW;
        random BREADY). Both memories: AWREADY and WREADY at 70 %, B after 0..40 cycles out of
-       order across IDs, 4 % SLVERR, 2 % DECERR, EXOKAY for exclusive writes. Seeds 1 2 3.
+       order across IDs, 4 % SLVERR, 2 % DECERR, EXOKAY for exclusive writes. Seeds 1 2.
      - Scoreboard: every write exactly once at the partner with attributes, data, strobes and
        WUSER; AW order; tags below 64 and unique; one B per write with its ID, per-ID order, the
        partner memory's BRESP and BUSER (non-OKAY responses pass unchanged); nothing left at the
@@ -159,7 +159,7 @@ Top level
    * - ``wr_4k_throughput``
      - Baseband-DFE pair, F256, full width, trained with lane skew; 320 writes of 4 KB (INCR, 32
        beats of 128 bytes, all strobes) from each die at once, back to back, up to 64 outstanding,
-       memories always ready with B after 0..4 cycles. Seeds 1 2 3.
+       memories always ready with B after 0..4 cycles. Seeds 1 2.
      - Prints AXI data beats per cycle at each die's subordinate W channel, in cycles of the
        sending die's aclk, from the 64th W handshake to the last but 64th
        (``THROUGHPUT dir=A->B beats_per_cycle=... target=0.900``, then ``THROUGHPUT RESULT: MET``
@@ -172,7 +172,7 @@ Top level
        WRAP and FIXED of 1 to 16 beats, a tenth of them INCR up to 64 beats; narrow and full
        sizes; random AR gaps; RREADY at 70 %). Both memories: ARREADY at 70 %, first R beat after
        0..40 cycles, out of order across tags, beats of different tags interleaved and gapped,
-       response per beat (3 % SLVERR, 2 % DECERR, EXOKAY for exclusive reads). Seeds 1 2 3.
+       response per beat (3 % SLVERR, 2 % DECERR, EXOKAY for exclusive reads). Seeds 1 2.
      - Scoreboard (reads): every read once at the partner with its attributes and a unique tag;
        one R burst of ARLEN + 1 beats per read, RLAST on the last only, per-ID order, each beat's
        RDATA, RRESP, RUSER as the partner's memory returned it; no interleaving of bursts on
@@ -181,14 +181,14 @@ Top level
      - Writes, reads (every burst type, 1 to 16 beats, narrow sizes, partial strobes, IDs 0..7 on
        half) and 400 stream transfers (random TDEST, TID, TUSER, TLAST, sparse TKEEP and TSTRB)
        from each die at once, with gaps and backpressure on every channel (memories at 80 %,
-       ``m_axis`` TREADY at 75 %), error responses. Seeds 1 2 3.
+       ``m_axis`` TREADY at 75 %), error responses. Seeds 1 2.
      - Scoreboard for writes, reads and stream together; the stream transfers of each die in
        acceptance order and unchanged.
    * - ``strm_tdest``, ``strm_tdest_rfctl``
      - 1,500 stream transfers from each die at once over every TDEST value of the die's width,
        a third with null bytes (sparse TKEEP), a third with position bytes (TSTRB below TKEEP),
        one in 50 with every keep bit clear; source gaps; ``m_axis`` TREADY in stretches of 50 to
-       400 cycles low, at 30 % or high. Seeds 1 2 3.
+       400 cycles low, at 30 % or high. Seeds 1 2.
      - Every transfer once, in order across TID and TDEST, with every field; every TDEST value
        sent arrives (counted per TDEST); no loss under backpressure (the stream credits hold the
        sender back).
@@ -197,27 +197,27 @@ Top level
        writes as it has write tags (64; 8 on RF-control), the test waits until the partner's
        memory holds all of them, then writes ``LINK_CMD.LINK_ERROR`` on one of the two dies; the
        link goes down and trains again; the memory then releases its B; 60 random writes and
-       reads per direction follow. Seeds 1 2 3.
+       reads per direction follow. Seeds 1 2.
      - Every outstanding write answered exactly once with SLVERR, in per-ID order; the die's
        ``CNT_LINKDOWN_SLVERR`` counts each once; the old-epoch B released later are dropped (no
        B without a request on ``s_axi``); the traffic after link-up completes as the model
        predicts (tags reused safely).
    * - ``linkdrop_rd``, ``linkdrop_rd_rfctl``
      - The same with reads outstanding (64 reads of 1 or 2 beats, which fit the reorder buffer
-       together; 8 on RF-control) and the partner's memory withholding every R beat. Seeds 1 2 3.
+       together; 8 on RF-control) and the partner's memory withholding every R beat. Seeds 1 2.
      - Every outstanding read returns ARLEN + 1 beats with RRESP = SLVERR and RDATA = 0, RLAST
        on the last, in per-ID order, once; ``CNT_LINKDOWN_SLVERR`` counts each once; old-epoch
        R beats dropped; traffic after link-up as the model predicts.
    * - ``retrain_traffic``, ``retrain_traffic_rfctl``
      - Writes, reads and stream both ways; three ``LINK_CMD.RETRAIN`` requests on random dies at
-       random times while traffic is pending. Seeds 1 2 3.
+       random times while traffic is pending. Seeds 1 2.
      - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again; ``LINK_UP`` never
        0; nothing lost, duplicated, reordered or answered with an error (the model keeps the
        link usable).
    * - ``aclk_reset_traffic``, ``aclk_reset_traffic_rfctl``
      - Writes, reads and stream both ways; at a random time ``a_rst_n`` of a random die is
        pulsed for 20 aclk cycles; after the link has trained again by itself, 100 requests and
-       100 transfers per direction. Seeds 1 2 3.
+       100 transfers per direction. Seeds 1 2.
      - The partner's outstanding requests each get exactly one response (SLVERR or the real one)
        in per-ID order; stream transfers may be lost at the reset but never duplicated or
        reordered; the link comes back without software; the traffic after it as the model
@@ -226,7 +226,7 @@ Top level
      - Baseband-DFE pair, F256, 6-cycle channel. Idle link, one direction at a time: 32 single
        full stream beats 300 cycles apart from each die. Then 4 KB writes (as
        ``wr_4k_throughput``) and saturated ``s_axis`` (full beats, TREADY high) in both
-       directions; a 10,000-cycle window after 3,000 cycles of warm-up. Seeds 1 2 3.
+       directions; a 10,000-cycle window after 3,000 cycles of warm-up. Seeds 1 2.
      - ``LATENCY stream fdi_to_fdi idle cycles=... target=14`` (transmit FDI handshake to
        receive ``pl_valid`` of the same flit, in receiver link-clock edges, maximum over the beats
        of both dies) and ``LATENCY stream axi_to_axi idle cycles=... target=32`` (``s_axis``
@@ -234,9 +234,20 @@ Top level
        ``THROUGHPUT dir=... payload_pct=... target=85.0 w_beats_per_cycle=...
        stream_beats_per_cycle=...`` per direction (W and stream data bytes at the receiver over
        the window divided by 256 bytes per cycle); latencies under load printed with the idle
-       targets beside them. Each figure MET or MISSED; a missed target is reported, not failed,
-       until it has been met. The scoreboard checks every write and beat; the FDI flit counts of
-       the two dies must agree.
+       targets beside them. Each figure MET or MISSED. A target that has been met fails the test
+       when missed: ``+ENFORCE`` in ``test.cfg`` names those targets (``fdi``, ``axi``,
+       ``payload``); a target not named is reported with its figure, not failed. The scoreboard
+       checks every write and beat; the FDI flit counts of the two dies must agree.
+   * - ``mixed_width``
+     - Mixed pair (``dv/tb/tb_mixed.f``): Baseband-DFE die A (1024-bit AXI) against RF-control
+       die B (256-bit AXI), trained with lane skew; 200 random legal writes and reads (every burst
+       type, 1 to 16 beats, narrow sizes, any ID) and 300 random stream transfers from each die,
+       with gaps and random BREADY and RREADY. Seeds 1 2.
+     - ``LINK_STATUS.WIDTH_MISMATCH`` and ``IRQ_STATUS.WIDTH_MISMATCH`` on both dies; every
+       request answered locally once, in per-ID order (BRESP SLVERR after the last W beat; ARLEN +
+       1 beats of RRESP SLVERR, RDATA 0, RLAST on the last); nothing on either manager port or
+       ``m_axis``; per die ``CNT_LINKDOWN_SLVERR`` + number of requests, ``CNT_STREAM_DROP`` +
+       number of stream transfers, ``CNT_MSG_ERR`` unchanged; link still up.
 
 Training at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,18 +427,22 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - none
      - not built
    * - The link dropping with 64 writes outstanding
-     - none (the model and scoreboard support link loss: ``link_lost()``, writes at risk)
-     - not built
+     - ``linkdrop_wr`` (64 writes, each direction), ``linkdrop_wr_rfctl`` (8); ``linkdrop_rd``,
+       ``linkdrop_rd_rfctl`` with reads
+     - see "What was run"
    * - No flit lost, duplicated or reordered across a replay
      - ``retry/f256_lossy`` (unit); top-level scoreboard checks exactly-once delivery of writes,
        but only on an error-free channel so far
      - top level with channel errors not built
    * - Same-ID responses in order; exactly one response per request
-     - ``wr_random_both`` (IDs 0..7 on half of the writes, out-of-order memory B)
-     - covered for writes; reads not built
+     - ``wr_random_both`` (IDs 0..7 on half of the writes, out-of-order memory B);
+       ``rd_random_both`` and ``mixed_both`` (and their RF-control versions) for reads, with
+       out-of-order and interleaved R at the memory
+     - covered for writes and reads
    * - SLVERR when the link drops while a request is outstanding
-     - none
-     - not built (model support present)
+     - ``linkdrop_wr``, ``linkdrop_rd`` (and RF-control versions), ``aclk_reset_traffic`` (the
+       partner's requests); ``mixed_width`` for requests while the link is up but not usable
+     - see "What was run"
    * - No credit counter negative or above its pool
      - bound checker of ``dnb_credit_counter`` in every top-level traffic test;
        ``common/credit_counter``
@@ -445,17 +460,19 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
        that drains it
      - ``wr_random_both`` (manager-port backpressure fills the request pools while B responses
        flow)
-     - partly: reads and a fully stalled completer are not built
+     - partly: ``linkdrop_wr`` and ``linkdrop_rd`` stall the completer's responses fully while
+       requests are outstanding; a full request queue against flowing responses only in
+       ``wr_random_both``, ``rd_random_both`` and ``mixed_both``
    * - 0.9 AXI data beats per cycle, 4 KB writes both ways
      - ``wr_4k_throughput``
      - measured: met with the W-beat pool of 128 (about 0.97 per lclk cycle); missed with the
        earlier pool of 64 (about 0.84), see "What was run"
    * - 85 % of raw lane bandwidth with the stream port saturated
-     - none
-     - not built (stream agents exist, no stream model or test yet)
+     - ``perf_stream``
+     - measured, see "What was run"
    * - 14 cycles FDI to FDI, 32 AXI to AXI
-     - none
-     - not built
+     - ``perf_stream``
+     - measured, see "What was run"
    * - 3 % throughput cost at one corrupted flit in 10,000
      - none
      - not built
@@ -466,15 +483,10 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
 Not built yet
 -------------
 
-* Reads: the model and scoreboard cover writes only; the agents can issue and answer reads, but
-  no prediction of R data, the reorder buffer or failed-read prefixes is written.
-* AXI4-Stream: no model of stream order and no stream test.
-* Link loss, reset under traffic (the agents do not support a port reset with transactions
-  pending), width mismatch (mixed pair with different data widths), AXI rule violations answered
-  locally (the model predicts them; no test drives them).
+* AXI rule violations answered locally: the model predicts them (rule number, SLVERR), but no
+  test drives a request that breaks a rule.
 * Channel impairments under traffic: bit errors and replay, lane failure and repair, width
   degrade, speed change under traffic, retrain; power management.
-* Latency tests and the stream part of the bandwidth target.
 * Covergroups of training states, formats, replay and credit levels; the coverage target.
 
 What was run

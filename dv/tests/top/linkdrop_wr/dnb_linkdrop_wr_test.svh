@@ -126,12 +126,15 @@ class dnb_linkdrop_wr_test extends dnb_traffic_test_base;
     drop_link(drop_on_partner ? die[o] : die[x]);
     wait_masters_idle(20_000);
     // Each one SLVERR; a read returns ARLEN + 1 beats (the agent checks RLAST), all SLVERR with
-    // RDATA 0, since the partner returned none of its beats.
+    // RDATA 0, since the partner returned none of its beats. (A write's data are its W beats.)
     foreach (q[i]) begin
       bit ok;
       ok = q[i].resp.size() == (use_reads ? q[i].beats() : 1);
       foreach (q[i].resp[k]) ok &= (q[i].resp[k] == dnb_axi_txn::RESP_SLVERR);
-      foreach (q[i].data[k]) ok &= (q[i].data[k] == '0);
+      if (use_reads) begin
+        ok &= (q[i].data.size() == q[i].beats());
+        foreach (q[i].data[k]) ok &= (q[i].data[k] == '0);
+      end
       if (!ok) begin
         fail($sformatf(
              "outstanding request %0d of die %s not answered SLVERR: %s",
