@@ -11,7 +11,9 @@
 //     stream transfer it does not expect);
 //   - per die, CNT_LINKDOWN_SLVERR counts every request once (E4), CNT_STREAM_DROP counts every
 //     stream transfer (register map, CNT_STREAM_DROP), CNT_MSG_ERR stays 0 (a correct partner sends
-//     no message, E7), and the interrupt status shows WIDTH_MISMATCH;
+//     no message, E7), the interrupt status shows WIDTH_MISMATCH, and the first-error capture holds
+//     ERR_WIDTH_MISMATCH with the partner's data width as context (chapter "Register map", error
+//     codes; the capture was cleared before LINK_EN);
 //   - the link stays up through the traffic.
 class dnb_mixed_width_test extends dnb_traffic_test_base;
 
@@ -19,6 +21,9 @@ class dnb_mixed_width_test extends dnb_traffic_test_base;
   localparam int CNT_MSG_ERR_INDEX = 11;
   localparam int CNT_STREAM_DROP_INDEX = 16;
   localparam int IRQ_WIDTH_MISMATCH_BIT = 11;
+  localparam int ERR_WIDTH_MISMATCH_CODE = 'h65;
+  localparam int ERR_CODE_BITS = 8;  // FERR_CODE.CODE
+  localparam int WIDTH_CONTEXT_BITS = 11;  // ERR_WIDTH_MISMATCH context: partner data width
 
   int num_txns   = 200;  // AXI4 requests per die, plusarg +NUM_TXNS
   int num_stream = 300;  // stream transfers per die, plusarg +NUM_STREAM
@@ -49,6 +54,33 @@ class dnb_mixed_width_test extends dnb_traffic_test_base;
     end
   endtask
 
+  // The first error captured since LINK_EN is ERR_WIDTH_MISMATCH naming the partner's width.
+  protected task check_first_error(int d);
+    reg_data_t status;
+    reg_data_t code;
+    reg_data_t ctx;
+    int o;
+    o = (d == DIE_A) ? DIE_B : DIE_A;
+    die[d].apb.read(REG_FERR_STATUS, status);
+    die[d].apb.read(REG_FERR_CODE, code);
+    die[d].apb.read(REG_FERR_CONTEXT, ctx);
+    if (!status[FERR_STATUS_VALID] || int'(code[ERR_CODE_BITS-1:0]) != ERR_WIDTH_MISMATCH_CODE ||
+        int'(ctx[WIDTH_CONTEXT_BITS-1:0]) != die[o].cfg.axi_data_w) begin
+      fail($sformatf(
+           "die %s: first error %s, code 0x%02h, context %0d; expected ERR_WIDTH_MISMATCH %s",
+           die[d].name,
+           status[FERR_STATUS_VALID] ? "valid" : "not valid",
+           code[ERR_CODE_BITS-1:0],
+           ctx[WIDTH_CONTEXT_BITS-1:0],
+           $sformatf(
+               "(0x%02h) with the partner's width %0d",
+               ERR_WIDTH_MISMATCH_CODE,
+               die[o].cfg.axi_data_w
+           )
+           ));
+    end
+  endtask
+
   virtual task body();
     reg_data_t slverr_before[NUM_DIES];
     reg_data_t drop_before[NUM_DIES];
@@ -59,6 +91,7 @@ class dnb_mixed_width_test extends dnb_traffic_test_base;
                    "LINK_STATUS.WIDTH_MISMATCH");
       expect_field(die[d], REG_IRQ_STATUS, IRQ_WIDTH_MISMATCH_BIT, 1, 1,
                    "IRQ_STATUS.WIDTH_MISMATCH");
+      check_first_error(d);
       read_counter(die[d], CNT_LINKDOWN_SLVERR_INDEX, slverr_before[d]);
       read_counter(die[d], CNT_STREAM_DROP_INDEX, drop_before[d]);
       read_counter(die[d], CNT_MSG_ERR_INDEX, msg_before[d]);
@@ -78,8 +111,8 @@ class dnb_mixed_width_test extends dnb_traffic_test_base;
       end
       for (int i = 0; i < num_stream; i++) src[d].put(random_stream(die[d], 20, 20));
     end
-    info($sformatf(
-         "%0d AXI4 requests and %0d stream transfers queued per die", num_txns, num_stream), 0);
+    info($sformatf("%0d AXI4 requests and %0d stream transfers queued per die", num_txns, num_stream
+         ), 0);
     wait_masters_idle(longint'(num_txns) * 100 + 20_000);
     wait_streams_idle(longint'(num_stream) * 20 + 20_000);
     // Counter events cross to the register clock: let them settle.
