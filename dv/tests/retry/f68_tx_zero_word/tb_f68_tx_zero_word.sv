@@ -25,29 +25,29 @@ module tb_f68_tx_zero_word;
   localparam int MAX_CYCLES = 200_000;
   localparam logic [31:0] SUM_SALT = 32'hC3A5_5A3C;
 
-  logic                          clk = 1'b0;
-  logic                          rst_n;
-  logic                          restart;
-  logic                          open_q;
-  logic                          idle;
-  logic                          flit_valid;
-  logic                          flit_ready;
-  logic        [      F68_W-1:0] flit;
-  logic                          flit_replay_start;
-  logic                          lp_valid;
-  logic        [WORD_BYTES*8-1:0] lp_data;
-  logic                          pl_trdy;
-  logic                          evt_pds;
+  logic                            clk = 1'b0;
+  logic                            rst_n;
+  logic                            restart;
+  logic                            open_q;
+  logic                            idle;
+  logic                            flit_valid;
+  logic                            flit_ready;
+  logic         [       F68_W-1:0] flit;
+  logic                            flit_replay_start;
+  logic                            lp_valid;
+  logic         [WORD_BYTES*8-1:0] lp_data;
+  logic                            pl_trdy;
+  logic                            evt_pds;
 
   // Stream sent by the PHY model, one byte per entry
-  byte unsigned                  wire[$];
-  int                            inserted_words = 0;
-  int                            pds_count = 0;
-  int                            errors = 0;
+  byte unsigned                    stream             [$];
+  int                              inserted_words = 0;
+  int                              pds_count = 0;
+  int                              errors = 0;
   // Numbers of the flits taken first after a PDS
-  int                            after_pds[$];
-  bit                            pds_pending = 1'b0;
-  int                            sent = 0;
+  int                              after_pds          [$];
+  bit                              pds_pending = 1'b0;
+  int                              sent = 0;
 
   always #1 clk = ~clk;
 
@@ -86,9 +86,9 @@ module tb_f68_tx_zero_word;
   function automatic int flit_at(int off);
     logic [31:0] w[17];
     logic [31:0] sum;
-    if (off + F68_BYTES > wire.size()) return -1;
+    if (off + F68_BYTES > stream.size()) return -1;
     for (int k = 0; k < 17; k++) begin
-      w[k] = {wire[off+4*k+3], wire[off+4*k+2], wire[off+4*k+1], wire[off+4*k]};
+      w[k] = {stream[off+4*k+3], stream[off+4*k+2], stream[off+4*k+1], stream[off+4*k]};
     end
     sum = SUM_SALT;
     for (int k = 0; k < 16; k++) sum ^= w[k];
@@ -99,9 +99,9 @@ module tb_f68_tx_zero_word;
   function automatic bit pds_at(int off);
     logic [F68_W-1:0] p;
     p = pds_flit();
-    if (off + F68_BYTES > wire.size()) return 1'b0;
+    if (off + F68_BYTES > stream.size()) return 1'b0;
     for (int b = 0; b < F68_BYTES; b++) begin
-      if (wire[off+b] != p[8*b+:8]) return 1'b0;
+      if (stream[off+b] != p[8*b+:8]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -119,9 +119,9 @@ module tb_f68_tx_zero_word;
   always @(posedge clk) begin
     if (rst_n && pl_trdy) begin
       if (lp_valid) begin
-        for (int b = 0; b < WORD_BYTES; b++) wire.push_back(lp_data[8*b+:8]);
-      end else if ((wire.size() % G_BYTES) != 0) begin
-        for (int b = 0; b < WORD_BYTES; b++) wire.push_back(8'h00);
+        for (int b = 0; b < WORD_BYTES; b++) stream.push_back(lp_data[8*b+:8]);
+      end else if ((stream.size() % G_BYTES) != 0) begin
+        for (int b = 0; b < WORD_BYTES; b++) stream.push_back(8'h00);
         inserted_words++;
       end
     end
@@ -168,7 +168,9 @@ module tb_f68_tx_zero_word;
         sent++;
       end
       if (mode_left == 0) begin
-        case ($urandom_range(2, 0))
+        case ($urandom_range(
+            2, 0
+        ))
           0: rate = 100;
           1: rate = 30;
           default: rate = 5;
@@ -206,7 +208,7 @@ module tb_f68_tx_zero_word;
     int received;
     bit got[int];
     // Where each intact flit starts (flits sit on 4-byte granules).
-    for (int off = 0; off + F68_BYTES <= wire.size(); off += GRAN_BYTES) begin
+    for (int off = 0; off + F68_BYTES <= stream.size(); off += GRAN_BYTES) begin
       int n;
       n = flit_at(off);
       if (n >= 0 && !first_off.exists(n)) first_off[n] = off;
@@ -216,7 +218,7 @@ module tb_f68_tx_zero_word;
     resync = 1'b0;
     last = -1;
     received = 0;
-    while (pos + F68_BYTES <= wire.size()) begin
+    while (pos + F68_BYTES <= stream.size()) begin
       int n;
       bit is_pds;
       n = flit_at(pos);
@@ -225,7 +227,7 @@ module tb_f68_tx_zero_word;
         if (is_pds) pos = next_g(pos + F68_BYTES);
         else if (n >= 0) begin
           if (n <= last) error($sformatf("flit %0d received after flit %0d", n, last));
-          last = n;
+          last   = n;
           got[n] = 1'b1;
           received++;
           pos += F68_BYTES;
@@ -240,7 +242,7 @@ module tb_f68_tx_zero_word;
         end else if (n >= 0) begin
           resync = 1'b0;
           if (n <= last) error($sformatf("flit %0d received after flit %0d", n, last));
-          last = n;
+          last   = n;
           got[n] = 1'b1;
           received++;
           pos += F68_BYTES;
@@ -252,8 +254,9 @@ module tb_f68_tx_zero_word;
     // Intact flits at a multiple of G are always found.
     foreach (first_off[n]) begin
       if ((first_off[n] % G_BYTES) == 0 && !got.exists(n)) begin
-        error($sformatf("intact flit %0d at stream offset %0d (a multiple of G) not received", n,
-                        first_off[n]));
+        error($sformatf(
+              "intact flit %0d at stream offset %0d (a multiple of G) not received", n, first_off[n]
+              ));
       end
     end
     // The first flit after a PDS starts at a multiple of G.
@@ -264,13 +267,18 @@ module tb_f68_tx_zero_word;
       if (first_off.exists(n)) begin
         judged++;
         if ((first_off[n] % G_BYTES) != 0) begin
-          error($sformatf("flit %0d, the first after a PDS, starts at stream offset %0d (%0d %s)",
-                          n, first_off[n], first_off[n] % G_BYTES, "past a multiple of G"));
+          error($sformatf(
+                "flit %0d, the first after a PDS, starts at stream offset %0d (%0d %s)",
+                n,
+                first_off[n],
+                first_off[n] % G_BYTES,
+                "past a multiple of G"
+                ));
         end
       end
     end
     $display("tb_f68_tx_zero_word: %0d flits, %0d stream bytes, %0d zero words inserted, %0d PDS,",
-             sent, wire.size(), inserted_words, pds_count);
+             sent, stream.size(), inserted_words, pds_count);
     $display("  %0d flits after a PDS checked, %0d intact flits found, %0d received", judged,
              first_off.size(), received);
     if (inserted_words < 20) error("too few zero words inserted");
@@ -282,6 +290,6 @@ module tb_f68_tx_zero_word;
       $fatal(1, "checks failed");
     end
     $finish;
-  end
+  endtask
 
 endmodule
