@@ -3,7 +3,9 @@
 // Function: recomputes the CRC over the covered bytes of a received flit (F256: bytes 0..251,
 //   F68: bytes 0..65) and compares it with the check bytes the flit carries (F256: crc[31:24] in
 //   byte 252 .. crc[7:0] in byte 255; F68: crc[15:8] in byte 66, crc[7:0] in byte 67). out_ok is
-//   1 when they match, and for Raw flits, which have no CRC. The flit, its format and a user tag
+//   1 when they match, for Raw flits, which have no CRC, and for flits of a format outside
+//   CHECK_FORMATS (default: every format of CFG), whose CRC was checked upstream and whose result
+//   travels in the tag. The flit, its format and a user tag
 //   pass alongside; only the low dnb_crc_pkg::pipe_bytes() bytes of the flit are carried, the rest
 //   of out_flit is zero. Stage 1 registers partial XOR reductions over 16-byte groups
 //   (dnb_crc_stage1), stage 2 combines them, compares and registers the outcome.
@@ -11,7 +13,8 @@
 // Handshakes: none; one flit per cycle, no backpressure.
 module dnb_crc_chk #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
-    parameter int TAG_W = 1
+    parameter int TAG_W = 1,
+    parameter logic [dnb_pkg::FMT_MASK_W-1:0] CHECK_FORMATS = CFG.formats
 ) (
     // Clock and reset
     input  logic                                         clk,
@@ -32,8 +35,8 @@ module dnb_crc_chk #(
   import dnb_pkg::*;
   import dnb_crc_pkg::*;
 
-  localparam bit HAS_F256 = (CFG.formats & FMT_MASK_F256) != 0;
-  localparam bit HAS_F68 = (CFG.formats & FMT_MASK_F68) != 0;
+  localparam bit HAS_F256 = (CFG.formats & CHECK_FORMATS & FMT_MASK_F256) != 0;
+  localparam bit HAS_F68 = (CFG.formats & CHECK_FORMATS & FMT_MASK_F68) != 0;
   localparam int PIPE_W = pipe_bytes(CFG.formats, CFG.fdi_bytes) * 8;
 
   logic                    s1_valid;
@@ -52,8 +55,9 @@ module dnb_crc_chk #(
   logic                    out_ok_q;
 
   dnb_crc_stage1 #(
-      .CFG  (CFG),
-      .TAG_W(TAG_W)
+      .CFG          (CFG),
+      .TAG_W        (TAG_W),
+      .CHECK_FORMATS(CHECK_FORMATS)
   ) u_stage1 (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -90,8 +94,8 @@ module dnb_crc_chk #(
   // Stage 2: compare the recomputed value with the received one of the flit's format.
   always_comb begin
     case (s1_fmt)
-      FMT_F256: ok_d = (crc32 == rx_crc32);
-      FMT_F68: ok_d = (crc16 == rx_crc16);
+      FMT_F256: ok_d = !HAS_F256 || (crc32 == rx_crc32);
+      FMT_F68: ok_d = !HAS_F68 || (crc16 == rx_crc16);
       FMT_RAW, FMT_NONE: ok_d = 1'b1;
       default: ok_d = 1'b1;
     endcase

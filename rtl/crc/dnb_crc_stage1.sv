@@ -5,12 +5,14 @@
 //   with the flit, its format and a user tag, and combines the registered partials with the
 //   initial-value term into crc32 and crc16 (combinational from the stage registers; the caller
 //   registers its stage-2 result). Only the partials of the flit's own format load. Only the low
-//   pipe_bytes() bytes of the flit are carried.
+//   pipe_bytes() bytes of the flit are carried. CHECK_FORMATS selects the formats whose CRC is
+//   computed (default: every format of CFG); the other formats only pass through.
 // Latency: one advancing cycle to the stage registers; crc32 and crc16 follow them.
 // Handshakes: advance moves the stage; with advance low every register holds; flush empties it.
 module dnb_crc_stage1 #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     parameter int TAG_W = 1,
+    parameter logic [dnb_pkg::FMT_MASK_W-1:0] CHECK_FORMATS = CFG.formats,
     localparam int PIPE_W = dnb_crc_pkg::pipe_bytes(CFG.formats, CFG.fdi_bytes) * 8
 ) (
     // Clock and reset
@@ -39,8 +41,8 @@ module dnb_crc_stage1 #(
   import dnb_pkg::*;
   import dnb_crc_pkg::*;
 
-  localparam bit HAS_F256 = (CFG.formats & FMT_MASK_F256) != 0;
-  localparam bit HAS_F68 = (CFG.formats & FMT_MASK_F68) != 0;
+  localparam bit HAS_F256 = (CFG.formats & CHECK_FORMATS & FMT_MASK_F256) != 0;
+  localparam bit HAS_F68 = (CFG.formats & CHECK_FORMATS & FMT_MASK_F68) != 0;
   localparam int F256_GROUPS = num_groups(F256_COVER_BYTES);
   localparam int F68_GROUPS = num_groups(F68_COVER_BYTES);
   localparam logic [CRC_MAX_W-1:0] F256_INIT_TERM = init_term(

@@ -4,7 +4,8 @@
 //   client and the link status bundle (dnb_adapter_lsm).
 // Latency: F256 at Baseband-DFE (one flit per RDI word): FDI transmit accept to RDI lp_valid 2
 //   cycles, RDI pl_valid to FDI pl_valid 2 cycles (the gearboxes add none). F68: transmit 3
-//   cycles (granule store), receive 6 (ring, cut register, gearbox CRC check, retry CRC check).
+//   cycles (granule store), receive 6 (ring, cut register, the gearbox's CRC check, whose result the retry engine
+//   takes, and the retry engine's check stages).
 //   Raw on a narrower RDI: the words of one beat follow each other, no added register.
 // Handshakes: FDI lp_valid/pl_trdy (pl_trdy from the retry engine) and pl_valid without
 //   backpressure; RDI lp_valid/pl_trdy, pl_valid without backpressure, the state request held
@@ -70,6 +71,7 @@ module dnb_adapter #(
   logic                         rx_flit_valid;
   logic        [    FLIT_W-1:0] rx_flit;
   logic                         rx_flit_err;
+  logic                         rx_flit_crc_bad;
 
   // Events and error reports
   logic                         evt_flit_tx;
@@ -116,6 +118,7 @@ module dnb_adapter #(
       .rx_flit_valid            (rx_flit_valid),
       .rx_flit                  (rx_flit),
       .rx_flit_err              (rx_flit_err),
+      .rx_flit_crc_bad          (rx_flit_crc_bad),
       .flit_fmt                 (flit_fmt),
       .link_active              (link_active),
       .tx_hold                  (tx_hold),
@@ -169,19 +172,20 @@ module dnb_adapter #(
   dnb_gearbox_rx #(
       .CFG(CFG)
   ) u_gearbox_rx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fmt          (flit_fmt),
-      .run          (rx_run),
-      .gran_code    (gran_code),
-      .pl_valid     (rdi.pl_valid),
-      .pl_data      (rdi.pl_data),
-      .pl_frame_err (rdi.pl_frame_err),
-      .rx_flit_valid(rx_flit_valid),
-      .rx_flit      (rx_flit),
-      .rx_flit_err  (rx_flit_err),
-      .resync       (unused_rx_resync),
-      .evt_overflow (unused_rx_overflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fmt            (flit_fmt),
+      .run            (rx_run),
+      .gran_code      (gran_code),
+      .pl_valid       (rdi.pl_valid),
+      .pl_data        (rdi.pl_data),
+      .pl_frame_err   (rdi.pl_frame_err),
+      .rx_flit_valid  (rx_flit_valid),
+      .rx_flit        (rx_flit),
+      .rx_flit_err    (rx_flit_err),
+      .rx_flit_crc_bad(rx_flit_crc_bad),
+      .resync         (unused_rx_resync),
+      .evt_overflow   (unused_rx_overflow)
   );
 
   // -------------------------------------------------------------------------------------------

@@ -6,7 +6,8 @@
 //   in RESYNC at the next multiple of G. When the check disagrees (a flit error outside RESYNC,
 //   a good candidate in RESYNC) the younger cuts are dropped and cutting restarts where the rules
 //   say: RESYNC at the first multiple of G after the flit, or back in step after the candidate.
-//   Flit errors are delivered (with the framing flag) so that the retry engine naks them; failed
+//   Flit errors are delivered (with the framing flag and the CRC result, which the retry engine
+//   takes instead of checking the flit again) so that the retry engine naks them; failed
 //   candidates are not. Words are kept from the oldest cut in flight, so a restart always finds
 //   its bytes. A word that finds the ring full is lost: an error flit is delivered and RESYNC
 //   restarts after it (never expected: see the unit document for the sizing).
@@ -30,6 +31,7 @@ module dnb_gearbox_f68_rx #(
     output logic                               flit_valid,
     output logic [     dnb_lsm_pkg::F68_W-1:0] flit,
     output logic                               flit_err,
+    output logic                               flit_crc_bad,
     // Status and event
     output logic                               resync,
     output logic                               evt_overflow
@@ -238,16 +240,18 @@ module dnb_gearbox_f68_rx #(
     end
   end
 
-  // Delivery: flits in step (errors included) and good candidates; a lost word is reported as
-  // an error flit of zeros, which also fails the retry engine's CRC check.
+  // Delivery: flits in step (errors included) and good candidates, with the CRC result; a lost
+  // word is reported as an error flit of zeros with both flags set.
   always_comb begin
-    flit_valid = live && (!s2_resync_q || !chk_bad);
-    flit       = chk_flit[F68_W-1:0];
-    flit_err   = s2_err_q;
+    flit_valid   = live && (!s2_resync_q || !chk_bad);
+    flit         = chk_flit[F68_W-1:0];
+    flit_err     = s2_err_q;
+    flit_crc_bad = !chk_ok;
     if (ovf_q) begin
-      flit_valid = 1'b1;
-      flit       = '0;
-      flit_err   = 1'b1;
+      flit_valid   = 1'b1;
+      flit         = '0;
+      flit_err     = 1'b1;
+      flit_crc_bad = 1'b1;
     end
   end
 

@@ -3,7 +3,9 @@
 //   bytes first, counted from offset 0; the flit is presented in the cycle its last word arrives
 //   (N = 1 at Baseband-DFE: the word is the flit, combinationally). Its framing flag is the OR of
 //   its words' pl_frame_err. F68 (TG3, TG4): dnb_gearbox_f68_rx cuts flits with PDS realignment
-//   and RESYNC. run low (link not receiving) drops any partial flit and returns to offset 0.
+//   and RESYNC and checks their CRC; its result goes with the flit (rx_flit_crc_bad), so that
+//   the retry engine does not check F68 flits again. run low (link not receiving) drops any
+//   partial flit and returns to offset 0.
 // Latency: F256 and Raw add no cycle; F68 adds four (ring, cut register, CRC check).
 // Handshakes: none; RDI words and flits without backpressure, at most one flit per cycle.
 module dnb_gearbox_rx #(
@@ -25,6 +27,7 @@ module dnb_gearbox_rx #(
     output logic                                             rx_flit_valid,
     output logic               [    dnb_lsm_pkg::FLIT_W-1:0] rx_flit,
     output logic                                             rx_flit_err,
+    output logic                                             rx_flit_crc_bad,
     // Status and event (F68)
     output logic                                             resync,
     output logic                                             evt_overflow
@@ -66,6 +69,7 @@ module dnb_gearbox_rx #(
   logic              f68_valid;
   logic [ F68_W-1:0] f68_flit;
   logic              f68_err;
+  logic              f68_crc_bad;
 
   // -------------------------------------------------------------------------------------------
   // F256 and Raw: word assembly
@@ -165,6 +169,7 @@ module dnb_gearbox_rx #(
         .flit_valid  (f68_valid),
         .flit        (f68_flit),
         .flit_err    (f68_err),
+        .flit_crc_bad(f68_crc_bad),
         .resync      (resync),
         .evt_overflow(evt_overflow)
     );
@@ -172,6 +177,7 @@ module dnb_gearbox_rx #(
     assign f68_valid    = 1'b0;
     assign f68_flit     = '0;
     assign f68_err      = 1'b0;
+    assign f68_crc_bad  = 1'b0;
     assign resync       = 1'b0;
     assign evt_overflow = 1'b0;
   end
@@ -181,14 +187,16 @@ module dnb_gearbox_rx #(
   // -------------------------------------------------------------------------------------------
 
   always_comb begin
-    rx_flit_valid = seg_valid;
-    rx_flit       = seg_flit;
-    rx_flit_err   = seg_err;
+    rx_flit_valid   = seg_valid;
+    rx_flit         = seg_flit;
+    rx_flit_err     = seg_err;
+    rx_flit_crc_bad = 1'b0;
     if (f68_fmt) begin
       rx_flit_valid      = f68_valid;
       rx_flit            = '0;
       rx_flit[F68_W-1:0] = f68_flit;
       rx_flit_err        = f68_err;
+      rx_flit_crc_bad    = f68_crc_bad;
     end
   end
 

@@ -3,11 +3,12 @@
 // Function: transmit: takes FDI payload beats, numbers them, keeps them in the retry buffer
 //   until acknowledged, frames them as F256 or F68 flits with the current ack field and the CRC,
 //   adds NOP flits for due acks and naks, and replays on nak, replay timeout and return to ACTIVE
-//   (dnb_retry_tx_ctrl, dnb_retry_tx_frame, dnb_retry_buffer). Receive: checks the CRC, decodes
-//   the header, delivers good in-order payload flits on the FDI, drops duplicates, naks errors and
-//   gaps and passes received acks to the transmitter (dnb_retry_rx). Repeated recovery without
-//   progress escalates to retrain, then link error (dnb_retry_escalation). Raw beats pass both
-//   ways unchanged. The rules are those of the chapter "Die-to-die adapter".
+//   (dnb_retry_tx_ctrl, dnb_retry_tx_frame, dnb_retry_buffer). Receive: checks the F256 CRC (F68
+//   flits arrive checked by the receive gearbox, rx_flit_crc_bad), decodes the header, delivers
+//   good in-order payload flits on the FDI, drops duplicates, naks errors and gaps and passes
+//   received acks to the transmitter (dnb_retry_rx). Repeated recovery without progress
+//   escalates to retrain, then link error (dnb_retry_escalation). Raw beats pass both ways
+//   unchanged. The rules are those of the chapter "Die-to-die adapter".
 // Latency: FDI transfer to tx_flit_valid 2 cycles; rx_flit_valid to FDI pl_valid 2 cycles; a nak
 //   decoded in cycle t starts the replay in t+1, its first read in t+2, its first flit leaves at
 //   tx_flit_valid in t+5.
@@ -31,6 +32,7 @@ module dnb_retry_engine #(
     input  logic                                                 rx_flit_valid,
     input  logic                     [dnb_retry_pkg::FLIT_W-1:0] rx_flit,
     input  logic                                                 rx_flit_err,
+    input  logic                                                 rx_flit_crc_bad,
     // Control from the adapter LSM
     input  dnb_pkg::flit_fmt_e                                   flit_fmt,
     input  logic                                                 link_active,
@@ -231,6 +233,7 @@ module dnb_retry_engine #(
       .rx_flit_valid            (rx_flit_valid),
       .rx_flit                  (rx_flit),
       .rx_flit_err              (rx_flit_err),
+      .rx_flit_crc_bad          (rx_flit_crc_bad),
       .pl_valid                 (fdi.pl_valid),
       .pl_data                  (fdi.pl_data),
       .pl_proto_id              (fdi.pl_proto_id),

@@ -1,6 +1,7 @@
 // dnb_retry_rx: receive side of the retry engine.
 //
-// Function: checks the CRC of every received flit (dnb_crc_chk) and, in the second check stage,
+// Function: checks the CRC of every received F256 flit (dnb_crc_chk; F68 flits come checked by the
+//   receive gearbox, whose result is rx_flit_crc_bad) and, in the second check stage,
 //   decodes its header and applies the rules of the chapter "Die-to-die adapter" (RF1..RF3,
 //   TR8..TR10): a flit error (bad CRC, framing error, reserved flit type or F68 command) or a
 //   sequence gap while NORMAL makes a nak of rx_last_good pending and enters NAK_SENT; a good flit
@@ -30,6 +31,7 @@ module dnb_retry_rx #(
     input  logic                                                 rx_flit_valid,
     input  logic                     [dnb_retry_pkg::FLIT_W-1:0] rx_flit,
     input  logic                                                 rx_flit_err,
+    input  logic                                                 rx_flit_crc_bad,
     // Receive FDI
     output logic                                                 pl_valid,
     output logic                     [                FDI_W-1:0] pl_data,
@@ -66,6 +68,9 @@ module dnb_retry_rx #(
   localparam bit HAS_F256 = (CFG.formats & FMT_MASK_F256) != 0;
   localparam bit HAS_F68 = (CFG.formats & FMT_MASK_F68) != 0;
   localparam bit HAS_RAW = (CFG.formats & FMT_MASK_RAW) != 0;
+  // The receive gearbox checks the CRC of every F68 flit it cuts (it needs the result to find
+  // the flit boundaries); this checker computes only the F256 CRC.
+  localparam logic [FMT_MASK_W-1:0] CHECK_FORMATS = CFG.formats & ~FMT_MASK_F68;
 
   if (cfg_error(CFG) != 0) begin : g_bad_cfg
     $error("dnb_retry_rx: illegal configuration (cfg_error %0d)", cfg_error(CFG));
@@ -80,6 +85,7 @@ module dnb_retry_rx #(
   logic        [ FLIT_W-1:0] r_flit;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      r_err;
+  logic                      r_crc_bad;
 
   // Decode of the flit in the second check stage
   logic                      go;
@@ -145,20 +151,21 @@ module dnb_retry_rx #(
   err_report_t               err_d;
 
   dnb_crc_chk #(
-      .CFG  (CFG),
-      .TAG_W(1)
+      .CFG          (CFG),
+      .TAG_W        (2),
+      .CHECK_FORMATS(CHECK_FORMATS)
   ) u_crc_chk (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rx_flit_valid),
       .in_fmt   (fmt),
       .in_flit  (rx_flit),
-      .in_tag   (rx_flit_err),
+      .in_tag   ({rx_flit_crc_bad, rx_flit_err}),
       .out_valid(r_valid),
       .out_fmt  (r_fmt),
       .out_ok   (r_ok),
       .out_flit (r_flit),
-      .out_tag  (r_err)
+      .out_tag  ({r_crc_bad, r_err})
   );
 
   // -------------------------------------------------------------------------------------------
@@ -178,7 +185,7 @@ module dnb_retry_rx #(
   assign flit_type    = hdr68.flit_type;
   assign cmd          = hdr68.cmd;
 
-  assign crc_fail     = !r_ok || r_err;
+  assign crc_fail     = !r_ok || r_crc_bad || r_err;
   assign hdr_rsvd     = (flit_type == FLIT_RSVD) || (is_f68 && (cmd == ACK_CMD_RSVD));
   assign ack_cmd_rsvd = is_f256 && (cmd == ACK_CMD_RSVD);
   assign flit_error   = go && is_seq && (crc_fail || hdr_rsvd);
