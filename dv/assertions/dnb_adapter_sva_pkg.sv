@@ -1,4 +1,5 @@
-// dnb_adapter_sva_pkg: records shared by the dnb_adapter_sva instances of the two dies. Each
+// dnb_adapter_sva_pkg: records shared by the adapter checkers of the two dies (at the end: the
+// replay starts counted by dnb_retry_engine_sva). Each dnb_adapter_sva
 // instance claims a slot at time zero; per slot and beat number (modulo 256, the sequence space)
 // it keeps the signature of the FDI beat taken under that number and whether it is valid. The
 // partner's instance compares its deliveries against them. The retry window (at most 128 flits)
@@ -41,6 +42,24 @@ package dnb_adapter_sva_pkg;
   function automatic bit sig_equal(int s, int num, logic [31:0] value);
     if (!sig_valid[s][num%NUM_SEQ]) return 1'b1;
     return sig[s][num%NUM_SEQ] == value;
+  endfunction
+
+  // Replay starts per die (0 A, 1 B) and cause (0 nak, 1 replay timer, 2 return to ACTIVE), and
+  // how many of them restarted a running replay; written by dnb_retry_engine_sva, read by tests.
+  localparam int NUM_DIES = 2;
+  localparam int NUM_CAUSES = 3;
+  longint replays[NUM_DIES][NUM_CAUSES] = '{default: 0};
+  longint replays_running[NUM_DIES][NUM_CAUSES] = '{default: 0};
+
+  // Per die: link_active of the retry engine in the current cycle, and the escalation requests
+  // (0 retrain, 1 link error) it has made.
+  logic link_active[NUM_DIES] = '{default: 1'b0};
+  longint escalations[NUM_DIES][2] = '{default: 0};
+
+  function automatic void count_replay(int die, int cause, logic running);
+    if (die < 0 || die >= NUM_DIES || cause < 0 || cause >= NUM_CAUSES) return;
+    replays[die][cause]++;
+    if (running === 1'b1) replays_running[die][cause]++;
   endfunction
 
 endpackage

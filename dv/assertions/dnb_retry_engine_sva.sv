@@ -6,42 +6,55 @@
 //   ACTIVE, not held, with a free entry and no replay; the FDI transmit beat and the transmit flit
 //   hold until taken; payload flits are delivered with strictly consecutive sequence numbers from
 //   0 after link reset, and only while link_active; the two escalation requests never coincide.
+// Coverage (cg_format, cg_replay, cg_ack, cg_occupancy): format of each transmitted flit; replay
+//   cause (nak, replay timer, return to ACTIVE) crossed with a running replay (a nak during a
+//   replay); distance of each valid ack from the oldest outstanding flit; retry buffer occupancy
+//   at each FDI intake. The replay causes, the
+//   naks during a replay, the escalation requests and link_active are also recorded per die in
+//   dnb_adapter_sva_pkg for the tests.
 // Attached to every dnb_retry_engine by the bind at the end of this file.
 module dnb_retry_engine_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int FDI_W = CFG.fdi_bytes * 8,
     localparam int ADDR_W = $clog2(CFG.retry_flits)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
+    input logic                                           clk,
+    input logic                                           rst_n,
     // Link control
-    input logic                             link_active,
-    input logic                             tx_hold,
-    input logic                             link_reset,
-    input logic                             seq_fmt,
+    input logic                                           link_active,
+    input logic                                           tx_hold,
+    input logic                                           link_reset,
+    input logic                                           seq_fmt,
     // FDI
-    input logic                             lp_valid,
-    input logic [                FDI_W-1:0] lp_data,
-    input logic                             pl_trdy,
-    input logic                             pl_valid,
+    input logic                                           lp_valid,
+    input logic               [                FDI_W-1:0] lp_data,
+    input logic                                           pl_trdy,
+    input logic                                           pl_valid,
     // Transmit flit stream
-    input logic                             tx_flit_valid,
-    input logic                             tx_flit_ready,
-    input logic [dnb_retry_pkg::FLIT_W-1:0] tx_flit,
+    input logic                                           tx_flit_valid,
+    input logic                                           tx_flit_ready,
+    input logic               [dnb_retry_pkg::FLIT_W-1:0] tx_flit,
     // Escalation
-    input logic                             escalate_retrain,
-    input logic                             escalate_linkerror,
+    input logic                                           escalate_retrain,
+    input logic                                           escalate_linkerror,
     // Retry buffer port and transmit state
-    input logic                             buf_wr_en,
-    input logic                             buf_rd_en,
-    input logic [               ADDR_W-1:0] buf_rd_addr,
-    input logic [       dnb_pkg::SEQ_W-1:0] rd_entry_seq,
-    input logic [       dnb_pkg::SEQ_W-1:0] next_seq,
-    input logic [       dnb_pkg::SEQ_W-1:0] una,
-    input logic [       dnb_pkg::SEQ_W-1:0] rd_seq,
-    input logic                             replay,
+    input logic                                           buf_wr_en,
+    input logic                                           buf_rd_en,
+    input logic               [               ADDR_W-1:0] buf_rd_addr,
+    input logic               [       dnb_pkg::SEQ_W-1:0] rd_entry_seq,
+    input logic               [       dnb_pkg::SEQ_W-1:0] next_seq,
+    input logic               [       dnb_pkg::SEQ_W-1:0] una,
+    input logic               [       dnb_pkg::SEQ_W-1:0] rd_seq,
+    input logic                                           replay,
+    // Replay starts by cause and the acks applied (transmit controller)
+    input logic                                           nak_replay,
+    input logic                                           timer_replay,
+    input logic                                           resume_replay,
+    input logic                                           ack_ok,
+    input logic               [       dnb_pkg::SEQ_W-1:0] ack_dist,
+    input dnb_pkg::flit_fmt_e                             fmt,
     // Receiver: number of the flit delivered
-    input logic [       dnb_pkg::SEQ_W-1:0] rx_seq_num
+    input logic               [       dnb_pkg::SEQ_W-1:0] rx_seq_num
 );
 
   import dnb_pkg::*;
@@ -130,6 +143,93 @@ module dnb_retry_engine_sva #(
   a_escalation_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(escalate_retrain && escalate_linkerror));
 
+  // -------------------------------------------------------------------------------------------
+  // Coverage and the per-die record of replay starts
+  // -------------------------------------------------------------------------------------------
+
+  localparam logic [1:0] CAUSE_NAK = 2'd0;
+  localparam logic [1:0] CAUSE_TIMER = 2'd1;
+  localparam logic [1:0] CAUSE_RESUME = 2'd2;
+  localparam logic [SEQ_W-1:0] DIST_QUARTER = SEQ_W'(CFG.retry_flits / 4);
+
+  int die_idx;
+  logic [1:0] cause;
+  logic [SEQ_W-1:0] ack_dist_s;
+  logic [SEQ_W-1:0] out_s;
+  flit_fmt_e fmt_s;
+
+  covergroup cg_format;
+    cp_fmt: coverpoint fmt_s {bins raw = {FMT_RAW}; bins f68 = {FMT_F68}; bins f256 = {FMT_F256};}
+  endgroup
+
+  covergroup cg_replay;
+    cp_cause: coverpoint cause {
+      bins nak = {CAUSE_NAK}; bins timer = {CAUSE_TIMER}; bins resume = {CAUSE_RESUME};
+    }
+    cp_running: coverpoint replay {bins idle = {1'b0}; bins running = {1'b1};}
+    x_cause_running: cross cp_cause, cp_running;
+  endgroup
+
+  covergroup cg_ack;
+    cp_dist: coverpoint ack_dist_s {
+      bins repeat_ack = {0};
+      bins one = {1};
+      bins near = {[2 : DIST_QUARTER]};
+      bins far = {[DIST_QUARTER + 1 : SEQ_DEPTH]};
+    }
+  endgroup
+
+  covergroup cg_occupancy;
+    cp_out: coverpoint out_s {
+      bins empty = {0};
+      bins low = {[1 : DIST_QUARTER]};
+      bins high = {[DIST_QUARTER + 1 : SEQ_DEPTH - 1]};
+      bins full = {SEQ_DEPTH};
+    }
+  endgroup
+
+  cg_format cg_fmt = new();
+  cg_replay cg_rep = new();
+  cg_ack cg_ak = new();
+  cg_occupancy cg_occ = new();
+
+  // The die of this instance: die B when the path names u_die_b, else die A.
+  initial begin
+    string path;
+    die_idx = 0;
+    path = $sformatf("%m");
+    for (int i = 0; i + 7 <= path.len(); i++) begin
+      if (path.substr(i, i + 6) == "u_die_b") die_idx = 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    dnb_adapter_sva_pkg::link_active[die_idx] = (rst_n === 1'b1) && (link_active === 1'b1);
+    if (rst_n === 1'b1 && escalate_retrain === 1'b1) dnb_adapter_sva_pkg::escalations[die_idx][0]++;
+    if (rst_n === 1'b1 && escalate_linkerror === 1'b1) begin
+      dnb_adapter_sva_pkg::escalations[die_idx][1]++;
+    end
+    if (rst_n === 1'b1 && link_reset === 1'b0) begin
+      if (tx_flit_valid && tx_flit_ready) begin
+        fmt_s = fmt;
+        cg_fmt.sample();
+      end
+      if (nak_replay || timer_replay || resume_replay) begin
+        cause = nak_replay ? CAUSE_NAK : (timer_replay ? CAUSE_TIMER : CAUSE_RESUME);
+        cg_rep.sample();
+        dnb_adapter_sva_pkg::count_replay(die_idx, int'(cause), replay);
+      end
+      if (ack_ok) begin
+        ack_dist_s = ack_dist;
+        cg_ak.sample();
+      end
+      if (buf_wr_en) begin
+        out_s = out;
+        cg_occ.sample();
+      end
+    end
+  end
+
 endmodule
 
 bind dnb_retry_engine dnb_retry_engine_sva #(
@@ -158,5 +258,11 @@ bind dnb_retry_engine dnb_retry_engine_sva #(
     .una               (u_tx_ctrl.una_q),
     .rd_seq            (u_tx_ctrl.rd_seq_q),
     .replay            (u_tx_ctrl.replay_q),
+    .nak_replay        (u_tx_ctrl.nak_replay),
+    .timer_replay      (u_tx_ctrl.timer_replay),
+    .resume_replay     (u_tx_ctrl.resume_replay),
+    .ack_ok            (u_tx_ctrl.ack_ok),
+    .ack_dist          (u_tx_ctrl.ack_dist),
+    .fmt               (fmt),
     .rx_seq_num        (u_rx.seq_num)
 );

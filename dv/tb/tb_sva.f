@@ -1,6 +1,7 @@
 -f dv/assertions/common_sva.f
 dv/assertions/dnb_flit_packer_sva.sv
 dv/assertions/dnb_flit_unpacker_sva.sv
+dv/assertions/dnb_adapter_sva_pkg.sv
 dv/assertions/dnb_retry_engine_sva.sv
 dv/assertions/dnb_tx_bridge_sva.sv
 dv/assertions/dnb_axi_checker.sv
@@ -10,7 +11,6 @@ dv/assertions/dnb_rx_bridge_sva.sv
 dv/assertions/dnb_regs_sva.sv
 dv/assertions/dnb_sideband_sva.sv
 dv/assertions/dnb_phy_sva.sv
-dv/assertions/dnb_adapter_sva_pkg.sv
 dv/assertions/dnb_adapter_sva.sv
 dv/assertions/dnb_lsm_pm_sva.sv
 dv/assertions/dnb_ltsm_sva.sv

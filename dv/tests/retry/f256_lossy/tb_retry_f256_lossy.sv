@@ -55,6 +55,7 @@ module tb_retry_f256_lossy;
       .rx_flit_valid            (tbif.rx_flit_valid),
       .rx_flit                  (tbif.rx_flit),
       .rx_flit_err              (tbif.rx_flit_err),
+      .rx_flit_crc_bad          (1'b0),
       .flit_fmt                 (tbif.flit_fmt),
       .link_active              (tbif.link_active),
       .tx_hold                  (tbif.tx_hold),
