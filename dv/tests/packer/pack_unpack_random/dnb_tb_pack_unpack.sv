@@ -387,16 +387,21 @@ module dnb_tb_pack_unpack #(
     report_phase($sformatf("mixed, timeout %0d", env.timeout_req));
 
     // Partial timeout above 16 bits (the register is 24 bits wide): sparse messages, then a
-    // partly filled flit must wait the whole timeout and then leave.
+    // partly filled flit must wait the whole timeout and then leave. The delivery limit of the
+    // scoreboard grows by the timeout for this phase.
     begin
       longint pads_before;
+      int limit_before;
       pads_before = env.model.timeout_pads;
+      limit_before = env.sb.deliver_limit;
       env.timeout_req = 32'h1_0000 + rnd(1, 2000);
+      env.sb.deliver_limit = limit_before + int'(env.timeout_req);
       env.set_sources(rnd(5, 10), 0, 0, 0, 1'b0);
       env.chan.set_backpressure(100, 0, 1);
       env.wait_cycles(rnd(50, 200));
       env.drain(env.timeout_req + 20000);
       report_phase($sformatf("long timeout %0d", env.timeout_req));
+      env.sb.deliver_limit = limit_before;
       if (env.model.timeout_pads == pads_before) begin
         dnb_pack_log::error(
             $sformatf("no flit closed by the partial-flit timeout of %0d cycles", env.timeout_req),

@@ -6,15 +6,18 @@
 //   1. The flit that carries a nak is lost, so the replay timer fires (TMR_NAK 100,000, TMR_REPLAY
 //      400): one word toward B is corrupted (B naks) and, from the same moment, every word toward
 //      A for 150 cycles (B's nak is in one of them). Expected: B 1 CRC error and 1 nak sent; A no
-//      nak received and 1 replay (by its timer); A 1 CRC error (the corrupted words toward A end in
-//      one flit error and a RESYNC whose failed candidates are not flits) and 1 nak sent, B 1 nak
-//      received and at most 1 replay; no escalation.
+//      nak received and 1 replay (by its timer); A 1 CRC error (F68: the corrupted words toward A
+//      end in one flit error and a RESYNC whose failed candidates are not flits; F256: one per
+//      corrupted data strobe) and 1 nak sent, B 1 nak received and 1 or 2 replays (the replay for
+//      A's nak may still fall in the window, and then B's replay timer replays once more); no
+//      escalation.
 //   2. The first replayed flit is lost (TMR_NAK 600, TMR_REPLAY 100,000): every word toward B is
 //      corrupted for 250 cycles, longer than the round trip of the nak and the replay, shorter than
 //      TMR_NAK. B stays NAK_SENT through the replay, sends no second nak until its nak timer
-//      expires, and the second replay is accepted. Expected: B 1 CRC error and 2 naks sent; A 2
-//      naks received and 2 replays; no escalation.
-// The scoreboard checks that every write arrives once and in order across the replays.
+//      expires, and the second replay is accepted. Expected: B 1 CRC error (F256: one per
+//      corrupted data strobe) and 2 naks sent; A 2 naks received and 2 replays; no escalation.
+// The scoreboard checks that every write arrives once and in order across the replays. The
+// cases also run in F256 on a Baseband-DFE pair (err_directed_f256).
 class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
 
   localparam reg_addr_t REG_TMR_NAK = 16'h0144;
@@ -39,6 +42,11 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
       die[d].apb.write(REG_TMR_REPLAY, reg_data_t'(replay));
     end
   endtask
+
+  // Flit errors from a window of corrupted words: one in F68 (RESYNC), one per data strobe in F256.
+  function longint window_errors_max(int cycles);
+    return (expected_fmt == FORMAT_F256) ? longint'(cycles) : 1;
+  endfunction
 
   function longint chg(int d, int i);
     return cnt_after[d][i] - cnt_before[d][i];
@@ -139,10 +147,10 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
     expect_chg(c, DIE_B, C_NAK_TX, 1, 1, "CNT_NAK_TX");
     expect_chg(c, DIE_A, C_NAK_RX, 0, 0, "CNT_NAK_RX");
     expect_chg(c, DIE_A, C_REPLAY, 1, 1, "CNT_REPLAY");
-    expect_chg(c, DIE_A, C_CRC_ERR, 1, 1, "CNT_CRC_ERR");
+    expect_chg(c, DIE_A, C_CRC_ERR, 1, window_errors_max(150), "CNT_CRC_ERR");
     expect_chg(c, DIE_A, C_NAK_TX, 1, 1, "CNT_NAK_TX");
     expect_chg(c, DIE_B, C_NAK_RX, 1, 1, "CNT_NAK_RX");
-    expect_chg(c, DIE_B, C_REPLAY, 0, 1, "CNT_REPLAY");
+    expect_chg(c, DIE_B, C_REPLAY, 1, 2, "CNT_REPLAY");
   endtask
 
   task case_first_replayed_lost();
@@ -153,7 +161,7 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
     snapshot_before();
     corrupt_window(DIE_B, 250);
     snapshot_after(c);
-    expect_chg(c, DIE_B, C_CRC_ERR, 1, 1, "CNT_CRC_ERR");
+    expect_chg(c, DIE_B, C_CRC_ERR, 1, window_errors_max(250), "CNT_CRC_ERR");
     expect_chg(c, DIE_B, C_NAK_TX, 2, 2, "CNT_NAK_TX");
     expect_chg(c, DIE_A, C_NAK_RX, 2, 2, "CNT_NAK_RX");
     expect_chg(c, DIE_A, C_REPLAY, 2, 2, "CNT_REPLAY");

@@ -3,9 +3,11 @@
 // 1,000 cycles after link up every word toward die B is corrupted (one random bit of data lane 0
 // per strobe) until either die's CNT_ESCALATION rises (polled over APB), then the channel is clean
 // again. By the chapter "Die-to-die adapter" (TR7, TR9, TR11, TR12) the nak and replay that follow
-// each error make no progress, so after TMR_ESCALATION_LIMIT replays or nak-timer expiries one die
-// escalates and the link retrains, keeping the retry state, and replays from una once ACTIVE
-// again. Checks: exactly one escalation over both dies; at least one retrain on each die; both
+// each error make no progress, so after TMR_ESCALATION_LIMIT replays (die A, transmit cause) or
+// nak-timer expiries (die B, receive cause; the two causes are counted apart) a die escalates and
+// the link retrains, keeping the retry state, and replays from una once ACTIVE again. Both dies
+// may reach their limit before the retrain stops the replays. Checks: at least one escalation,
+// at most one per die; at least one retrain on each die; both
 // dies ACTIVE and link up at the end (LINK_STATUS); no link-down answer (CNT_LINKDOWN_SLVERR);
 // every write arrives once and in order and is answered by its partner (scoreboard).
 class dnb_err_escalate_f68_test extends dnb_f68_wr_rfctl_test;
@@ -50,9 +52,10 @@ class dnb_err_escalate_f68_test extends dnb_f68_wr_rfctl_test;
 
   virtual task check_counters();
     reg_data_t status;
-    if (delta(DIE_A, C_ESCALATION) + delta(DIE_B, C_ESCALATION) != 1) begin
+    if (delta(DIE_A, C_ESCALATION) + delta(DIE_B, C_ESCALATION) < 1 ||
+        delta(DIE_A, C_ESCALATION) > 1 || delta(DIE_B, C_ESCALATION) > 1) begin
       fail($sformatf(
-           "%0d escalations on A and %0d on B, expected one in all",
+           "%0d escalations on A and %0d on B, expected at most one each and at least one",
            delta(
                DIE_A, C_ESCALATION
            ),
