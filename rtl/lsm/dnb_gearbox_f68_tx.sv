@@ -52,6 +52,15 @@ module dnb_gearbox_f68_tx #(
   localparam int STORE_GRANS = STORE_WORDS * WORD_GRANS;
   localparam int STORE_W = STORE_GRANS * GRAN_W;
   localparam int IDX_W = $clog2(STORE_GRANS);
+  // The flit is rotated in a space of ROT_GRANS granules (the smallest power of 2 that holds it,
+  // at most the store) and repeated over the store; the granule mask picks the copy to write.
+  localparam int ROT_GRANS = (STORE_GRANS < (1 << $clog2(
+      F68_GRANS
+  ))) ? STORE_GRANS : (1 << $clog2(
+      F68_GRANS
+  ));
+  localparam int ROT_W = ROT_GRANS * GRAN_W;
+  localparam int ROT_IDX_W = $clog2(ROT_GRANS);
   localparam int HEAD_W = $clog2(STORE_WORDS);
   localparam int CNT_W = IDX_W + 1;
   // Whole zero words of one fill: at most G_MAX / word - 1.
@@ -113,7 +122,7 @@ module dnb_gearbox_f68_tx #(
   logic take;
   logic wr_en;
   logic [F68_W-1:0] wr_flit;
-  logic [STORE_W-1:0] wr_rot;
+  logic [ROT_W-1:0] wr_rot;
   logic [STORE_GRANS-1:0] wr_mask;
   logic [CNT_W-1:0] count_sum;
   logic [ZERO_W-1:0] fill_words;
@@ -160,27 +169,32 @@ module dnb_gearbox_f68_tx #(
     if (restart) wire_d = '0;
   end
 
+  logic [STORE_WORDS-1:0][RDI_W-1:0] store_words;
+
+  assign store_words = store_q;
+  assign lp_data = zero_out ? '0 : store_words[head_q];
+
+  // -------------------------------------------------------------------------------------------
+  // Write network: the flit rotated by the tail granule modulo ROT_GRANS (log2 stages; flit
+  // granule k lands on (tail + k) mod ROT_GRANS, which is its store granule modulo ROT_GRANS),
+  // and its granule mask rotated over the whole store
+  // -------------------------------------------------------------------------------------------
+
   always_comb begin
-    lp_data = '0;
-    for (int w = 0; w < STORE_WORDS; w++) begin
-      if (!zero_out && (head_q == HEAD_W'(unsigned'(w)))) begin
-        lp_data = store_q[w*RDI_W+:RDI_W];
+    wr_rot            = '0;
+    wr_rot[F68_W-1:0] = wr_flit;
+    for (int s = 0; s < ROT_IDX_W; s++) begin
+      if (tail_q[s]) begin
+        wr_rot = (wr_rot << ((1 << s) * GRAN_W)) | (wr_rot >> ((ROT_GRANS - (1 << s)) * GRAN_W));
       end
     end
   end
 
-  // -------------------------------------------------------------------------------------------
-  // Write network: the flit rotated to the tail granule (log2 stages), with its granule mask
-  // -------------------------------------------------------------------------------------------
-
   always_comb begin
-    wr_rot                 = '0;
-    wr_rot[F68_W-1:0]      = wr_flit;
     wr_mask                = '0;
     wr_mask[F68_GRANS-1:0] = '1;
     for (int s = 0; s < IDX_W; s++) begin
       if (tail_q[s]) begin
-        wr_rot  = (wr_rot << ((1 << s) * GRAN_W)) | (wr_rot >> ((STORE_GRANS - (1 << s)) * GRAN_W));
         wr_mask = (wr_mask << (1 << s)) | (wr_mask >> (STORE_GRANS - (1 << s)));
       end
     end
@@ -277,11 +291,12 @@ module dnb_gearbox_f68_tx #(
   // padding is zero; restart clears every granule. A write never reaches the word that leaves.
   for (genvar g = 0; g < STORE_GRANS; g++) begin : g_gran
     localparam logic [HEAD_W-1:0] WORD_OF = HEAD_W'(g / WORD_GRANS);
+    localparam int ROT_OF = g % ROT_GRANS;
     always_ff @(posedge clk) begin
       if (restart) begin
         store_q[g*GRAN_W+:GRAN_W] <= '0;
       end else if (wr_en && wr_mask[g]) begin
-        store_q[g*GRAN_W+:GRAN_W] <= wr_rot[g*GRAN_W+:GRAN_W];
+        store_q[g*GRAN_W+:GRAN_W] <= wr_rot[ROT_OF*GRAN_W+:GRAN_W];
       end else if (pop_word && (head_q == WORD_OF)) begin
         store_q[g*GRAN_W+:GRAN_W] <= '0;
       end
