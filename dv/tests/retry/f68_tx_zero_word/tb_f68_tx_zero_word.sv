@@ -12,15 +12,21 @@
 //     bad flit test a candidate at each multiple of G) receives the flits in increasing number
 //     order without a duplicate, and receives every intact flit that starts at a multiple of G;
 //   - zero words were inserted and flits after a PDS were checked (the test reached its case).
-module tb_f68_tx_zero_word;
+// With CFG_SEL = 0 (test f68_tx_bbdfe) the same checks run on the Baseband-DFE gearbox, whose
+// 256-byte word equals G: no zero word may appear, and its write network rotates the flit within
+// 32 granules and repeats it over the 128-granule store.
+module tb_f68_tx_zero_word #(
+    parameter int CFG_SEL = 1  // 1: RF-control (32-byte word), 0: Baseband-DFE (256-byte word)
+);
 
   import dnb_pkg::*;
   import dnb_lsm_pkg::*;
 
-  localparam dnb_pkg::cfg_t CFG = dnb_pkg::CFG_RF_CONTROL;
+  localparam
+      dnb_pkg::cfg_t CFG = (CFG_SEL != 0) ? dnb_pkg::CFG_RF_CONTROL : dnb_pkg::CFG_BASEBAND_DFE;
   localparam int WORD_BYTES = dnb_pkg::rdi_bytes(CFG);
   localparam int G_BYTES = 256;
-  localparam logic [RDI_CODE_W-1:0] G_CODE = RDI_CODE_W'(3);  // log2(256 / 32)
+  localparam logic [RDI_CODE_W-1:0] G_CODE = RDI_CODE_W'($clog2(G_BYTES / WORD_BYTES));
   localparam int NUM_FLITS = 6000;
   localparam int MAX_CYCLES = 200_000;
   localparam logic [31:0] SUM_SALT = 32'hC3A5_5A3C;
@@ -127,16 +133,17 @@ module tb_f68_tx_zero_word;
     end
   end
 
-  // Flits taken first after each PDS.
+  // Flits taken first after each PDS. evt_pds is registered: seen high at an edge, the PDS was
+  // written in the cycle before, so a flit taken in the cycle that ends at this edge follows it.
   always @(posedge clk) begin
     if (rst_n) begin
+      if (evt_pds) begin
+        pds_pending = 1'b1;
+        pds_count++;
+      end
       if (flit_valid && flit_ready && pds_pending) begin
         after_pds.push_back(int'(flit[31:0]));
-        pds_pending <= 1'b0;
-      end
-      if (evt_pds) begin
-        pds_pending <= 1'b1;
-        pds_count++;
+        pds_pending = 1'b0;
       end
     end
   end
@@ -281,7 +288,8 @@ module tb_f68_tx_zero_word;
              sent, stream.size(), inserted_words, pds_count);
     $display("  %0d flits after a PDS checked, %0d intact flits found, %0d received", judged,
              first_off.size(), received);
-    if (inserted_words < 20) error("too few zero words inserted");
+    if (G_BYTES > WORD_BYTES && inserted_words < 20) error("too few zero words inserted");
+    if (G_BYTES == WORD_BYTES && inserted_words != 0) error("zero words with G equal to the word");
     if (judged < 20) error("too few flits after a PDS checked");
     if (errors == 0) begin
       $display("TEST PASSED: tb_f68_tx_zero_word");
