@@ -63,8 +63,10 @@ module dnb_flit_packer_sva #(
   // -----------------------------------------------------------------------------------------
 
   for (genvar c = 0; c < NCLS; c++) begin : g_class
+    // Outside run (link down) the packer discards what waits and the source may withdraw it
+    // (rule P4 of the chapter "Protocol layer").
     a_input_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) msg_valid[c] &&
+    assert property (@(posedge clk) disable iff (!rst_n || !run) msg_valid[c] &&
                      !msg_ready[c] |=> msg_valid[c] && $stable(
         msg_data[c]
     ) && $stable(
