@@ -6,7 +6,9 @@ formats": CRC-32C (polynomial ``0x1EDC6F41``) over bytes 0..251 of an F256 flit 
 (``0x1021``) over bytes 0..65 of an F68 flit, both non-reflected, initial value all ones, no final
 XOR, bytes in order 0, 1, 2, ... and each byte most significant bit first. It takes one flit per
 cycle in a two-stage pipeline. The retry engine instantiates the generator on its transmit side and
-the checker on its receive side.
+the checker on its receive side; the receive F68 gearbox has its own checker, because it needs the
+result to find the flit boundaries (chapter on the adapter's gearboxes), and the retry engine's
+checker then computes only the CRC-32C (below).
 
 Files: ``rtl/crc/*.sv`` and the file list ``rtl/crc/crc.f`` (after ``rtl/pkg/pkg.f``).
 
@@ -67,7 +69,14 @@ the flit, at least 1).
 
 ``dnb_crc_chk`` has the same ports without ``flush`` and ``advance`` (it never stalls) and with
 ``out_ok`` in place of ``out_crc``: 1 when the recomputed CRC equals the received check bytes of the
-flit's format, and always 1 for Raw flits.
+flit's format, and always 1 for Raw flits. Its parameter ``CHECK_FORMATS`` (and that of
+``dnb_crc_stage1``; default: every format of ``CFG``) selects the formats whose CRC it computes;
+flits of another format of ``CFG`` pass through the same pipeline with ``out_ok`` = 1, their
+check having been made upstream, and the caller carries that result in the tag. The retry
+engine's receiver uses ``CHECK_FORMATS`` = the configuration's formats without F68: an F68 flit
+is checked once, in the receive gearbox, and its result (``rx_flit_crc_bad``) travels in the
+checker's tag. This removes one CRC-16 tree and its partial registers (five groups of 16 bits)
+per die; the flit pipeline width (``pipe_bytes``) is unchanged, so the receive latency is too.
 
 Ports beyond the fixed list of the unit interface: ``flush`` and ``advance`` on the generator (the
 transmit pipeline stalls with the gearbox and is dropped at a link stop) and ``out_fmt`` on both.

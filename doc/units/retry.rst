@@ -86,6 +86,9 @@ Ports
    * - ``rx_flit_valid``, ``rx_flit[2047:0]``, ``rx_flit_err``
      - in
      - whole flits from the gearbox, with the framing-error flag of their words
+   * - ``rx_flit_crc_bad``
+     - in
+     - with ``rx_flit_valid``: the F68 flit failed the gearbox's CRC-16 check (0 in F256 and Raw)
    * - ``flit_fmt``
      - in
      - selected format; a format the configuration lacks, and ``FMT_NONE``, carry nothing
@@ -125,7 +128,7 @@ Ports
      - ``dnb_reg_pkg::err_report_t``: the lowest-code error of the cycle (below)
 
 Ports beyond the fixed list of the unit interface: ``tx_flit_replay_start``,
-``escalate_linkerror``, ``local_stack_id`` and ``err_report``; the three timer inputs are 24 bits
+``rx_flit_crc_bad``, ``escalate_linkerror``, ``local_stack_id`` and ``err_report``; the three timer inputs are 24 bits
 wide, the width of the timer registers, instead of 16.
 
 Transmit
@@ -248,7 +251,11 @@ beats stay in the pipeline across a retrain.
 Receive
 -------
 
-``rx_flit`` enters ``dnb_crc_chk``; ``rx_flit_err`` travels as its tag. In the cycle the check
+``rx_flit`` enters ``dnb_crc_chk``; ``rx_flit_err`` and ``rx_flit_crc_bad`` travel as its tag. The
+checker computes the CRC-32C of F256 flits only (``CHECK_FORMATS`` without F68): the receive F68
+gearbox has already checked every F68 flit it delivers, since it needs the result to find the flit
+boundaries, and its result is ``rx_flit_crc_bad``. One CRC-16 check per flit is thereby saved; the
+two pipeline stages stay, so the latency is the same in every format. In the cycle the check
 result leaves stage 2 the receiver decodes the header and decides combinationally from the stage-2
 registers and its state:
 
@@ -374,7 +381,7 @@ Storage
    * - skid register
      - 2,060 bits
      - 524 bits
-   * - CRC pipelines (generator and checker, each)
+   * - CRC pipelines (generator and checker, each; the checker without CRC-16 partials)
      - about 4,700 flops
      - about 1,200 flops
    * - control (counters, timers, reports)
