@@ -12,6 +12,9 @@
 //   at each FDI intake. The replay causes, the
 //   naks during a replay, the escalation requests and link_active are also recorded per die in
 //   dnb_adapter_sva_pkg for the tests.
+// Measurement: cycles from the decision on a flit carrying a nak (one cycle before the transmit
+//   controller applies it) to tx_flit_valid of the first replayed flit, printed at the end as a
+//   LATENCY line (replays restarted or stopped before their first flit are not counted).
 // Attached to every dnb_retry_engine by the bind at the end of this file.
 module dnb_retry_engine_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -34,6 +37,7 @@ module dnb_retry_engine_sva #(
     input logic                                           tx_flit_valid,
     input logic                                           tx_flit_ready,
     input logic               [dnb_retry_pkg::FLIT_W-1:0] tx_flit,
+    input logic                                           tx_flit_replay_start,
     // Escalation
     input logic                                           escalate_retrain,
     input logic                                           escalate_linkerror,
@@ -188,6 +192,45 @@ module dnb_retry_engine_sva #(
     }
   endgroup
 
+  // Nak to first replayed flit: the count starts when the nak is applied (decision + 1).
+  logic   nak_wait_q;
+  longint nak_wait_cycles_q;
+  longint nak_lat_min = 0;
+  longint nak_lat_max = 0;
+  longint nak_lat_sum = 0;
+  longint nak_lat_n = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || link_reset === 1'b1 || link_active !== 1'b1) begin
+      nak_wait_q <= 1'b0;
+    end else if (nak_replay === 1'b1) begin
+      nak_wait_q        <= 1'b1;
+      nak_wait_cycles_q <= 1;
+    end else if (timer_replay === 1'b1 || resume_replay === 1'b1) begin
+      nak_wait_q <= 1'b0;
+    end else if (nak_wait_q) begin
+      if (tx_flit_valid === 1'b1 && tx_flit_replay_start === 1'b1) begin
+        longint lat;
+        lat = nak_wait_cycles_q + 1;
+        if (nak_lat_n == 0 || lat < nak_lat_min) nak_lat_min = lat;
+        if (lat > nak_lat_max) nak_lat_max = lat;
+        nak_lat_sum += lat;
+        nak_lat_n++;
+        nak_wait_q <= 1'b0;
+      end else begin
+        nak_wait_cycles_q <= nak_wait_cycles_q + 1;
+      end
+    end
+  end
+
+  final begin
+    if (nak_lat_n > 0) begin
+      $display("LATENCY nak decision to first replayed flit (%m): min %0d max %0d mean %0.1f %s",
+               nak_lat_min, nak_lat_max, real'(nak_lat_sum) / real'(nak_lat_n),
+               $sformatf("lclk cycles, %0d replays", nak_lat_n));
+    end
+  end
+
   cg_format cg_fmt = new();
   cg_replay cg_rep = new();
   cg_ack cg_ak = new();
@@ -235,34 +278,35 @@ endmodule
 bind dnb_retry_engine dnb_retry_engine_sva #(
     .CFG(CFG)
 ) u_dnb_retry_engine_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .link_active       (link_active),
-    .tx_hold           (tx_hold),
-    .link_reset        (link_reset),
-    .seq_fmt           (seq_fmt),
-    .lp_valid          (fdi.lp_valid),
-    .lp_data           (fdi.lp_data),
-    .pl_trdy           (fdi.pl_trdy),
-    .pl_valid          (fdi.pl_valid),
-    .tx_flit_valid     (tx_flit_valid),
-    .tx_flit_ready     (tx_flit_ready),
-    .tx_flit           (tx_flit),
-    .escalate_retrain  (escalate_retrain),
-    .escalate_linkerror(escalate_linkerror),
-    .buf_wr_en         (buf_wr_en),
-    .buf_rd_en         (buf_rd_en),
-    .buf_rd_addr       (buf_rd_addr),
-    .rd_entry_seq      (rd_entry[ENTRY_W-1-:dnb_pkg::SEQ_W]),
-    .next_seq          (u_tx_ctrl.next_seq_q),
-    .una               (u_tx_ctrl.una_q),
-    .rd_seq            (u_tx_ctrl.rd_seq_q),
-    .replay            (u_tx_ctrl.replay_q),
-    .nak_replay        (u_tx_ctrl.nak_replay),
-    .timer_replay      (u_tx_ctrl.timer_replay),
-    .resume_replay     (u_tx_ctrl.resume_replay),
-    .ack_ok            (u_tx_ctrl.ack_ok),
-    .ack_dist          (u_tx_ctrl.ack_dist),
-    .fmt               (fmt),
-    .rx_seq_num        (u_rx.seq_num)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .link_active         (link_active),
+    .tx_hold             (tx_hold),
+    .link_reset          (link_reset),
+    .seq_fmt             (seq_fmt),
+    .lp_valid            (fdi.lp_valid),
+    .lp_data             (fdi.lp_data),
+    .pl_trdy             (fdi.pl_trdy),
+    .pl_valid            (fdi.pl_valid),
+    .tx_flit_valid       (tx_flit_valid),
+    .tx_flit_ready       (tx_flit_ready),
+    .tx_flit             (tx_flit),
+    .tx_flit_replay_start(tx_flit_replay_start),
+    .escalate_retrain    (escalate_retrain),
+    .escalate_linkerror  (escalate_linkerror),
+    .buf_wr_en           (buf_wr_en),
+    .buf_rd_en           (buf_rd_en),
+    .buf_rd_addr         (buf_rd_addr),
+    .rd_entry_seq        (rd_entry[ENTRY_W-1-:dnb_pkg::SEQ_W]),
+    .next_seq            (u_tx_ctrl.next_seq_q),
+    .una                 (u_tx_ctrl.una_q),
+    .rd_seq              (u_tx_ctrl.rd_seq_q),
+    .replay              (u_tx_ctrl.replay_q),
+    .nak_replay          (u_tx_ctrl.nak_replay),
+    .timer_replay        (u_tx_ctrl.timer_replay),
+    .resume_replay       (u_tx_ctrl.resume_replay),
+    .ack_ok              (u_tx_ctrl.ack_ok),
+    .ack_dist            (u_tx_ctrl.ack_dist),
+    .fmt                 (fmt),
+    .rx_seq_num          (u_rx.seq_num)
 );
