@@ -43,9 +43,11 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
     end
   endtask
 
-  // Flit errors from a window of corrupted words: one in F68 (RESYNC), one per data strobe in F256.
+  // Flit errors from a window of corrupted words: one in F68 (RESYNC), one per data strobe in F256
+  // (at most one strobe per cycle, plus the strobes in the channel when the window closes).
+  localparam int CHANNEL_STROBES = 16;
   function longint window_errors_max(int cycles);
-    return (expected_fmt == FORMAT_F256) ? longint'(cycles) : 1;
+    return (expected_fmt == FORMAT_F256) ? longint'(cycles + CHANNEL_STROBES) : 1;
   endfunction
 
   function longint chg(int d, int i);
