@@ -56,6 +56,24 @@ package dnb_adapter_sva_pkg;
   logic link_active[NUM_DIES] = '{default: 1'b0};
   longint escalations[NUM_DIES][2] = '{default: 0};
 
+  // FDI beats with foreign identifiers, put on die d's transmit FDI by dnb_adapter_sva_inject at a
+  // test's request: inject_req[d] beats still to send with protocol ID inject_proto[d] and, if
+  // inject_stack_flip[d], the partner's stack ID inverted; fdi_injected[d] is 1 while such a beat
+  // is on the FDI (the FDI checker exempts it from the identifier rules); injected[d] counts them.
+  int inject_req[NUM_DIES] = '{default: 0};
+  logic [1:0] inject_proto[NUM_DIES] = '{default: 2'd0};
+  bit inject_stack_flip[NUM_DIES] = '{default: 1'b0};
+  bit fdi_injected[NUM_DIES] = '{default: 1'b0};
+  int injected[NUM_DIES] = '{default: 0};
+
+  // The die of a bound instance: 1 when its path names u_die_b (the two-die testbench), else 0.
+  function automatic int die_of(string path);
+    for (int i = 0; i + 7 <= path.len(); i++) begin
+      if (path.substr(i, i + 6) == "u_die_b") return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void count_replay(int die, int cause, logic running);
     if (die < 0 || die >= NUM_DIES || cause < 0 || cause >= NUM_CAUSES) return;
     replays[die][cause]++;

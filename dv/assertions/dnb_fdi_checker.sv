@@ -10,7 +10,9 @@
 //     of an active link). The specification gives no reaction time; DOWN_GRACE is this checker's
 //     allowance for pipeline registers;
 //   - F256: unit 31 of every beat is zero in both directions; F256 and F68: transmitted flits
-//     carry protocol ID 0 and the partner's stack ID;
+//     carry protocol ID 0 and the partner's stack ID, except a beat that a test puts on the FDI
+//     through dnb_adapter_sva_inject (dnb_adapter_sva_pkg::fdi_injected) to test the partner's
+//     drop of foreign identifiers;
 //   - after reset lp_valid, pl_trdy and pl_valid are known.
 // The receive side has no backpressure signal, so there is nothing to check for it beyond the
 // above: the receiver must take every pl_valid beat (checked by the unpacker's own checker).
@@ -49,6 +51,9 @@ module dnb_fdi_checker #(
     $error("dnb_fdi_checker: DOWN_GRACE must not be negative");
   end
 
+  int die_idx;
+  initial die_idx = dnb_adapter_sva_pkg::die_of($sformatf("%m"));
+
   logic [GRACE_W-1:0] down_cycles_q;  // cycles with link_up low, saturating at DOWN_GRACE
   logic               link_idle;
   logic               f256;
@@ -78,11 +83,11 @@ module dnb_fdi_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) link_idle |-> !pl_valid);
   // Flit identifiers of transmitted flits
   a_tx_proto_id :
-  assert property (
-      @(posedge clk) disable iff (!rst_n) lp_valid && link_up && framed |-> lp_proto_id == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) lp_valid && link_up && framed &&
+                   !dnb_adapter_sva_pkg::fdi_injected[die_idx] |-> lp_proto_id == 2'd0);
   a_tx_stack_id :
-  assert property (@(posedge clk) disable iff (!rst_n) lp_valid && link_up &&
-                   framed |-> lp_stack_id == partner_stack_id);
+  assert property (@(posedge clk) disable iff (!rst_n) lp_valid && link_up && framed &&
+                   !dnb_adapter_sva_pkg::fdi_injected[die_idx] |-> lp_stack_id == partner_stack_id);
   // Unit 31 of an F256 beat is zero
   if (HAS_TOP_UNIT) begin : g_top_unit
     a_tx_f256_top_unit :

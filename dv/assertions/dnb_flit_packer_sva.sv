@@ -424,6 +424,8 @@ module dnb_flit_packer_sva #(
 
 endmodule
 
+// lp_valid is the packer's own valid register (what the packer offers); the FDI net itself can
+// carry beats a test puts there (dnb_adapter_sva_inject), which the FDI checker covers.
 bind dnb_flit_packer dnb_flit_packer_sva #(
     .CFG(CFG)
 ) u_dnb_flit_packer_sva (
@@ -445,7 +447,7 @@ bind dnb_flit_packer dnb_flit_packer_sva #(
     .tail_off   (u_place.off_q),
     .cut        (u_buffer.cut),
     .close_now  (close_now),
-    .lp_valid   (fdi.lp_valid),
+    .lp_valid   (u_buffer.lp_valid_q),
     .lp_data    (lp_data),
     .lp_proto_id(fdi.lp_proto_id),
     .lp_stack_id(fdi.lp_stack_id),

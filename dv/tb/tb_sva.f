@@ -14,3 +14,4 @@ dv/assertions/dnb_phy_sva.sv
 dv/assertions/dnb_adapter_sva.sv
 dv/assertions/dnb_lsm_pm_sva.sv
 dv/assertions/dnb_ltsm_sva.sv
+dv/assertions/dnb_adapter_sva_inject.sv
