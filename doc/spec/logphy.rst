@@ -277,14 +277,19 @@ applied after unmapping: ``data bit j = rx bit j XOR u_j``.
 
 **Seeds.** Lane ``(m, i)`` uses index ``k = 64*m + i`` and seed
 ``seed(k) = (k * 0x2CB5A7 + 0x1FE341) mod 2^23``, replaced by ``0x7FFFFF`` if 0
-(``dnb_phy_pkg::scr_seed``). The multiplier is odd, so seeds are distinct; none of the indices
-0..511 gives 0. Examples: ``seed(0) = 0x1FE341``, ``seed(1) = 0x4C98E8``, ``seed(64) = 0x4D4D01``.
+(``dnb_phy_pkg::scr_seed``). The transmitter also has one LFSR per spare lane ``a`` (``N <= a <
+P``) of each module, used only by ``PAT_PRBS`` (section "Training patterns"), with index
+``k = 256 + 72*m + a``. The multiplier is odd, so seeds are distinct; none of the indices 0..1023
+gives 0 (the only index that does is 1,798,953). Examples: ``seed(0) = 0x1FE341``, ``seed(1) = 0x4C98E8``, ``seed(64) = 0x4D4D01``.
 The first word of lane (0, 0) after a reload is ``0x68E3`` and the state after it is ``0x41C716``.
 The index is independent of ``N`` and of the width, so both dies of a mixed pair use the same seed
 for the same logical lane.
 
 **Advance.** Every LFSR advances by one word in every strobe, data or idle, in every pattern,
-except while ``scr_init`` is 1 (all LFSRs held at their seeds). Inactive lanes advance too.
+except while ``scr_init`` is 1 (all LFSRs held at their seeds). Inactive lanes advance too. In a
+transmit strobe of ``PAT_PRBS`` the transmitter's LFSRs advance even while ``scr_init`` is 1 (they
+generate the pattern); ``scr_init`` holds them at their seeds again from the next strobe of
+another pattern.
 
 **Reload and synchronization.** The alignment pattern (below) synchronizes both ends:
 
@@ -341,8 +346,9 @@ transmit physical lane, ``p`` the position in the ALIGN period.
      - ``TRACK_WORD``
      - MBINIT.REVERSAL
    * - ``PAT_PRBS``
-     - LFSR output ``u`` of a generator per physical lane, seed ``scr_seed(256 + 72*m + a)``
-       loaded when the pattern starts, advancing every strobe
+     - LFSR output ``u`` of the transmitter's LFSR of lane index ``a`` (data lane: the scrambler
+       of logical lane ``(m, a)``, seed ``scr_seed(64*m + a)``; spare lane: seed
+       ``scr_seed(256 + 72*m + a)``), unscrambled and not mapped, advancing every strobe
      - ``16'h0000``
      - ``TRACK_WORD``
      - MBINIT.REPAIRMB, MBTRAIN.DATATRAIN
@@ -357,6 +363,16 @@ for the receiver's phase tracking. In time order the ALIGN period is one run of 
 16 zeros, then alternating 1, 0 (each ``ALIGN_FILL`` word starts with 1 and ends with 0), so the
 16-one run followed by the 16-zero run occurs exactly once per period at any bit offset. ID words:
 lane 5 sends ``16'hFA05``, lane 67 ``16'hBC43``.
+
+**PRBS and scrambling share the LFSRs.** A lane never carries a PRBS word and a scrambled word in
+the same strobe, so the PRBS pattern needs no generator of its own: a data lane sends the sequence
+of the scrambler with its lane index, and only the spare lanes have LFSRs that serve nothing else.
+The LTSM sends ``PAT_PRBS`` where the LFSRs are at their seeds: in MBINIT.REPAIRMB after
+``scr_init`` has held them, in MBTRAIN.DATATRAIN right after the reload that follows the last ALIGN
+period. In DATATRAIN the LFSRs go on advancing through the PRBS strobes into LINKINIT exactly as
+through any other pattern, so the receiver's descramblers, synchronized at the end of ALIGN, stay
+in step. The receiver's PRBS check is self-synchronizing (section "Pattern compare and lane error
+counters") and needs neither the seed nor the phase of a lane's sequence.
 
 **Pattern changes.** A change of ``tx_pattern`` takes effect at the next strobe, except: leaving
 ``PAT_DATA`` waits for the end of the block in progress; leaving ``PAT_ALIGN`` waits for the end of

@@ -11,9 +11,11 @@ the chapter "Logical PHY", sections "Receive path", "Valid-lane framing" (receiv
 compare and lane error counters" and "Loopback"; it is controlled by the link training state
 machine through ``dnb_phy_ctrl_if``.
 
-Files: ``rtl/phy_rx/*.sv`` and the file list ``rtl/phy_rx/phy_rx.f`` (after ``rtl/pkg/pkg.f`` and
-``rtl/common/common.f``). Bound checker: ``dv/assertions/dnb_phy_sva.sv``, shared with the
-transmit unit (chapter "Logical PHY transmit", "Bound checker").
+Files: ``rtl/phy_rx/*.sv`` and the file list ``rtl/phy_rx/phy_rx.f`` (after ``rtl/pkg/pkg.f``,
+``rtl/common/common.f`` and ``rtl/phy_tx/phy_tx.f``, which holds the lane-select module
+``dnb_phy_lane_sel`` and the LFSR bank ``dnb_phy_lfsr_bank`` that both units use). Bound checker:
+``dv/assertions/dnb_phy_sva.sv``, shared with the transmit unit (chapter "Logical PHY transmit",
+"Bound checker").
 
 Structure
 ---------
@@ -30,7 +32,7 @@ Structure
                                            |  |   align_done, rd_pos     rx_scr_sync
    afe_rx_track ----> cmp: track check     |  |          |                      |
    afe_rx_clk_lock -> dnb_cdc_sync -> cmp  |  |          v                      v
-   rx_fail, rx_half_upper -> lane_sel -------->  frame: descramble (lfsr_bank), framing,
+   rx_fail, rx_half_upper -> lane_sel -------->  frame: descramble (LFSR bank), framing,
                                            |  |         de-stripe, gearbox --> pl_valid, pl_data,
    cmp_start, cmp_mode --> cmp <-- err_cnt <--+                               pl_frame_err
                                     err_report: ERR_DESKEW, ERR_FRAMING
@@ -46,7 +48,8 @@ Structure
        receive lane enables
    * - ``dnb_phy_rx_pkg``
      - FIFO pointer widths and skew limit, deskew and compare states, valid-lane FIFO entry
-       (``vinfo_t``), de-striping tables, LFSR masks, thermometer addition
+       (``vinfo_t``), de-striping tables (the striping combinations, LFSR masks and thermometer
+       addition are in ``dnb_phy_pkg``, shared with the transmit unit)
    * - ``dnb_phy_rx_frontend``
      - one module: bit alignment and checks per lane, deskew FIFOs written at the module's strobe,
        deskew records (slot of the first position-1 word per lane, age of the latest record)
@@ -60,17 +63,19 @@ Structure
      - lane ID (identity and mirror) and self-synchronizing PRBS check of one lane
    * - ``dnb_phy_rx_deskew``
      - deskew and module-alignment controller; ``align_done``; read-side ALIGN position
-   * - ``dnb_phy_rx_lane_sel``
-     - unmap selects from ``rx_fail`` and ``rx_half_upper`` (same prefix-count network as the
-       transmitter), lanes used (receiver enables)
+   * - ``dnb_phy_lane_sel``
+     - (``rtl/phy_tx/``, shared with the transmit unit) lane-map selects from ``rx_fail`` and
+       ``rx_half_upper`` in placed numbering, re-indexed per logical lane in ``dnb_phy_rx``
+       (wiring only), and the lanes used (receiver enables)
    * - ``dnb_phy_rx_read``
      - read stage: placement and spare shift, valid-word classes, block-start threshold,
        ``ALIGN_MARK`` flags
    * - ``dnb_phy_rx_scr_sync``
      - end-of-ALIGN detection (pipelined population counts, ``dnb_phy_rx_popcount``), descrambler
        reload, ``rx_scr_sync``
-   * - ``dnb_phy_rx_lfsr_bank``
-     - descramblers, one 23-bit LFSR per logical lane, seeds as the transmitter's
+   * - ``dnb_phy_lfsr_bank``
+     - (``rtl/phy_tx/``, shared with the transmit unit) the descramblers, one 23-bit LFSR per
+       logical lane, seeds as the transmitter's scramblers
    * - ``dnb_phy_rx_frame``
      - output stage: descramble, framing decision, de-striping, receive gearbox, RDI output
        register, framing events
@@ -234,7 +239,7 @@ Unmap, framing and de-striping
 
 The read stage takes the deskewed physical lane words: placed lane ``q`` is physical lane
 ``q + H`` (one-hot 3:1 for ``H`` = 0, N/4, N/2), logical lane ``i`` is placed lane ``i + k`` with
-the one-hot shift select of ``dnb_phy_rx_lane_sel`` (``spares + 1`` inputs). The valid lanes give,
+the one-hot shift select of ``dnb_phy_lane_sel`` (``spares + 1`` inputs). The valid lanes give,
 per active module, the three class flags and, summed over the active modules, whether the ones
 reach ``VALID_START_MIN_ONES`` (4) per module.
 

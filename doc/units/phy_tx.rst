@@ -11,6 +11,8 @@ it is controlled by the link training state machine through ``dnb_phy_ctrl_if`` 
 training state machine"); the AFE signals are those of the chapter "Analog front-end ports".
 
 Files: ``rtl/phy_tx/*.sv`` and the file list ``rtl/phy_tx/phy_tx.f`` (after ``rtl/pkg/pkg.f``).
+The lane-select module ``dnb_phy_lane_sel`` and the LFSR bank ``dnb_phy_lfsr_bank`` in this folder
+and list serve the receive unit too, which has no copy of its own.
 Bound checker: ``dv/assertions/dnb_phy_sva.sv`` (section "Bound checker").
 
 Structure
@@ -25,12 +27,12 @@ Structure
                |   hold register) combination)     |              pattern mux --> afe_tx_data
    tx_pattern -+-> dnb_phy_tx_ctrl: pattern, ALIGN |              valid code ---> afe_tx_valid
    tx_data_en      position, block, slice, valid --|--> pat1,     track word ---> afe_tx_track
-   width,          code, scrambler reload          |    pos1,     lane enables -> afe_tx_lane_en
-   module_active      |                            |    vcode1        ^     ^
-                      +-> scrambler bank (NM x N) -+                  |     |
-   tx_fail, tx_half_upper --> dnb_phy_tx_lane_sel (4 cycles) --> sel, used, hsel
-                                                       PRBS bank (NM x P) --+
-   afe_tx_strobe: enable of every T1 and T2 register and of both LFSR banks
+   width,          code, scrambler reload, PRBS    |    pos1,     lane enables -> afe_tx_lane_en
+   module_active      |                            |    vcode1        ^
+                      +-> lane LFSR bank (NM x P) -+  (PRBS: T1 word  |
+                          scramblers and PRBS         of lane a)      |
+   tx_fail, tx_half_upper --> dnb_phy_lane_sel (4 cycles) --> sel, used, hsel
+   afe_tx_strobe: enable of every T1 and T2 register and of the LFSR bank
 
 .. list-table:: Modules
    :header-rows: 1
@@ -41,24 +43,28 @@ Structure
    * - ``dnb_phy_tx``
      - top: instances, the scrambler bank of the logical lanes
    * - ``dnb_phy_tx_pkg``
-     - valid-code enumeration, striping combinations (width and module count) and their source
-       bytes, LFSR advance masks, saturating thermometer addition
+     - valid-code enumeration, source bytes of the striping combinations (the combinations, the
+       LFSR advance masks and the saturating thermometer addition are in ``dnb_phy_pkg``, shared
+       with the receive unit)
    * - ``dnb_phy_tx_ctrl``
      - pattern of each strobe with the change rules, ALIGN position, block position, gearbox slice
-       and ``pl_trdy``, valid-lane code, scrambler reload; gearbox ratio and striping combination
-       from ``width`` and ``module_active``; ``tx_pattern_cur``, ``tx_align_wrap``
+       and ``pl_trdy``, valid-lane code, scrambler reload, PRBS strobe; gearbox ratio and striping
+       combination from ``width`` and ``module_active``; ``tx_pattern_cur``, ``tx_align_wrap``
    * - ``dnb_phy_tx_stripe``
      - T1 datapath: slice source (``lp_data`` or the holding register), striping mux, scrambling,
-       T1 register
-   * - ``dnb_phy_tx_lfsr_bank``
-     - a bank of 23-bit LFSRs (x^23 + x^18 + 1), one per lane, seeds ``scr_seed`` of their index;
-       used for the scramblers (base 0, stride 64 per module) and the PRBS generators (base 256,
-       stride 72)
-   * - ``dnb_phy_tx_lane_sel``
-     - lane-map selects from the partner receiver's failed-lane mask: saturating prefix count of
-       failed lanes (Kogge-Stone, two pipeline stages), one-hot shift select per placed lane
+       T1 register (the data lanes' words, and in ``PAT_PRBS`` every lane's LFSR word)
+   * - ``dnb_phy_lfsr_bank``
+     - a bank of 23-bit LFSRs (x^23 + x^18 + 1), one per lane, seed ``scr_seed`` of the lane's
+       index (``64*m + a`` for data lanes, ``256 + 72*m + a`` for spare lanes); here ``NM x P``
+       LFSRs for the scramblers and the PRBS pattern; the receive unit's descramblers are the
+       same module (``NM x N``)
+   * - ``dnb_phy_lane_sel``
+     - lane-map selects from the receiver's failed-lane mask (here the partner's, ``tx_fail``):
+       saturating prefix count of failed lanes (Kogge-Stone, two pipeline stages), one-hot shift
+       select per placed lane, receive lanes used; the receive unit uses the same module on
+       ``rx_fail``
    * - ``dnb_phy_tx_lane_map``
-     - T2: spare shift, region placement, reversal mirror, training patterns (with the PRBS bank),
+     - T2: spare shift, region placement, reversal mirror, training patterns,
        valid and track lanes, lane enables, output registers
 
 Ports
@@ -106,7 +112,8 @@ Both stages advance only in cycles with ``afe_tx_strobe``.
        from ``tx_pattern`` and its registers; ``pl_trdy`` is high at slice 0 of a data strobe; the
        word accepted (``lp_valid & pl_trdy``) gives slice 0 straight from ``lp_data`` and loads
        the holding register with the rest; the slice is striped, XORed with the scrambler words
-       and registered with the pattern, position and valid code
+       and registered with the pattern, position and valid code (in ``PAT_PRBS`` every lane's
+       LFSR word alone)
    * - t+1 (T2)
      - the T1 lane words are mapped onto the physical lanes; a training pattern replaces them per
        physical lane; valid and track words and the lane enables are formed; output registers
@@ -141,8 +148,9 @@ whether the word in the gearbox was accepted, and the T2 pattern and position.
   ``VALID_FIRST`` at block position 0, else ``VALID_DATA``; a block always runs ``Sb`` strobes.
   A word boundary inside a block without an accepted word sends a zero word (scrambled zeros,
   framed as data). Any other strobe is idle: ``VALID_IDLE``, scrambled zeros.
-* Scrambler reload: the strobe in T1 that holds ALIGN position 63 reloads every scrambler LFSR
-  with its seed, so the strobe after it uses the seed.
+* Scrambler reload: the strobe in T1 that holds ALIGN position 63 reloads every LFSR with its
+  seed, so the strobe after it uses the seed. ``scr_init`` holds every LFSR at its seed except in
+  a strobe whose T1 pattern is ``PAT_PRBS`` (``prbs_strobe``).
 * Gearbox ratio ``log2 G = log2(NM) - log2(M) + width`` (M from the count of ``module_active``),
   clipped at 3; the one-hot striping combination ``k = width * (log2 NM + 1) + log2 M``.
 
@@ -156,19 +164,27 @@ Baseband-DFE, 3 at RF-control); lanes a combination does not use carry don't-car
 never maps. Slice 0 is ``lp_data``; the holding register (``R - R/8`` bytes) takes the source
 shifted down by ``Bs = R / G`` bytes at every data strobe, so slice ``g`` is its low bytes.
 
-Scrambling. The T1 word is ``(striped & data_valid) ^ (scrambler word & scr_en)``. The bank holds
-one LFSR per logical lane ``(m, i)``, seed ``scr_seed(64*m + i)``; every LFSR advances one word
-per strobe in every pattern, held at its seed while ``scr_init``. Word bits and the advance are
-``^(state & MASK)`` with constant masks computed at elaboration (``lfsr_word_mask``,
-``lfsr_next_mask``): one XOR2 per word bit and at most one per state bit.
+Scrambling and PRBS. The T1 word of data lane ``i`` is ``(striped & data_valid) ^ (LFSR word &
+(scr_en | prbs_strobe))``; in a ``PAT_PRBS`` strobe ``data_valid`` is 0, so it is the LFSR word
+alone, and the T1 word of spare lane ``a`` is its LFSR word. The bank (``dnb_phy_lfsr_bank``)
+holds one LFSR per physical lane index ``(m, a)``: for data lanes the scrambler of logical lane
+``(m, a)``, seed ``scr_seed(64*m + a)``, for spare lanes seed ``scr_seed(256 + 72*m + a)``. Every
+LFSR advances one word per strobe in every pattern, held at its seed while ``scr_init`` outside
+``PAT_PRBS`` strobes. One bank serves both uses because no strobe needs a PRBS word and a
+scrambler word on the same lane, and the scrambler state the receiver relies on (synchronized at
+the end of ALIGN) is the one that has advanced through the PRBS strobes, as in any other pattern
+(chapter "Logical PHY", "Training patterns"). Word bits and the advance are ``^(state & MASK)``
+with constant masks computed at elaboration (``lfsr_word_mask``, ``lfsr_next_mask``): one XOR2
+per word bit and at most one per state bit.
 
-Lane map (T2). ``dnb_phy_tx_lane_sel`` works in placed numbering ``q = x - H`` of the receive
+Lane map (T2). ``dnb_phy_lane_sel`` works in placed numbering ``q = x - H`` of the receive
 physical lanes ``x``: the mask is first moved to the region base (``H`` = N/2 at half width with
 ``half_upper``, N/4 at quarter width with ``half_upper``, else 0; lanes past the end count as
 failed); the inclusive count of failed lanes, saturating at ``spares + 1`` in thermometer code, is
 a Kogge-Stone prefix network registered in the middle; placed lane ``q`` then carries logical lane
 ``q - f(q)`` (``f(q)`` = failed lanes below ``q``) when it has not failed, ``f(q) <= spares`` and
-``q - f(q) < L``, as a one-hot select over the shift ``k = 0 .. spares``. ``dnb_phy_tx_lane_map``
+``q - f(q) < L``, as a one-hot select over the shift ``k = 0 .. spares``; it also gives, per
+receive lane ``x``, whether the map uses it (the lane enables). ``dnb_phy_tx_lane_map``
 applies the shift (``spares + 1`` inputs), the placement (receive lane ``x`` takes placed lane
 ``x - H``) and the mirror (transmit lane ``a`` takes receive position ``P - 1 - a`` when
 ``tx_reversed``). A lane that carries no logical lane sends 0 in ``PAT_DATA``.
@@ -200,8 +216,8 @@ Patterns (T2, per transmit physical lane ``a``, bypassing the map):
      - 0
      - ``TRACK_WORD``
    * - ``PAT_PRBS``
-     - the lane's own generator, seed ``scr_seed(256 + 72*m + a)``, reloaded while the T1 strobe
-       is not ``PAT_PRBS`` (the first PRBS word uses the seed)
+     - the T1 word of lane index ``a``: the word of LFSR ``(m, a)`` of the bank (seed
+       ``scr_seed(64*m + a)``, spare lanes ``scr_seed(256 + 72*m + a)``), not mapped
      - 0
      - ``TRACK_WORD``
    * - ``PAT_DATA``
@@ -231,10 +247,10 @@ ports") used as an enable. Storage is flops:
    * - holding register (``(R - R/8) * 8``)
      - 1,792
      - 224
-   * - scrambler LFSRs (``NM * N * 23``)
-     - 2,944
-     - 368
-   * - PRBS LFSRs (``NM * P * 23``)
+   * - T1 PRBS words of the spare lanes (``NM * S * 16``)
+     - 128
+     - 32
+   * - lane LFSRs (``NM * P * 23``: scramblers and PRBS)
      - 3,128
      - 414
    * - T2 outputs (data, valid, track, enables)
@@ -261,7 +277,7 @@ Parameters and elaboration checks
 
 ``CFG`` must pass ``dnb_pkg::cfg_error`` and ``dnb_phy_pkg::phy_cfg_error`` (16-bit lane words,
 at most 4 modules and 68 physical lanes, ``sb_word_w`` 8), and ``lanes`` must be a multiple of 4
-(quarter width). ``dnb_phy_tx_lane_sel`` checks ``spares`` of at most 4; the LFSR bank checks its
+(quarter width). ``dnb_phy_lane_sel`` checks ``spares`` of at most 4; the LFSR bank checks its
 sizes. Striping combinations with a gearbox ratio above 8 are not built (training refuses them;
 the ratio is clipped at 8 in the control).
 

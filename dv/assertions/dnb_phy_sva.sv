@@ -2,15 +2,22 @@
 //
 // Checks (chapter "Logical PHY"): the lane map of each direction is the one the chapter defines
 //   from the receiver's failed lanes, region and width (logical lane i on the i-th non-failed
-//   lane from the region base, so the used lanes are a permutation of the usable lanes): the
-//   transmit selects while tx_pattern_cur is PAT_DATA, the receive selects while rx_frame_en is
-//   1; no transmit lane driver enabled in PAT_DATA that the map does not use (and every used one
-//   enabled), no receiver enabled in mission mode that the map does not use; the select of each
-//   lane one-hot or zero. Transmit handshake: pl_trdy only in a strobe cycle with tx_data_en and
-//   PAT_DATA on the lanes; tx_align_wrap only in a strobe cycle of PAT_ALIGN; the AFE outputs
-//   change only after a strobe cycle; in PAT_DATA every active module's valid lane carries the
-//   same framing code. Receive: pl_valid only after a cycle with rx_frame_en; cmp_done a one-cycle
-//   pulse, only for a started compare, results changed only at cmp_done or after cmp_start.
+//   lane from the region base): the transmit selects while tx_pattern_cur is PAT_DATA, the
+//   receive selects while rx_frame_en is 1; independently of that reference, the lanes the
+//   selects use are a permutation of the usable lanes (every logical lane 0..L-1 on exactly one
+//   receive lane, no lane twice, none failed, all within the region base H .. H + L + spares);
+//   no transmit lane driver enabled in PAT_DATA that the map does not use (and every used one
+//   enabled), no receiver enabled in mission mode that the map does not use, no lane of an
+//   inactive module enabled in any pattern; the select of each lane one-hot or zero. Legal
+//   controls from the LTSM: width never WIDTH_RSVD, module_active 0 or modules 0..M-1 with M in
+//   {1, 2, 4}, a gearbox ratio of at most 8 in PAT_DATA, a legal tx_pattern and a legal cmp_mode
+//   at cmp_start; the map of a direction changes only while it carries no data (tx_pattern_cur
+//   not PAT_DATA, rx_frame_en 0) and is left alone MAP_SETTLE_CYCLES before data or a compare
+//   use it. Transmit handshake: pl_trdy only in a strobe cycle with tx_data_en and PAT_DATA on
+//   the lanes; tx_align_wrap only in a strobe cycle of PAT_ALIGN; the AFE outputs change only
+//   after a strobe cycle; in PAT_DATA every active module's valid lane carries the same framing
+//   code. Receive: pl_valid only after a cycle with rx_frame_en; cmp_done a one-cycle pulse, only
+//   for a started compare, results changed only at cmp_done or after cmp_start.
 // Connected by the binds in dv/assertions/dnb_tb_bind.sv (two-die testbench) and in the logical
 //   PHY pair test; the select ports take the units' internal lane-map selects.
 module dnb_phy_sva #(
@@ -26,6 +33,7 @@ module dnb_phy_sva #(
     input logic                                                 rst_n,
     // Transmit unit: control, RDI handshake, AFE outputs, lane-map selects (placed numbering)
     input logic                                                 tx_strobe,
+    input dnb_phy_pkg::train_pattern_e                          tx_pattern,
     input logic                                                 tx_data_en,
     input dnb_phy_pkg::train_pattern_e                          tx_pattern_cur,
     input logic                                                 tx_align_wrap,
@@ -48,6 +56,7 @@ module dnb_phy_sva #(
     input logic                        [    NM-1:0]             rx_half_upper,
     input logic                        [    NM-1:0][P-1:0]      rx_fail,
     input logic                                                 rx_frame_en,
+    input dnb_phy_pkg::cmp_mode_e                               cmp_mode,
     input logic                                                 cmp_start,
     input logic                                                 cmp_done,
     input logic                        [    NM-1:0][P-1:0]      cmp_lane_fail,
@@ -173,6 +182,92 @@ module dnb_phy_sva #(
     end
   end
 
+  // Permutation of the usable lanes, from the selects alone: every logical lane 0..L-1 of an
+  // active module on exactly one receive lane, no receive lane with two, none failed, all in
+  // [H, H + L + S). Inactive modules carry none.
+  logic [NM-1:0] tx_perm_ok;
+  logic [NM-1:0] rx_perm_ok;
+
+  always_comb begin
+    int h;
+    int l;
+    int got;
+    int uses[N];
+    logic [P-1:0] taken;
+    for (int m = 0; m < NM; m++) begin
+      // Transmit: the logical lane each receive lane x carries.
+      h = (tx_hsel[m][2]) ? N / 2 : ((tx_hsel[m][1]) ? N / 4 : 0);
+      l = tx_module_active[m] ? tx_l : 0;
+      tx_perm_ok[m] = 1'b1;
+      for (int i = 0; i < N; i++) uses[i] = 0;
+      for (int x = 0; x < P; x++) begin
+        got = -1;
+        if (x >= h) begin
+          for (int k = 0; k <= S; k++) begin
+            if (tx_sel[m][x-h][k]) got = x - h - k;
+          end
+        end
+        if (got >= 0) begin
+          if (got >= l || tx_fail[m][x] || x >= h + l + S) tx_perm_ok[m] = 1'b0;
+          else uses[got]++;
+        end
+      end
+      for (int i = 0; i < N; i++) begin
+        if (uses[i] != ((i < l) ? 1 : 0)) tx_perm_ok[m] = 1'b0;
+      end
+      // Receive: the receive lane each logical lane i is taken from.
+      h = (rx_hsel[m][2]) ? N / 2 : ((rx_hsel[m][1]) ? N / 4 : 0);
+      l = rx_module_active[m] ? rx_l : 0;
+      rx_perm_ok[m] = 1'b1;
+      taken = '0;
+      for (int i = 0; i < N; i++) begin
+        got = -1;
+        for (int k = 0; k <= S; k++) begin
+          if (rx_sel[m][i][k]) got = i + h + k;
+        end
+        if ((got >= 0) != (i < l)) begin
+          rx_perm_ok[m] = 1'b0;
+        end else if (got >= 0) begin
+          if (got >= P || got >= h + l + S || taken[got] || rx_fail[m][got]) rx_perm_ok[m] = 1'b0;
+          else taken[got] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Lane enables of the inactive modules (registered from module_active: the transmit enables at
+  // a strobe, the receive enables every cycle).
+  logic [NM*P-1:0] tx_inactive_lanes;
+  logic [NM*P-1:0] rx_inactive_lanes;
+
+  always_comb begin
+    for (int m = 0; m < NM; m++) begin
+      for (int x = 0; x < P; x++) begin
+        tx_inactive_lanes[m*P+x] = !tx_module_active[m];
+        rx_inactive_lanes[m*P+x] = !rx_module_active[m];
+      end
+    end
+  end
+
+  // Legal controls: module_active 0 or modules 0..M-1 with M in {1, 2, 4} (within NM); the
+  // gearbox ratio G = (NM / M) * (N / L) at most 8.
+  function automatic bit active_legal(input logic [NM-1:0] act);
+    logic [3:0] a4;
+    a4 = 4'(act);
+    return (a4 == 4'b0000) || (a4 == 4'b0001) || (NM >= 2 && a4 == 4'b0011) ||
+        (NM >= 4 && a4 == 4'b1111);
+  endfunction
+
+  function automatic int log2_ratio(input logic [NM-1:0] act, input width_e w);
+    int cnt;
+    int l2m;
+    int l2w;
+    cnt = $countones(act);
+    l2m = (cnt >= 4) ? 2 : ((cnt >= 2) ? 1 : 0);
+    l2w = (w == WIDTH_HALF) ? 1 : ((w == WIDTH_QUARTER) ? 2 : 0);
+    return $clog2(NM) - l2m + l2w;
+  endfunction
+
   // Valid-lane codes of the active modules in PAT_DATA
   logic valid_code_ok;
 
@@ -224,6 +319,89 @@ module dnb_phy_sva #(
   else
     $error("dnb_phy_sva: transmit lane enables differ from the lanes the map uses (%b)", tx_en_ok);
 
+  a_tx_map_perm :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_data_on |-> (&tx_perm_ok))
+  else
+    $error(
+        "dnb_phy_sva: transmit lanes used are not a permutation of the usable lanes (%b)",
+        tx_perm_ok
+    );
+
+  a_tx_inactive_off :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      tx_strobe
+  ) && $past(
+      rst_n
+  ) |-> (afe_tx_lane_en & $past(
+      tx_inactive_lanes
+  )) == '0)
+  else $error("dnb_phy_sva: a transmit lane of an inactive module is enabled");
+
+  // ---- Legal controls from the LTSM -------------------------------------------------------
+  a_width_legal :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) tx_width != WIDTH_RSVD && rx_width != WIDTH_RSVD)
+  else $error("dnb_phy_sva: width WIDTH_RSVD");
+
+  a_active_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) active_legal(
+      tx_module_active
+  ) && active_legal(
+      rx_module_active
+  ))
+  else $error("dnb_phy_sva: module_active is not modules 0..M-1 with M = 1, 2 or 4");
+
+  a_ratio_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_data_on |-> log2_ratio(
+      tx_module_active, tx_width
+  ) <= 3)
+  else $error("dnb_phy_sva: PAT_DATA with a gearbox ratio above 8");
+
+  a_pattern_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_pattern
+                   inside {PAT_QUIET, PAT_CLOCK, PAT_ALIGN, PAT_LANEID, PAT_PRBS, PAT_DATA})
+  else $error("dnb_phy_sva: reserved tx_pattern %0d", tx_pattern);
+
+  a_cmp_mode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_start |-> cmp_mode
+                   inside {CMP_NONE, CMP_TRACK, CMP_ALIGN, CMP_LANEID, CMP_PRBS, CMP_ALIGN_PRBS})
+  else $error("dnb_phy_sva: cmp_start with a reserved cmp_mode %0d", cmp_mode);
+
+  // The map of a direction changes only while it carries no data, and data or a compare use it
+  // only MAP_SETTLE_CYCLES after the change (the selects take 4 cycles).
+  a_tx_map_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (!$stable(
+      tx_fail
+  ) || !$stable(
+      tx_reversed
+  ) || !$stable(
+      tx_half_upper
+  ) || !$stable(
+      tx_width
+  ) || !$stable(
+      tx_module_active
+  )) |-> !tx_data_on ##1 !tx_data_on [* MAP_SETTLE_CYCLES])
+  else $error("dnb_phy_sva: transmit lane map changed within MAP_SETTLE_CYCLES of PAT_DATA");
+
+  a_rx_map_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (!$stable(
+      rx_fail
+  ) || !$stable(
+      rx_half_upper
+  ) || !$stable(
+      rx_width
+  ) || !$stable(
+      rx_module_active
+  )) |-> !rx_frame_en ##1 (!rx_frame_en && !cmp_start) [* MAP_SETTLE_CYCLES])
+  else
+    $error(
+        "dnb_phy_sva: receive lane map changed within MAP_SETTLE_CYCLES of framing or a compare"
+    );
+
   // ---- Transmit handshake and strobe ------------------------------------------------------
   a_trdy_strobe :
   assert property (
@@ -261,6 +439,21 @@ module dnb_phy_sva #(
   a_rx_map :
   assert property (@(posedge clk) disable iff (!rst_n) rx_frame_en |-> (&rx_map_ok))
   else $error("dnb_phy_sva: receive lane map differs from the chapter's map (%b)", rx_map_ok);
+
+  a_rx_map_perm :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_frame_en |-> (&rx_perm_ok))
+  else
+    $error(
+        "dnb_phy_sva: receive lanes used are not a permutation of the usable lanes (%b)", rx_perm_ok
+    );
+
+  a_rx_inactive_off :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (afe_rx_lane_en & $past(
+      rx_inactive_lanes
+  )) == '0)
+  else $error("dnb_phy_sva: a receiver of an inactive module is enabled");
 
   // The enables are registered from rx_frame_en: checked once it has been 1 for a cycle.
   a_rx_lane_en :

@@ -223,12 +223,14 @@ module dnb_phy_rx #(
 
   assign ctrl.align_done = align_done;
 
-  // Unmap selects
+  // Unmap selects: the lane-map selects of the transmitter's module (placed numbering q, shift
+  // k), re-indexed per logical lane: logical lane i takes placed lane i + k when sel[i + k][k].
+  logic [NM-1:0][P-1:0][S:0] placed_sel;
   logic [NM-1:0][N-1:0][S:0] map_sel;
   logic [NM-1:0][P-1:0]      map_used;
   logic [NM-1:0][  2:0]      map_hsel;
 
-  dnb_phy_rx_lane_sel #(
+  dnb_phy_lane_sel #(
       .CFG(CFG)
   ) u_lane_sel (
       .clk          (clk),
@@ -237,10 +239,18 @@ module dnb_phy_rx #(
       .half_upper   (ctrl.rx_half_upper),
       .width        (ctrl.width),
       .module_active(ctrl.module_active),
-      .sel          (map_sel),
+      .sel          (placed_sel),
       .used         (map_used),
       .hsel         (map_hsel)
   );
+
+  for (genvar m = 0; m < NM; m++) begin : g_unmap_sel
+    for (genvar i = 0; i < N; i++) begin : g_lane
+      for (genvar k = 0; k <= S; k++) begin : g_k
+        assign map_sel[m][i][k] = placed_sel[m][i+k][k];
+      end
+    end
+  end
 
   // Read stage
   logic                        b_stb;
@@ -304,11 +314,10 @@ module dnb_phy_rx #(
 
   assign ctrl.rx_scr_sync = rx_scr_sync;
 
-  dnb_phy_rx_lfsr_bank #(
-      .NUM_MOD        (NM),
-      .LANES          (N),
-      .SEED_BASE      (0),
-      .SEED_MOD_STRIDE(64)
+  dnb_phy_lfsr_bank #(
+      .NUM_MOD   (NM),
+      .LANES     (N),
+      .DATA_LANES(N)
   ) u_descrambler (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -49,6 +49,7 @@ module dnb_phy_rx_frame #(
 );
 
   import dnb_pkg::*;
+  import dnb_phy_pkg::*;
   import dnb_phy_rx_pkg::*;
 
   localparam int LOG2NM = $clog2(NM);

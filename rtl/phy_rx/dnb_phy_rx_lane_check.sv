@@ -29,7 +29,6 @@ module dnb_phy_rx_lane_check #(
 );
 
   import dnb_phy_pkg::*;
-  import dnb_phy_rx_pkg::*;
 
   localparam int W = PHY_WORD_W;
   localparam int MIRROR_LANE = P - 1 - LANE;

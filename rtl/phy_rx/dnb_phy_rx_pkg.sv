@@ -1,17 +1,13 @@
 // dnb_phy_rx_pkg: constants, states and elaboration-time tables of the logical PHY receive unit.
 // Holds the deskew FIFO pointer widths and skew limit, the states of the deskew and compare
-// controllers, the layout of the valid-lane FIFO entry, the de-striping table (which logical lane
-// byte and slice feeds each RDI byte in each width configuration), the constant XOR masks of the
-// 16-bit-per-word LFSR advance and the saturating thermometer addition of the lane-map prefix
-// count. Everything follows chapter "Logical PHY"; all divisions are by powers of two.
+// controllers, the layout of the valid-lane FIFO entry and the de-striping table (which logical
+// lane byte and slice feeds each RDI byte in each width configuration). The striping
+// combinations, the LFSR masks and the lane-map arithmetic shared with the transmit unit are in
+// dnb_phy_pkg. Everything follows chapter "Logical PHY"; all divisions are by powers of two.
 package dnb_phy_rx_pkg;
 
   import dnb_phy_pkg::*;
 
-  localparam int NUM_WIDTHS = 3;  // WIDTH_FULL, WIDTH_HALF, WIDTH_QUARTER
-  localparam int MAX_LOG2G = 3;  // at most 8 strobes per RDI word
-  localparam int BLK_CNT_W = 6;  // strobe position in a block: Sb = G * blk_words <= 64
-  localparam int THERMO_W = PHY_MAX_SPARES + 1;  // saturating count 0..spares+1
   localparam int STB_CNT_W = ALIGN_POS_W;  // receive strobe counter modulo ALIGN_PERIOD
   localparam int PERIOD_CNT_W = 9;  // read strobes since an alignment start, up to 6 periods
   localparam int ALIGN_HUNT_STROBES = ALIGN_RX_PERIODS * ALIGN_PERIOD;  // 256
@@ -66,27 +62,6 @@ package dnb_phy_rx_pkg;
 
   localparam int CMP_DRAIN_CYCLES = 4;  // check register, counter, limit compare, margin
 
-  // Striping combinations: index k = width * (log2(NM) + 1) + log2(M), NM = num_modules.
-  function automatic int num_combos(int num_modules);
-    return NUM_WIDTHS * ($clog2(num_modules) + 1);
-  endfunction
-
-  function automatic int combo_width(int num_modules, int k);
-    return k / ($clog2(num_modules) + 1);
-  endfunction
-
-  function automatic int combo_log2m(int num_modules, int k);
-    return k % ($clog2(num_modules) + 1);
-  endfunction
-
-  function automatic int combo_log2g(int num_modules, int k);
-    return ($clog2(num_modules) - combo_log2m(num_modules, k)) + combo_width(num_modules, k);
-  endfunction
-
-  function automatic bit combo_valid(int num_modules, int k);
-    return combo_log2g(num_modules, k) <= MAX_LOG2G;
-  endfunction
-
   // De-striping of RDI byte b in combination k (N data lanes per module): slice g = b / Bs,
   // s = b mod Bs, lane i = s mod L, module m = (s / L) mod M, lane byte j = s / (L * M).
   // destripe_lane returns m * N + i; destripe_byte j; destripe_slice g.
@@ -114,55 +89,6 @@ package dnb_phy_rx_pkg;
     lanes = n / (1 << combo_width(num_modules, k));
     mods  = 1 << combo_log2m(num_modules, k);
     return b / (2 * lanes * mods);
-  endfunction
-
-  // XOR masks of the LFSR advance by one 16-bit word (columns from unit vectors).
-  function automatic logic [SCR_W-1:0] lfsr_next_mask(int k);
-    logic [SCR_W-1:0] mask;
-    logic [SCR_W-1:0] unit;
-    logic [SCR_W-1:0] next;
-    mask = '0;
-    if (k >= 0 && k < SCR_W) begin
-      for (int b = 0; b < SCR_W; b++) begin
-        unit = SCR_W'(1'b1) << b;
-        next = scr_next(unit, scr_word(unit));
-        mask[b] = next[k];
-      end
-    end
-    return mask;
-  endfunction
-
-  // Bit j of the word of an LFSR state (also of the PRBS prediction from a received history).
-  function automatic logic [SCR_W-1:0] lfsr_word_mask(int j);
-    logic [SCR_W-1:0] mask;
-    logic [SCR_W-1:0] unit;
-    logic [PHY_WORD_W-1:0] word;
-    mask = '0;
-    if (j >= 0 && j < PHY_WORD_W) begin
-      for (int b = 0; b < SCR_W; b++) begin
-        unit = SCR_W'(1'b1) << b;
-        word = scr_word(unit);
-        mask[b] = word[j];
-      end
-    end
-    return mask;
-  endfunction
-
-  // Saturating addition of two counts in thermometer code (bit c set: count >= c + 1).
-  function automatic logic [THERMO_W-1:0] thermo_add(logic [THERMO_W-1:0] a, logic [THERMO_W-1:0] b,
-                                                     int width);
-    logic [  THERMO_W:0] ax;
-    logic [  THERMO_W:0] bx;
-    logic [THERMO_W-1:0] sum;
-    ax  = {a, 1'b1};
-    bx  = {b, 1'b1};
-    sum = '0;
-    for (int n = 1; n <= width; n++) begin
-      for (int t = 0; t <= n; t++) begin
-        sum[n-1] = sum[n-1] | (ax[t] & bx[n-t]);
-      end
-    end
-    return sum;
   endfunction
 
 endpackage

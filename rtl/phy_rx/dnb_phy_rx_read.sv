@@ -3,7 +3,7 @@
 // Function: at every read strobe takes the deskewed physical lane words (the FIFO read of the
 //   cycle) and unmaps them: the placement mux of the region base (x = q + H) and the spare shift
 //   (logical lane i takes placed lane i + k, one-hot select of spares + 1 inputs from
-//   dnb_phy_rx_lane_sel), then registers the logical lane words. From the valid-lane entries it
+//   dnb_phy_lane_sel), then registers the logical lane words. From the valid-lane entries it
 //   registers, per module, whether the valid word is VALID_FIRST, VALID_IDLE or VALID_DATA, and for
 //   the link whether the ones of the active modules' valid words reach VALID_START_MIN_ONES per
 //   active module (the block-start decision). It also gives the ALIGN_MARK flag of every physical

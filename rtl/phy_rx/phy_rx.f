@@ -1,12 +1,10 @@
 rtl/phy_rx/dnb_phy_rx_pkg.sv
-rtl/phy_rx/dnb_phy_rx_lane_sel.sv
 rtl/phy_rx/dnb_phy_rx_bit_align.sv
 rtl/phy_rx/dnb_phy_rx_lane_check.sv
 rtl/phy_rx/dnb_phy_rx_lane_fifo.sv
 rtl/phy_rx/dnb_phy_rx_frontend.sv
 rtl/phy_rx/dnb_phy_rx_deskew.sv
 rtl/phy_rx/dnb_phy_rx_read.sv
-rtl/phy_rx/dnb_phy_rx_lfsr_bank.sv
 rtl/phy_rx/dnb_phy_rx_popcount.sv
 rtl/phy_rx/dnb_phy_rx_scr_sync.sv
 rtl/phy_rx/dnb_phy_rx_frame.sv

@@ -5,8 +5,11 @@
 //   lane striping over the active lanes and modules, scrambling with one LFSR per logical lane
 //   (seed scr_seed(64*m + i), reloaded after each ALIGN period), valid-lane code. Stage T2
 //   (dnb_phy_tx_lane_map): spare shift, region placement and reversal mirror of the lane map
-//   (selects from dnb_phy_tx_lane_sel, recomputed within 4 cycles of a map change), training
-//   patterns, lane enables. Both stages advance only in cycles with afe_tx_strobe.
+//   (selects from dnb_phy_lane_sel, recomputed within 4 cycles of a map change), training
+//   patterns, lane enables. Both stages advance only in cycles with afe_tx_strobe. One LFSR bank
+//   (dnb_phy_lfsr_bank, a 23-bit LFSR per physical lane) serves both the scrambler and PAT_PRBS:
+//   the PRBS word of lane a is the word of LFSR (m, a), which runs in PRBS strobes even while
+//   scr_init holds the others at their seeds.
 // Latency: an RDI word accepted in strobe cycle t has its first slice on afe_tx_data from the
 //   second strobe after t (2 lclk cycles at 8 GT/s, 2 strobe periods at 4 and 2 GT/s).
 // Handshakes: RDI transmit lp_valid/pl_trdy; pl_trdy is combinational from afe_tx_strobe,
@@ -61,6 +64,7 @@ module dnb_phy_tx #(
   logic                             data_valid;
   logic                             hold_en;
   logic                             scr_reload;
+  logic                             prbs_strobe;
   logic           [    LOG2G_W-1:0] log2g;
   logic           [     NCOMBO-1:0] combo;
   train_pattern_e                   pat1;
@@ -84,6 +88,7 @@ module dnb_phy_tx #(
       .data_valid    (data_valid),
       .hold_en       (hold_en),
       .scr_reload    (scr_reload),
+      .prbs_strobe   (prbs_strobe),
       .log2g         (log2g),
       .combo         (combo),
       .pat1          (pat1),
@@ -93,40 +98,46 @@ module dnb_phy_tx #(
       .tx_align_wrap (ctrl.tx_align_wrap)
   );
 
-  // Scramblers of the logical lanes: advance every strobe, seed after ALIGN position 63
-  logic [NM-1:0][N-1:0][W-1:0] scr_seq;
+  // Lane LFSRs: scramblers of the logical lanes (data lanes) and the PRBS pattern of every
+  // physical lane. They advance every strobe and take their seeds after ALIGN position 63;
+  // scr_init holds them at their seeds except in PAT_PRBS strobes, so a PRBS pattern that follows
+  // scr_init (MBINIT.REPAIRMB) or an ALIGN period (MBTRAIN.DATATRAIN) starts at the seeds.
+  logic [NM-1:0][P-1:0][W-1:0] scr_seq;
+  logic                        lfsr_hold;
 
-  dnb_phy_tx_lfsr_bank #(
-      .NUM_MOD        (NM),
-      .LANES          (N),
-      .SEED_BASE      (0),
-      .SEED_MOD_STRIDE(64)
-  ) u_scrambler (
+  assign lfsr_hold = ctrl.scr_init && !prbs_strobe;
+
+  dnb_phy_lfsr_bank #(
+      .NUM_MOD   (NM),
+      .LANES     (P),
+      .DATA_LANES(N)
+  ) u_lfsr_bank (
       .clk      (clk),
       .rst_n    (rst_n),
-      .hold_seed(ctrl.scr_init),
+      .hold_seed(lfsr_hold),
       .advance  (afe_tx_strobe),
       .reload   (scr_reload),
       .word     (scr_seq)
   );
 
   // Stage T1 datapath
-  logic [NM-1:0][N-1:0][W-1:0] lane_word;
+  logic [NM-1:0][P-1:0][W-1:0] lane_word;
 
   dnb_phy_tx_stripe #(
       .CFG(CFG)
   ) u_stripe (
-      .clk       (clk),
-      .strobe    (afe_tx_strobe),
-      .lp_data   (rdi.lp_data),
-      .slice0    (slice0),
-      .data_valid(data_valid),
-      .hold_en   (hold_en),
-      .log2g     (log2g),
-      .combo     (combo),
-      .scr_seq   (scr_seq),
-      .scr_en    (ctrl.scr_en),
-      .lane_word (lane_word)
+      .clk        (clk),
+      .strobe     (afe_tx_strobe),
+      .lp_data    (rdi.lp_data),
+      .slice0     (slice0),
+      .data_valid (data_valid),
+      .hold_en    (hold_en),
+      .prbs_strobe(prbs_strobe),
+      .log2g      (log2g),
+      .combo      (combo),
+      .scr_seq    (scr_seq),
+      .scr_en     (ctrl.scr_en),
+      .lane_word  (lane_word)
   );
 
   // Lane-map selects from the partner receiver's failed lanes
@@ -134,7 +145,7 @@ module dnb_phy_tx #(
   logic [NM-1:0][P-1:0]      map_used;
   logic [NM-1:0][  2:0]      map_hsel;
 
-  dnb_phy_tx_lane_sel #(
+  dnb_phy_lane_sel #(
       .CFG(CFG)
   ) u_lane_sel (
       .clk          (clk),

@@ -6,7 +6,8 @@
 //   gearbox slice of the RDI word, whether the strobe carries data, and its valid-lane code.
 //   pl_trdy is high in a strobe cycle when tx_data_en is 1, the strobe is in PAT_DATA (the
 //   pattern of the strobe and the one on the lanes) and the gearbox is at slice 0. A word
-//   boundary inside a block without an accepted word sends a zero word (data_valid 0). Also
+//   boundary inside a block without an accepted word sends a zero word (data_valid 0);
+//   prbs_strobe marks a strobe of PAT_PRBS (the lane LFSRs then run even while scr_init). Also
 //   derives the gearbox ratio and the striping combination from width and module_active.
 // Latency: the decision is combinational in the strobe cycle (stage T1 input); pat1/pos1/vcode1
 //   are the T1 registers and tx_pattern_cur/tx_align_wrap describe the T2 registers (the lanes).
@@ -14,7 +15,7 @@
 module dnb_phy_tx_ctrl #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int NM = CFG.num_modules,
-    localparam int NCOMBO = dnb_phy_tx_pkg::num_combos(CFG.num_modules)
+    localparam int NCOMBO = dnb_phy_pkg::num_combos(CFG.num_modules)
 ) (
     // Clock and reset
     input  logic                                                       clk,
@@ -35,6 +36,7 @@ module dnb_phy_tx_ctrl #(
     output logic                                                       data_valid,
     output logic                                                       hold_en,
     output logic                                                       scr_reload,
+    output logic                                                       prbs_strobe,
     // Configuration derived from width and module_active (registered)
     output logic                        [ dnb_phy_tx_pkg::LOG2G_W-1:0] log2g,
     output logic                        [                  NCOMBO-1:0] combo,
@@ -172,6 +174,7 @@ module dnb_phy_tx_ctrl #(
     data_valid = slice0 ? accept : word_valid_q;
     hold_en = strobe && (pat_eff == PAT_DATA);
     scr_reload = (pat_eff == PAT_ALIGN) && (pos_eff == ALIGN_LAST);
+    prbs_strobe = (pat_eff == PAT_PRBS);
   end
 
   // Block position and valid code: a block, once started, runs Sb strobes.

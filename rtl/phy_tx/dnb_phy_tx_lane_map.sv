@@ -1,15 +1,15 @@
 // dnb_phy_tx_lane_map: stage T2 of the logical PHY transmitter: lane map, patterns, lane outputs.
 //
 // Function: per module, places the T1 logical lane words onto physical lanes: the spare shift
-//   (one-hot mux of spares + 1 inputs per lane, dnb_phy_tx_lane_sel), the placement mux of the
-//   region base (0, N/4 or N/2) and the reversal mirror (physical lane a takes receive lane
-//   P - 1 - a when tx_reversed). Lanes that carry no logical lane send 0 with their enable low.
-//   The training patterns then replace the mapped words per physical lane (they bypass the map):
-//   ALIGN (MARK, SPACE, FILL by position) on data, spare and valid lanes, the lane ID word of the
-//   transmit lane, the PRBS word of the lane's own generator (seed 256 + 72*m + a, loaded while
-//   the strobe in T1 is not PRBS, so the first PRBS word uses the seed). The valid lane carries
-//   the framing code in PAT_DATA; the track lane TRACK_WORD in every pattern but PAT_QUIET.
-//   Modules outside module_active send 0 with every enable low.
+//   (one-hot mux of spares + 1 inputs per lane, selects of dnb_phy_lane_sel), the placement mux
+//   of the region base (0, N/4 or N/2) and the reversal mirror (physical lane a takes receive
+//   lane P - 1 - a when tx_reversed). Lanes that carry no logical lane send 0 with their enable
+//   low. The training patterns then replace the mapped words per physical lane (they bypass the
+//   map): ALIGN (MARK, SPACE, FILL by position) on data, spare and valid lanes, the lane ID word
+//   of the transmit lane, and in PAT_PRBS the T1 word of the same lane index a (the word of LFSR
+//   (m, a) of the lane bank, unmapped). The valid lane carries the framing code in PAT_DATA; the
+//   track lane TRACK_WORD in every pattern but PAT_QUIET. Modules outside module_active send 0
+//   with every enable low.
 // Latency: one strobe (the output registers, enabled by the strobe).
 // Handshakes: none; the AFE takes the outputs in strobe cycles.
 module dnb_phy_tx_lane_map #(
@@ -25,12 +25,14 @@ module dnb_phy_tx_lane_map #(
     input  logic                                                                     rst_n,
     // Transmit word strobe
     input  logic                                                                     strobe,
-    // Stage T1: logical lane words and the strobe's pattern, ALIGN position and valid code
-    input  logic                        [                      NM-1:0][N-1:0][W-1:0] lane_word,
+    // Stage T1: lane words (logical lanes, and the spare lanes' PRBS words) and the strobe's
+    // pattern, ALIGN position and valid code
+    input  logic                        [                      NM-1:0][P-1:0][W-1:0] lane_word,
     input  dnb_phy_pkg::train_pattern_e                                              pat1,
     input  logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0]               pos1,
     input  dnb_phy_tx_pkg::vcode_e                                                   vcode1,
-    // Lane map: selects from dnb_phy_tx_lane_sel, reversal mirror, active modules
+    // Lane map: selects (placed numbering) and receive lanes used from dnb_phy_lane_sel, region
+    // base, reversal mirror, active modules
     input  logic                        [                      NM-1:0][P-1:0][  S:0] sel,
     input  logic                        [                      NM-1:0][P-1:0]        used,
     input  logic                        [                      NM-1:0][  2:0]        hsel,
@@ -51,23 +53,6 @@ module dnb_phy_tx_lane_map #(
   localparam int DATA_W = NM * P * W;
   localparam int MOD_W = NM * W;
   localparam int LANES_W = NM * P;
-
-  // PRBS generators of the physical lanes
-  logic [NM-1:0][P-1:0][W-1:0] prbs_word;
-
-  dnb_phy_tx_lfsr_bank #(
-      .NUM_MOD        (NM),
-      .LANES          (P),
-      .SEED_BASE      (256),
-      .SEED_MOD_STRIDE(72)
-  ) u_prbs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .hold_seed(1'b0),
-      .advance  (strobe),
-      .reload   (pat1 != PAT_PRBS),
-      .word     (prbs_word)
-  );
 
   // Words shared by every lane of the strobe
   logic [W-1:0] align_word;
@@ -97,7 +82,6 @@ module dnb_phy_tx_lane_map #(
   for (genvar m = 0; m < NM; m++) begin : g_mod
     logic [P-1:0][W-1:0] shifted;
     logic [P-1:0][W-1:0] placed;
-    logic [P-1:0]        placed_used;
 
     // Spare shift: placed lane q carries logical lane q - k.
     for (genvar q = 0; q < P; q++) begin : g_shift
@@ -121,26 +105,18 @@ module dnb_phy_tx_lane_map #(
     for (genvar x = 0; x < P; x++) begin : g_place
       logic [W-1:0] from_quarter;
       logic [W-1:0] from_half;
-      logic         used_quarter;
-      logic         used_half;
       if (x >= N / 4) begin : g_quarter
         assign from_quarter = shifted[x-N/4];
-        assign used_quarter = used[m][x-N/4];
       end else begin : g_quarter_none
         assign from_quarter = '0;
-        assign used_quarter = 1'b0;
       end
       if (x >= N / 2) begin : g_half
         assign from_half = shifted[x-N/2];
-        assign used_half = used[m][x-N/2];
       end else begin : g_half_none
         assign from_half = '0;
-        assign used_half = 1'b0;
       end
       assign placed[x] = ({W{hsel[m][0]}} & shifted[x]) | ({W{hsel[m][1]}} & from_quarter) |
           ({W{hsel[m][2]}} & from_half);
-      assign placed_used[x] = (hsel[m][0] && used[m][x]) || (hsel[m][1] && used_quarter) ||
-          (hsel[m][2] && used_half);
     end
 
     // Mirror and patterns per transmit physical lane a.
@@ -149,13 +125,13 @@ module dnb_phy_tx_lane_map #(
       logic [W-1:0] mapped;
       logic         mapped_used;
       assign mapped = tx_reversed[m] ? placed[P-1-a] : placed[a];
-      assign mapped_used = tx_reversed[m] ? placed_used[P-1-a] : placed_used[a];
+      assign mapped_used = tx_reversed[m] ? used[m][P-1-a] : used[m][a];
       always_comb begin
         case (pat1)
           PAT_DATA: data_d[m][a] = mapped;
           PAT_ALIGN: data_d[m][a] = align_word;
           PAT_LANEID: data_d[m][a] = LANE_ID;
-          PAT_PRBS: data_d[m][a] = prbs_word[m][a];
+          PAT_PRBS: data_d[m][a] = lane_word[m][a];
           PAT_QUIET, PAT_CLOCK: data_d[m][a] = '0;
           default: data_d[m][a] = '0;
         endcase

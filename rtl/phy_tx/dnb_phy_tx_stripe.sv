@@ -7,16 +7,19 @@
 //   the striping combinations (active width, module count) that use the lane, at most 3 * (log2
 //   NM + 1) inputs. A strobe without accepted data (idle, or a zero word inside a block) sends
 //   the scrambler word alone (scrambled zeros). T1 words of lanes a combination does not use are
-//   don't-care: stage T2 sends no logical lane there.
+//   don't-care: stage T2 sends no logical lane there. In a PAT_PRBS strobe (prbs_strobe) every
+//   lane's T1 word is its LFSR word, whatever scr_en: the PRBS pattern of physical lane a is the
+//   sequence of LFSR (m, a) of the lane bank, so the spare lanes (a >= N) have T1 words too.
 // Latency: one strobe (the T1 register, enabled by the strobe).
 // Handshakes: none (the controller decides slice, data_valid and hold_en).
 module dnb_phy_tx_stripe #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int NM = CFG.num_modules,
     localparam int N = CFG.lanes,
+    localparam int P = CFG.lanes + CFG.spares,
     localparam int R = dnb_pkg::rdi_bytes(CFG),
     localparam int W = dnb_phy_pkg::PHY_WORD_W,
-    localparam int NCOMBO = dnb_phy_tx_pkg::num_combos(CFG.num_modules)
+    localparam int NCOMBO = dnb_phy_pkg::num_combos(CFG.num_modules)
 ) (
     // Clock
     input  logic                                             clk,
@@ -28,13 +31,14 @@ module dnb_phy_tx_stripe #(
     input  logic                                             slice0,
     input  logic                                             data_valid,
     input  logic                                             hold_en,
+    input  logic                                             prbs_strobe,
     input  logic [dnb_phy_tx_pkg::LOG2G_W-1:0]               log2g,
     input  logic [                 NCOMBO-1:0]               combo,
-    // Scrambler words of every logical lane, and the scrambler enable
-    input  logic [                     NM-1:0][N-1:0][W-1:0] scr_seq,
+    // LFSR words of every lane (data lanes: the scramblers), and the scrambler enable
+    input  logic [                     NM-1:0][P-1:0][W-1:0] scr_seq,
     input  logic                                             scr_en,
-    // T1 register: one word per logical lane
-    output logic [                     NM-1:0][N-1:0][W-1:0] lane_word
+    // T1 register: one word per logical lane (data lanes), and the PRBS words of the spare lanes
+    output logic [                     NM-1:0][P-1:0][W-1:0] lane_word
 );
 
   import dnb_phy_tx_pkg::*;
@@ -46,7 +50,8 @@ module dnb_phy_tx_stripe #(
   logic [HOLD_W-1:0]               hold_d;
   logic [   R*8-1:0]               slice_src;
   logic [    NM-1:0][N-1:0][W-1:0] striped;
-  logic [    NM-1:0][N-1:0][W-1:0] lane_word_q;
+  logic [    NM-1:0][P-1:0][W-1:0] lane_word_q;
+  logic                            lfsr_on;
 
   // Slice source: the RDI word at slice 0, else the holding register.
   always_comb begin
@@ -91,12 +96,18 @@ module dnb_phy_tx_stripe #(
     end
   end
 
-  // T1 register: data (or zeros) XOR the scrambler word.
+  // T1 register: data (or zeros) XOR the scrambler word; the LFSR word alone in PAT_PRBS
+  // (data_valid is 0 there). Spare lanes carry a word only in PAT_PRBS.
+  assign lfsr_on = scr_en || prbs_strobe;
+
   always_ff @(posedge clk) begin
     if (strobe) begin
       for (int m = 0; m < NM; m++) begin
         for (int i = 0; i < N; i++) begin
-          lane_word_q[m][i] <= (striped[m][i] & {W{data_valid}}) ^ (scr_seq[m][i] & {W{scr_en}});
+          lane_word_q[m][i] <= (striped[m][i] & {W{data_valid}}) ^ (scr_seq[m][i] & {W{lfsr_on}});
+        end
+        for (int a = N; a < P; a++) begin
+          lane_word_q[m][a] <= scr_seq[m][a];
         end
       end
     end

@@ -176,8 +176,9 @@ package dnb_phy_pkg;
   localparam logic [SCR_W-1:0] SCR_SEED_ADD = 23'h1F_E341;
   localparam logic [SCR_W-1:0] SCR_SEED_ZERO = 23'h7F_FFFF;  // used where the formula gives 0
 
-  // Seed of LFSR index k: scrambler of logical lane i of module m uses k = 64*m + i; PRBS
-  // generator of physical lane a of module m uses k = 256 + 72*m + a.
+  // Seed of LFSR index k: the LFSR of data lane i of module m (scrambler, descrambler and the
+  // PRBS pattern of that physical lane) uses k = 64*m + i; the PRBS LFSR of spare lane a of
+  // module m uses k = 256 + 72*m + a.
   function automatic logic [SCR_W-1:0] scr_seed(int unsigned k);
     logic [SCR_W-1:0] s;
     // Modulo 2^23: the low 23 bits of the 32-bit result.
@@ -191,6 +192,11 @@ package dnb_phy_pkg;
 
   function automatic int unsigned prbs_index(int unsigned m, int unsigned a);
     return 256 + 72 * m + a;
+  endfunction
+
+  // LFSR index of lane a of module m in a lane LFSR bank, n data lanes per module.
+  function automatic int unsigned lane_lfsr_index(int unsigned m, int unsigned a, int unsigned n);
+    return (a < n) ? scr_index(m, a) : prbs_index(m, a);
   endfunction
 
   // The 16 sequence bits of the next word: bit j = S[17-j] ^ S[22-j].
@@ -219,6 +225,90 @@ package dnb_phy_pkg;
   function automatic logic [PHY_WORD_W-1:0] prbs_check(logic [SCR_W-1:0] h,
                                                        logic [PHY_WORD_W-1:0] w);
     return w ^ scr_word(h);
+  endfunction
+
+  // XOR masks of the LFSR advance by one 16-bit word: state bit k after the word is the XOR of
+  // the state bits set in lfsr_next_mask(k) (the map is linear; columns from unit vectors).
+  function automatic logic [SCR_W-1:0] lfsr_next_mask(int k);
+    logic [SCR_W-1:0] mask;
+    logic [SCR_W-1:0] unit;
+    logic [SCR_W-1:0] next;
+    mask = '0;
+    if (k >= 0 && k < SCR_W) begin
+      for (int b = 0; b < SCR_W; b++) begin
+        unit = SCR_W'(1'b1) << b;
+        next = scr_next(unit, scr_word(unit));
+        mask[b] = next[k];
+      end
+    end
+    return mask;
+  endfunction
+
+  // Bit j of the word of an LFSR state (also of the PRBS prediction from a received history) is
+  // the XOR of the state bits in lfsr_word_mask(j).
+  function automatic logic [SCR_W-1:0] lfsr_word_mask(int j);
+    logic [SCR_W-1:0] mask;
+    logic [SCR_W-1:0] unit;
+    logic [PHY_WORD_W-1:0] word;
+    mask = '0;
+    if (j >= 0 && j < PHY_WORD_W) begin
+      for (int b = 0; b < SCR_W; b++) begin
+        unit = SCR_W'(1'b1) << b;
+        word = scr_word(unit);
+        mask[b] = word[j];
+      end
+    end
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Width configurations and the lane map, shared by the transmit and receive units
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int NUM_WIDTHS = 3;  // WIDTH_FULL, WIDTH_HALF, WIDTH_QUARTER
+  localparam int MAX_LOG2G = 3;  // at most 8 strobes per RDI word
+  localparam int BLK_CNT_W = 6;  // strobe position in a block: Sb = G * blk_words <= 64
+  localparam int THERMO_W = PHY_MAX_SPARES + 1;  // saturating failed-lane count 0..spares+1
+
+  // Striping combinations: index k = width * (log2(NM) + 1) + log2(M), NM = num_modules.
+  function automatic int num_combos(int num_modules);
+    return NUM_WIDTHS * ($clog2(num_modules) + 1);
+  endfunction
+
+  function automatic int combo_width(int num_modules, int k);
+    return k / ($clog2(num_modules) + 1);
+  endfunction
+
+  function automatic int combo_log2m(int num_modules, int k);
+    return k % ($clog2(num_modules) + 1);
+  endfunction
+
+  // log2 of the gearbox ratio G = (NM / M) * (N / L) of a combination.
+  function automatic int combo_log2g(int num_modules, int k);
+    return ($clog2(num_modules) - combo_log2m(num_modules, k)) + combo_width(num_modules, k);
+  endfunction
+
+  // A combination is built only when its gearbox ratio is at most 8 (training refuses others).
+  function automatic bit combo_valid(int num_modules, int k);
+    return combo_log2g(num_modules, k) <= MAX_LOG2G;
+  endfunction
+
+  // Saturating addition of two counts in thermometer code (bit c set: count >= c + 1), limit
+  // `width` bits: the result is at least n when a >= t and b >= n - t for some t.
+  function automatic logic [THERMO_W-1:0] thermo_add(logic [THERMO_W-1:0] a, logic [THERMO_W-1:0] b,
+                                                     int width);
+    logic [  THERMO_W:0] ax;
+    logic [  THERMO_W:0] bx;
+    logic [THERMO_W-1:0] sum;
+    ax  = {a, 1'b1};
+    bx  = {b, 1'b1};
+    sum = '0;
+    for (int n = 1; n <= width; n++) begin
+      for (int t = 0; t <= n; t++) begin
+        sum[n-1] = sum[n-1] | (ax[t] & bx[n-t]);
+      end
+    end
+    return sum;
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -27,6 +27,13 @@ package dnb_phy_ref_pkg;
     return (v[LFSR-1:0] == '0) ? 23'h7F_FFFF : v[LFSR-1:0];
   endfunction
 
+  // Seed index of the LFSR of physical lane a of module m (n data lanes per module): the data
+  // lanes use their scrambler's index 64*m + a, the spare lanes 256 + 72*m + a. The PRBS pattern
+  // of lane a is the sequence of this LFSR.
+  function automatic int unsigned lane_index(input int m, input int a, input int n);
+    return (a < n) ? unsigned'(64 * m + a) : unsigned'(256 + 72 * m + a);
+  endfunction
+
   // The 16 sequence bits of the next word from state S.
   function automatic logic [15:0] word_of(input lfsr_t s);
     logic [15:0] u;

@@ -6,8 +6,12 @@
 //                   lane of every module follows MARK, SPACE, FILL x 62; track TRACK_WORD; every
 //                   lane enabled. The period end is followed by PAT_LANEID or PAT_PRBS (no check).
 //   MON_ALIGN_PRBS: as MON_ALIGN, then from the strobe after the last ALIGN period, PRBS_STROBES
-//                   strobes of PAT_PRBS: lane a of module m = the sequence seeded with
-//                   seed(256 + 72*m + a); valid lanes 0.
+//                   strobes of PAT_PRBS: lane a of module m = the sequence of the lane's LFSR
+//                   seeded with seed(lane_index(m, a)) (64*m + a, spare lanes 256 + 72*m + a);
+//                   valid lanes 0.
+//   MON_PRBS:       PAT_PRBS while scr_init holds the scramblers (MBINIT.REPAIRMB): from the
+//                   first strobe that tx_pattern_cur reports as PAT_PRBS, the same sequences
+//                   from their seeds, for as long as it stays PAT_PRBS.
 //   MON_LANEID:     data and spare lane a = {~a, a}; valid lanes 0.
 //   MON_DATA:       PAT_DATA: the strobe's word is the RDI word accepted two strobes earlier (or
 //                   idle), striped over the logical lanes, scrambled with the LFSR of (m, i)
@@ -17,7 +21,8 @@
 //                   the strobe while tx_data_en is 1 (gearbox ratio 1) and is 0 otherwise.
 //   The scrambler model reloads every LFSR with its seed at the strobe after each ALIGN period
 //   (position 0 of the next period) and advances it at every strobe; scr_init holds the seeds.
-// Latency: checks at the rising edge of each strobe cycle. Handshakes: none.
+// Latency: checks at the rising edge of each strobe cycle, on the values sampled just before it
+//   (clocking block, #1step). Handshakes: none.
 module dnb_phy_tx_port_mon #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int NM = CFG.num_modules,
@@ -27,32 +32,33 @@ module dnb_phy_tx_port_mon #(
     localparam int DATA_W = dnb_pkg::rdi_bytes(CFG) * 8
 ) (
     // Clock and reset
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // Transmit AFE ports and RDI transmit handshake of the unit under test
-    input  logic        [NM*P*W-1:0]        afe_tx_data,
-    input  logic        [  NM*W-1:0]        afe_tx_valid,
-    input  logic        [  NM*W-1:0]        afe_tx_track,
-    input  logic                            afe_tx_strobe,
-    input  logic        [  NM*P-1:0]        afe_tx_lane_en,
-    input  logic                            lp_valid,
-    input  logic        [DATA_W-1:0]        lp_data,
-    input  logic                            pl_trdy,
+    input  logic                        [NM*P*W-1:0]        afe_tx_data,
+    input  logic                        [  NM*W-1:0]        afe_tx_valid,
+    input  logic                        [  NM*W-1:0]        afe_tx_track,
+    input  logic                                            afe_tx_strobe,
+    input  logic                        [  NM*P-1:0]        afe_tx_lane_en,
+    input  logic                                            lp_valid,
+    input  logic                        [DATA_W-1:0]        lp_data,
+    input  logic                                            pl_trdy,
     // Test control: mode and the map and scrambler settings in force
-    input  logic        [       2:0]        mode,
-    input  logic                            scr_en,
-    input  logic                            scr_init,
-    input  logic                            tx_data_en,
-    input  logic        [    NM-1:0]        tx_reversed,
-    input  logic        [    NM-1:0][P-1:0] tx_fail,
+    input  logic                        [       2:0]        mode,
+    input  logic                                            scr_en,
+    input  logic                                            scr_init,
+    input  logic                                            tx_data_en,
+    input  dnb_phy_pkg::train_pattern_e                     tx_pattern_cur,
+    input  logic                        [    NM-1:0]        tx_reversed,
+    input  logic                        [    NM-1:0][P-1:0] tx_fail,
     // Results
-    output int unsigned                     errors,
-    output int unsigned                     data_checked,
-    output int unsigned                     idle_checked,
-    output int unsigned                     align_periods,
-    output int unsigned                     prbs_checked,
-    output int unsigned                     laneid_checked,
-    output int unsigned                     reloads
+    output int unsigned                                     errors,
+    output int unsigned                                     data_checked,
+    output int unsigned                                     idle_checked,
+    output int unsigned                                     align_periods,
+    output int unsigned                                     prbs_checked,
+    output int unsigned                                     laneid_checked,
+    output int unsigned                                     reloads
 );
   import dnb_phy_ref_pkg::*;
 
@@ -61,6 +67,7 @@ module dnb_phy_tx_port_mon #(
   localparam logic [2:0] MON_ALIGN_PRBS = 3'd2;
   localparam logic [2:0] MON_LANEID = 3'd3;
   localparam logic [2:0] MON_DATA = 3'd4;
+  localparam logic [2:0] MON_PRBS = 3'd5;
   localparam int PRBS_STROBES = 96;
   localparam int unsigned MAX_REPORTS = 20;
 
@@ -79,6 +86,47 @@ module dnb_phy_tx_port_mon #(
   logic        [    NM-1:0]        map_rev_q;
   logic        [    NM-1:0][P-1:0] map_fail_q;
 
+  // Sampling: every input is read through the clocking block cb, the value of the time step
+  // before the rising edge (#1step), and copied into s_* at the start of the edge process, so
+  // the checks do not depend on the order of the processes that run at the edge (the unit's
+  // registers update there).
+  clocking cb @(posedge clk);
+    default input #1step;
+    input rst_n;
+    input afe_tx_data;
+    input afe_tx_valid;
+    input afe_tx_track;
+    input afe_tx_strobe;
+    input afe_tx_lane_en;
+    input lp_valid;
+    input lp_data;
+    input pl_trdy;
+    input mode;
+    input scr_en;
+    input scr_init;
+    input tx_data_en;
+    input tx_pattern_cur;
+    input tx_reversed;
+    input tx_fail;
+  endclocking
+
+  logic                                            s_rst_n;
+  logic                        [NM*P*W-1:0]        s_afe_tx_data;
+  logic                        [  NM*W-1:0]        s_afe_tx_valid;
+  logic                        [  NM*W-1:0]        s_afe_tx_track;
+  logic                                            s_afe_tx_strobe;
+  logic                        [  NM*P-1:0]        s_afe_tx_lane_en;
+  logic                                            s_lp_valid;
+  logic                        [DATA_W-1:0]        s_lp_data;
+  logic                                            s_pl_trdy;
+  logic                        [       2:0]        s_mode;
+  logic                                            s_scr_en;
+  logic                                            s_scr_init;
+  logic                                            s_tx_data_en;
+  dnb_phy_pkg::train_pattern_e                     s_tx_pattern_cur;
+  logic                        [    NM-1:0]        s_tx_reversed;
+  logic                        [    NM-1:0][P-1:0] s_tx_fail;
+
   task automatic report(input string msg);
     errors++;
     if (reports < MAX_REPORTS) $display("TEST FAILED: tx port: %s (time %0t)", msg, $time);
@@ -92,18 +140,18 @@ module dnb_phy_tx_port_mon #(
     logic [MAXP-1:0] f;
     for (int m = 0; m < NM; m++) begin
       f = '0;
-      f[P-1:0] = tx_fail[m];
+      f[P-1:0] = s_tx_fail[m];
       for (int a = 0; a < P; a++) begin
         int r;
-        r = tx_reversed[m] ? P - 1 - a : a;
+        r = s_tx_reversed[m] ? P - 1 - a : a;
         log_of_phys[m][a] = -1;
         for (int i = 0; i < N; i++) begin
           if (lane_pos(f, 0, i, P) == r) log_of_phys[m][a] = i;
         end
       end
     end
-    map_rev_q  = tx_reversed;
-    map_fail_q = tx_fail;
+    map_rev_q  = s_tx_reversed;
+    map_fail_q = s_tx_fail;
   endtask
 
   // +SABOTAGE=2 (check of the test): the model uses the neighbouring lane's seed; must fail.
@@ -119,16 +167,23 @@ module dnb_phy_tx_port_mon #(
     end
   endtask
 
+  // Every PRBS model to the seed of its lane's LFSR.
+  task automatic prbs_reseed();
+    for (int m = 0; m < NM; m++) begin
+      for (int a = 0; a < P; a++) prbs[m][a] = seed(lane_index(m, a, N));
+    end
+  endtask
+
   function automatic logic [15:0] lane(input int m, input int a);
-    return afe_tx_data[(m*P+a)*W+:W];
+    return s_afe_tx_data[(m*P+a)*W+:W];
   endfunction
 
   function automatic logic [15:0] vlane(input int m);
-    return afe_tx_valid[m*W+:W];
+    return s_afe_tx_valid[m*W+:W];
   endfunction
 
   function automatic logic [15:0] tlane(input int m);
-    return afe_tx_track[m*W+:W];
+    return s_afe_tx_track[m*W+:W];
   endfunction
 
   task automatic check_common_training();
@@ -136,14 +191,30 @@ module dnb_phy_tx_port_mon #(
       if (tlane(m) !== W_TRACK)
         report($sformatf("track lane %0d = %h in a training pattern", m, tlane(m)));
     end
-    if (afe_tx_lane_en !== '1) report("lane enables not all 1 in a training pattern");
+    if (s_afe_tx_lane_en !== '1) report("lane enables not all 1 in a training pattern");
   endtask
 
-  always @(posedge clk) begin
+  always @(cb) begin
     logic [15:0] exp;
     logic [15:0] v0;
     logic        en_exp;
-    if (!rst_n) begin
+    s_rst_n = cb.rst_n;
+    s_afe_tx_data = cb.afe_tx_data;
+    s_afe_tx_valid = cb.afe_tx_valid;
+    s_afe_tx_track = cb.afe_tx_track;
+    s_afe_tx_strobe = cb.afe_tx_strobe;
+    s_afe_tx_lane_en = cb.afe_tx_lane_en;
+    s_lp_valid = cb.lp_valid;
+    s_lp_data = cb.lp_data;
+    s_pl_trdy = cb.pl_trdy;
+    s_mode = cb.mode;
+    s_scr_en = cb.scr_en;
+    s_scr_init = cb.scr_init;
+    s_tx_data_en = cb.tx_data_en;
+    s_tx_pattern_cur = cb.tx_pattern_cur;
+    s_tx_reversed = cb.tx_reversed;
+    s_tx_fail = cb.tx_fail;
+    if (!s_rst_n) begin
       errors = 0;
       reports = 0;
       data_checked = 0;
@@ -159,23 +230,24 @@ module dnb_phy_tx_port_mon #(
       reseed();
       update_map();
     end else begin
-      if (tx_reversed !== map_rev_q || tx_fail !== map_fail_q) update_map();
-      if (mode != mode_q) begin
+      if (s_tx_reversed !== map_rev_q || s_tx_fail !== map_fail_q) update_map();
+      if (s_mode != mode_q) begin
         synced = 1'b0;
         prbs_left = 0;
       end
-      mode_q = mode;
+      mode_q = s_mode;
       // RDI transmit handshake.
-      if (mode == MON_DATA) begin
-        if (tx_data_en && pl_trdy !== afe_tx_strobe) report("pl_trdy differs from the strobe");
-        if (!tx_data_en && pl_trdy !== 1'b0) report("pl_trdy high with tx_data_en 0");
+      if (s_mode == MON_DATA) begin
+        if (s_tx_data_en && s_pl_trdy !== s_afe_tx_strobe)
+          report("pl_trdy differs from the strobe");
+        if (!s_tx_data_en && s_pl_trdy !== 1'b0) report("pl_trdy high with tx_data_en 0");
       end
-      if (afe_tx_strobe) begin
-        dec_v[0] = lp_valid && pl_trdy;
-        dec_d[0] = lp_data;
+      if (s_afe_tx_strobe) begin
+        dec_v[0] = s_lp_valid && s_pl_trdy;
+        dec_d[0] = s_lp_data;
         v0 = vlane(0);
         // ALIGN tracking on the valid lane of module 0.
-        if ((mode == MON_ALIGN || mode == MON_ALIGN_PRBS) && prbs_left == 0) begin
+        if ((s_mode == MON_ALIGN || s_mode == MON_ALIGN_PRBS) && prbs_left == 0) begin
           if (!synced && v0 == W_ALIGN_MARK) begin
             synced = 1'b1;
             pos = 0;
@@ -186,12 +258,9 @@ module dnb_phy_tx_port_mon #(
             if (v0 != W_ALIGN_MARK) begin
               // The period ended: this strobe is position 0 after the last ALIGN period.
               synced = 1'b0;
-              if (mode == MON_ALIGN_PRBS) begin
+              if (s_mode == MON_ALIGN_PRBS) begin
                 prbs_left = PRBS_STROBES;
-                for (int m = 0; m < NM; m++)
-                for (int a = 0; a < P; a++) begin
-                  prbs[m][a] = seed(unsigned'(256 + 72 * m + a));
-                end
+                prbs_reseed();
               end
             end else begin
               align_periods++;
@@ -214,16 +283,27 @@ module dnb_phy_tx_port_mon #(
             check_common_training();
           end
         end
+        // PRBS of MBINIT.REPAIRMB: the models start at the first PRBS strobe on the lanes.
+        if (s_mode == MON_PRBS) begin
+          if (s_tx_pattern_cur == dnb_phy_pkg::PAT_PRBS) begin
+            if (!synced) prbs_reseed();
+            synced = 1'b1;
+            prbs_left = 1;
+          end else begin
+            synced = 1'b0;
+            prbs_left = 0;
+          end
+        end
         // PRBS after the end of ALIGN.
-        if (mode == MON_ALIGN_PRBS && prbs_left > 0) begin
+        if ((s_mode == MON_ALIGN_PRBS || s_mode == MON_PRBS) && prbs_left > 0) begin
           for (int m = 0; m < NM; m++) begin
             if (vlane(m) !== 16'h0) report($sformatf("PRBS: valid lane %0d = %h", m, vlane(m)));
             for (int a = 0; a < P; a++) begin
               exp = word_of(prbs[m][a]);
               if (lane(m, a) !== exp) begin
                 report($sformatf(
-                       "PRBS word %0d: lane %0d.%0d = %h, expected %h",
-                       PRBS_STROBES - prbs_left,
+                       "PRBS strobe %0d: lane %0d.%0d = %h, expected %h",
+                       prbs_checked,
                        m,
                        a,
                        lane(
@@ -239,7 +319,7 @@ module dnb_phy_tx_port_mon #(
           prbs_checked++;
           prbs_left--;
         end
-        if (mode == MON_LANEID) begin
+        if (s_mode == MON_LANEID) begin
           for (int m = 0; m < NM; m++) begin
             if (vlane(m) !== 16'h0) report($sformatf("LANEID: valid lane %0d = %h", m, vlane(m)));
             for (int a = 0; a < P; a++) begin
@@ -251,7 +331,7 @@ module dnb_phy_tx_port_mon #(
           check_common_training();
           laneid_checked++;
         end
-        if (mode == MON_DATA) begin
+        if (s_mode == MON_DATA) begin
           for (int m = 0; m < NM; m++) begin
             exp = dec_v[2] ? W_VALID_FIRST : W_VALID_IDLE;
             if (vlane(m) !== exp) begin
@@ -266,7 +346,7 @@ module dnb_phy_tx_port_mon #(
                 en_exp = 1'b0;
               end else begin
                 exp = dec_v[2] ? stripe_word(rdi_t'(dec_d[2]), 0, m, i, NM, N) : 16'h0;
-                if (scr_en) exp ^= word_of(scr[m][i]);
+                if (s_scr_en) exp ^= word_of(scr[m][i]);
                 en_exp = 1'b1;
               end
               if (lane(m, a) !== exp) begin
@@ -282,8 +362,8 @@ module dnb_phy_tx_port_mon #(
                        i
                        ));
               end
-              if (afe_tx_lane_en[m*P+a] !== en_exp) begin
-                report($sformatf("PAT_DATA: lane enable %0d.%0d = %b", m, a, afe_tx_lane_en[m*P+a]
+              if (s_afe_tx_lane_en[m*P+a] !== en_exp) begin
+                report($sformatf("PAT_DATA: lane enable %0d.%0d = %b", m, a, s_afe_tx_lane_en[m*P+a]
                        ));
               end
             end
@@ -294,7 +374,7 @@ module dnb_phy_tx_port_mon #(
         // Every LFSR advances at every strobe unless scr_init holds it at its seed.
         for (int m = 0; m < NM; m++) begin
           for (int i = 0; i < N; i++) begin
-            scr[m][i] = scr_init ? seed(unsigned'(64 * m + i)) : advance(scr[m][i]);
+            scr[m][i] = s_scr_init ? seed(unsigned'(64 * m + i)) : advance(scr[m][i]);
           end
         end
         dec_v[2] = dec_v[1];

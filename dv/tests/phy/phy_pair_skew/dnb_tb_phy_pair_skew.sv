@@ -37,6 +37,7 @@ module dnb_tb_phy_pair_skew #(
   localparam logic [2:0] MON_ALIGN_PRBS = 3'd2;
   localparam logic [2:0] MON_LANEID = 3'd3;
   localparam logic [2:0] MON_DATA = 3'd4;
+  localparam logic [2:0] MON_PRBS = 3'd5;
   // Budget of chapter "Latency and throughput budget": logical PHY receive, lane words to RDI word
   localparam int RX_LATENCY_CYCLES = 2;
 
@@ -175,6 +176,7 @@ module dnb_tb_phy_pair_skew #(
       .scr_en        (ctrl_a.scr_en),
       .scr_init      (ctrl_a.scr_init),
       .tx_data_en    (ctrl_a.tx_data_en),
+      .tx_pattern_cur(ctrl_a.tx_pattern_cur),
       .tx_reversed   (ctrl_a.tx_reversed),
       .tx_fail       (ctrl_a.tx_fail),
       .errors        (mon_errors),
@@ -193,6 +195,7 @@ module dnb_tb_phy_pair_skew #(
       .clk             (clk),
       .rst_n           (rst_n),
       .tx_strobe       (afe_tx_strobe),
+      .tx_pattern      (ctrl_a.tx_pattern),
       .tx_data_en      (ctrl_a.tx_data_en),
       .tx_pattern_cur  (ctrl_a.tx_pattern_cur),
       .tx_align_wrap   (ctrl_a.tx_align_wrap),
@@ -213,6 +216,7 @@ module dnb_tb_phy_pair_skew #(
       .rx_half_upper   (ctrl_b.rx_half_upper),
       .rx_fail         (ctrl_b.rx_fail),
       .rx_frame_en     (ctrl_b.rx_frame_en),
+      .cmp_mode        (ctrl_b.cmp_mode),
       .cmp_start       (ctrl_b.cmp_start),
       .cmp_done        (ctrl_b.cmp_done),
       .cmp_lane_fail   (ctrl_b.cmp_lane_fail),
@@ -255,9 +259,6 @@ module dnb_tb_phy_pair_skew #(
     return int'($urandom % unsigned'(n));
   endfunction
 
-  function automatic bit chance(input int unsigned pct);
-    return ($urandom % 100) < pct;
-  endfunction
 
   task automatic report(input string msg);
     errors++;
@@ -272,66 +273,124 @@ module dnb_tb_phy_pair_skew #(
 
   // ---------------------------------------------------------------------------------------------
   // RDI transmit driver and receive scoreboard
+  //
+  // Ordering at the rising edge: the units' registers, the channel model, the strobe and these
+  // two processes all act at the rising edge of clk. The driver and the scoreboard read every
+  // value through the clocking block smp, which gives the value of the time step before the edge
+  // (#1step), so nothing they see depends on the order in which the edge processes run (or on
+  // whether they are written as always blocks or as forever loops). They share no variable that
+  // one of them writes at the edge: the scoreboard itself watches the transmit handshake and
+  // keeps the expected words, and the driver draws its random values from a generator of its
+  // own. The test's LTSM role (below) acts at the falling edge only.
   // ---------------------------------------------------------------------------------------------
 
-  function automatic logic [DATA_W-1:0] rand_word();
-    logic [DATA_W-1:0] w;
-    for (int k = 0; k < DATA_W / 32; k++) w[32*k+:32] = $urandom;
-    return w;
+  logic              tx_lp_valid;
+  logic [DATA_W-1:0] tx_lp_data;
+  logic              tx_pl_trdy;
+  logic              rx_pl_valid;
+  logic [DATA_W-1:0] rx_pl_data;
+  logic              rx_pl_frame_err;
+  logic [      31:0] drv_rng;
+
+  assign tx_lp_valid     = rdi_a.lp_valid;
+  assign tx_lp_data      = rdi_a.lp_data;
+  assign tx_pl_trdy      = rdi_a.pl_trdy;
+  assign rx_pl_valid     = rdi_b.pl_valid;
+  assign rx_pl_data      = rdi_b.pl_data;
+  assign rx_pl_frame_err = rdi_b.pl_frame_err;
+
+  clocking smp @(posedge clk);
+    default input #1step;
+    input rst_n;
+    input cycle;
+    input tx_lp_valid;
+    input tx_lp_data;
+    input tx_pl_trdy;
+    input rx_pl_valid;
+    input rx_pl_data;
+    input rx_pl_frame_err;
+    input evt_framing_error;
+    input err_report;
+    input drv_en;
+    input valid_pct;
+    input chk_rx_events;
+  endclocking
+
+  // The driver's random numbers: xorshift32, seeded from the simulation seed.
+  function automatic logic [31:0] xorshift(input logic [31:0] x);
+    logic [31:0] y;
+    y = x ^ (x << 13);
+    y = y ^ (y >> 17);
+    return y ^ (y << 5);
   endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
+  task automatic drv_next(output logic [31:0] r);
+    drv_rng = xorshift(drv_rng);
+    r = drv_rng;
+  endtask
+
+  task automatic rand_word(output logic [DATA_W-1:0] w);
+    logic [31:0] r;
+    for (int k = 0; k < DATA_W / 32; k++) begin
+      drv_next(r);
+      w[32*k+:32] = r;
+    end
+  endtask
+
+  always @(smp) begin
+    logic [      31:0] r;
+    logic [DATA_W-1:0] w;
+    if (!smp.rst_n) begin
       rdi_a.lp_valid <= 1'b0;
       rdi_a.lp_data  <= '0;
-      words_sent     <= 0;
-    end else begin
-      if (rdi_a.lp_valid && rdi_a.pl_trdy) begin
-        // +SABOTAGE=1 (check of the test): one expected word altered, the test must fail.
-        exp_q.push_back(
-            rdi_a.lp_data ^ {{(DATA_W - 1) {1'b0}}, sabotage == 1 && words_sent == 100});
-        sent_cycle.push_back(cycle);
-        words_sent <= words_sent + 1;
-      end
+    end else if (!smp.tx_lp_valid || smp.tx_pl_trdy) begin
       // A word offered is held until it is taken.
-      if (!rdi_a.lp_valid || rdi_a.pl_trdy) begin
-        rdi_a.lp_valid <= drv_en && chance(valid_pct);
-        rdi_a.lp_data  <= rand_word();
-      end
+      drv_next(r);
+      rand_word(w);
+      rdi_a.lp_valid <= smp.drv_en && ((r % 100) < smp.valid_pct);
+      rdi_a.lp_data  <= w;
     end
   end
 
-  always @(posedge clk) begin
+  always @(smp) begin
     logic        [DATA_W-1:0] w;
     int unsigned              lat;
-    if (!rst_n) begin
+    if (!smp.rst_n) begin
+      words_sent  <= 0;
       words_recvd <= 0;
     end else begin
-      if (rdi_b.pl_valid === 1'b1) begin
+      if (smp.tx_lp_valid && smp.tx_pl_trdy) begin
+        // +SABOTAGE=1 (check of the test): one expected word altered, the test must fail.
+        exp_q.push_back(
+            smp.tx_lp_data ^ {{(DATA_W - 1) {1'b0}}, sabotage == 1 && words_sent == 100});
+        sent_cycle.push_back(smp.cycle);
+        words_sent <= words_sent + 1;
+      end
+      if (smp.rx_pl_valid === 1'b1) begin
         if (exp_q.size() == 0) begin
           report("pl_valid with no word outstanding");
         end else begin
           w   = exp_q.pop_front();
-          lat = cycle - sent_cycle.pop_front();
+          lat = smp.cycle - sent_cycle.pop_front();
           if (lat < lat_min) lat_min = lat;
           if (lat > lat_max) lat_max = lat;
-          if (rdi_b.pl_data !== w) begin
+          if (smp.rx_pl_data !== w) begin
             report($sformatf("RDI word %0d differs from the word sent", words_recvd));
           end
-          if (rdi_b.pl_frame_err !== 1'b0)
+          if (smp.rx_pl_frame_err !== 1'b0)
             report($sformatf("RDI word %0d with pl_frame_err", words_recvd));
         end
         words_recvd <= words_recvd + 1;
-      end else if (rdi_b.pl_valid !== 1'b0) begin
+      end else if (smp.rx_pl_valid !== 1'b0) begin
         report("pl_valid unknown");
       end
-      if (chk_rx_events) begin
-        if (evt_framing_error !== 1'b0) report("framing error event on a clean channel");
-        if (err_report.valid !== 1'b0) begin
+      if (smp.chk_rx_events) begin
+        if (smp.evt_framing_error !== 1'b0) report("framing error event on a clean channel");
+        if (smp.err_report.valid !== 1'b0) begin
           report($sformatf(
                  "error report %0h context %0h on a clean channel",
-                 err_report.code,
-                 err_report.err_context
+                 smp.err_report.code,
+                 smp.err_report.err_context
                  ));
         end
       end
@@ -547,6 +606,7 @@ module dnb_tb_phy_pair_skew #(
     // Rate: +RATE=0/1/2 (rate_e), else by seed: 1 -> 8 GT/s, 2 -> 4 GT/s, 3 -> 2 GT/s, others 8;
     // limited to the configuration's maximum.
     if (!$value$plusargs("verilator+seed+%d", seed_num)) seed_num = 1;
+    drv_rng = 32'h9E37_79B9 ^ unsigned'(seed_num);
     if (!$value$plusargs("RATE=%d", sd)) sd = (seed_num == 2) ? 1 : ((seed_num == 3) ? 0 : 2);
     rate = rate_e'(sd);
     // RF-control runs at 4 GT/s at most.
@@ -707,7 +767,7 @@ module dnb_tb_phy_pair_skew #(
       lane_b_m = below(NM);
       lane_b_x = below(P);
     end while (lane_b_m == lane_a_m && lane_b_x == lane_a_x);
-    mon_mode = MON_OFF;
+    mon_mode = MON_PRBS;
     set_pattern(PAT_PRBS);
     wait_pattern_in_flight();
     start_compare(CMP_PRBS, 1500, 3);
@@ -735,6 +795,7 @@ module dnb_tb_phy_pair_skew #(
     check_counters("after err_clear");
     // REPAIRMB exit: lane A failed, repaired by the lane map (both dies, receive numbering); the
     // reversal found in REVERSAL applied to the transmitter; MAP_SETTLE_CYCLES before use.
+    mon_mode = MON_OFF;
     ctrl_b.rx_fail = '0;
     ctrl_b.rx_fail[lane_a_m][lane_a_x] = 1'b1;
     ctrl_a.tx_fail = ctrl_b.rx_fail;
@@ -753,7 +814,9 @@ module dnb_tb_phy_pair_skew #(
     if (mon_data < unsigned'(2 * (DATA_WORDS / period) - 10))
       report($sformatf("only %0d data strobes checked", mon_data));
     if (mon_idle < 100) report($sformatf("only %0d idle strobes checked", mon_idle));
-    if (mon_prbs < 150) report($sformatf("only %0d PRBS strobes checked", mon_prbs));
+    // REPAIRMB (at least its compare window of 1500 cycles) and two DATATRAIN passes of 96.
+    if (mon_prbs < unsigned'(1500 / period + 2 * 96))
+      report($sformatf("only %0d PRBS strobes checked", mon_prbs));
     if (mon_align < 8) report($sformatf("only %0d ALIGN periods checked", mon_align));
     if (mon_reloads < mon_align) report($sformatf("only %0d scrambler reloads", mon_reloads));
     if (mon_laneid < 100) report($sformatf("only %0d LANEID strobes checked", mon_laneid));
