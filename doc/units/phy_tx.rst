@@ -173,9 +173,10 @@ LFSR advances one word per strobe in every pattern, held at its seed while ``scr
 ``PAT_PRBS`` strobes. One bank serves both uses because no strobe needs a PRBS word and a
 scrambler word on the same lane, and the scrambler state the receiver relies on (synchronized at
 the end of ALIGN) is the one that has advanced through the PRBS strobes, as in any other pattern
-(chapter "Logical PHY", "Training patterns"). Word bits and the advance are ``^(state & MASK)``
-with constant masks computed at elaboration (``lfsr_word_mask``, ``lfsr_next_mask``): one XOR2
-per word bit and at most one per state bit.
+(chapter "Logical PHY", "Training patterns"). With 16 < 18 the word and the step are XORs of
+state slices: the sequence bits ``u = S[17:2] ^ S[22:7]`` (word bit ``j`` is ``u[15-j]``) and the
+next state ``{S[6:0], u}``, one XOR2 per word bit shared by the word and the step. The bank is
+written as one procedural loop over per-lane array elements.
 
 Lane map (T2). ``dnb_phy_lane_sel`` works in placed numbering ``q = x - H`` of the receive
 physical lanes ``x``: the mask is first moved to the region base (``H`` = N/2 at half width with
@@ -297,11 +298,21 @@ dies' LTSMs: QUIET, REPAIRCLK, REPAIRVAL, REVERSAL with bit errors on one lane, 
 errors on two lanes, DATATRAIN, LINKINIT, ACTIVE with random RDI words, then a retrain through
 DATATRAIN, LINKINIT and ACTIVE, with scrambling off on the first pass and on on the second. A
 port monitor (``dnb_phy_tx_port_mon``) checks the transmit lane words (patterns, striping,
-scrambler, valid framing) against a reference package written for the test. The channel has a
+scrambler, valid framing, the PRBS sequences of REPAIRMB under ``scr_init`` and of DATATRAIN after
+ALIGN from the lane LFSRs' seeds) against a reference package written for the test. The channel has a
 random reversed wiring per module; after REPAIRMB one failed lane is repaired by the lane map on
 both sides and the reversal is applied to the transmitter. The test runs full width, all modules
 and one-word blocks: narrower widths, the upper region, other module counts and blocks of more
 than one word are not exercised.
+
+Sampling in the test. The test's edge processes (RDI driver, scoreboard, port monitor) read every
+signal through clocking blocks with ``#1step`` input skew, so each sees the values of the time
+step before the rising edge whatever the order in which the units' registers, the channel model
+and the test's processes run at that edge; they share no variable written at the edge (the
+scoreboard watches the transmit handshake itself, the driver has its own random generator), and
+the clock is set by its declaration, so no process sees a falling edge at time 0 that another
+misses. The LTSM role acts at falling edges only. The result therefore does not depend on whether
+these processes are written as ``always`` blocks or as ``forever`` loops.
 
 The unit is part of ``dnb_d2d_top`` and runs inside the top-level tests (``dv/tests/top/*``). The
 results of the runs are in the section "What was run".
@@ -311,7 +322,17 @@ Bound checker
 
 ``dnb_phy_sva`` checks one transmit and one receive unit against the chapter "Logical PHY". It is
 bound into every ``dnb_d2d_top`` (``dv/assertions/dnb_tb_bind.sv``, the unit pair of one die) and
-instantiated in the PHY pair test (die A's transmitter, die B's receiver). It computes the lane
+instantiated in the PHY pair test (die A's transmitter, die B's receiver). Permutation: from the
+selects alone, every logical lane ``0..L-1`` of an active module sits on exactly one receive lane,
+no lane carries two, no failed lane carries one and all are within ``[H, H + L + spares)``, in
+each direction while it carries data. Enables: no lane of an inactive module is enabled, in any
+pattern. Legal controls from the LTSM: ``width`` never ``WIDTH_RSVD``; ``module_active`` 0 or
+modules ``0..M-1`` with ``M`` 1, 2 or 4; in ``PAT_DATA`` a gearbox ratio of at most 8; a legal
+``tx_pattern`` encoding; a legal ``cmp_mode`` at ``cmp_start``; the map of a direction
+(``tx_fail``, ``tx_reversed``, ``tx_half_upper``, ``width``, ``module_active``; ``rx_fail``,
+``rx_half_upper``) changes only while that direction carries no data, and for
+``MAP_SETTLE_CYCLES`` after a change neither ``PAT_DATA`` nor receive framing nor a compare start
+follows. It also computes the lane
 map of each direction from the receiver's failed lanes, region and width as the chapter defines it
 (logical lane ``i`` on the ``i``-th non-failed lane from the region base, within the spares) and
 requires, while ``tx_pattern_cur`` is ``PAT_DATA``, that the transmit selects put exactly those

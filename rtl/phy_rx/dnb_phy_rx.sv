@@ -244,10 +244,12 @@ module dnb_phy_rx #(
       .hsel         (map_hsel)
   );
 
-  for (genvar m = 0; m < NM; m++) begin : g_unmap_sel
-    for (genvar i = 0; i < N; i++) begin : g_lane
-      for (genvar k = 0; k <= S; k++) begin : g_k
-        assign map_sel[m][i][k] = placed_sel[m][i+k][k];
+  always_comb begin
+    for (int m = 0; m < NM; m++) begin
+      for (int i = 0; i < N; i++) begin
+        for (int k = 0; k <= S; k++) begin
+          map_sel[m][i][k] = placed_sel[m][i+k][k];
+        end
       end
     end
   end

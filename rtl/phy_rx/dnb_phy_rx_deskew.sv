@@ -10,7 +10,8 @@
 //   records (words written since) is taken, and at the next (set) every recorded lane's read
 //   pointer is set to its slot plus that age plus 2, the slot the lane reads at the following
 //   read strobe: all lanes then read the same word, the latest lane the word it writes in that
-//   cycle (FIFO write bypass; the ages count the word a module writes at the read strobe). The read-side ALIGN position counter restarts with the position of that word.
+//   cycle (FIFO write bypass; the ages count the word a module writes at the read strobe). The
+//   read-side ALIGN position counter restarts with the position of that word.
 //   align_done stays high until a FIFO over- or underflow on a recorded lane or a new start.
 //   Without a window by ALIGN_RX_PERIODS + 2 periods the alignment fails (every lane unaligned).
 // Latency: align_done rises in the cycle after the set read strobe; finished pulses with it or

@@ -49,6 +49,9 @@ module dnb_phy_lane_sel #(
     $error("dnb_phy_lane_sel: spares must be 0..%0d", dnb_phy_pkg::PHY_MAX_SPARES);
   end
 
+  // Every stage is a procedural loop over the lanes of a module on per-lane array elements (one
+  // statement per lane, not per bit, in simulation; the same logic in synthesis).
+
   // Stage 1: region base and the mask in placed numbering (lanes past the end count as failed)
   logic [NM-1:0][P-1:0] fp1_q;
   logic [NM-1:0][  2:0] hsel1_q;
@@ -67,8 +70,10 @@ module dnb_phy_lane_sel #(
     endcase
   end
 
-  for (genvar m = 0; m < NM; m++) begin : g_place
-    always_comb begin
+  always_comb begin
+    logic fail_quarter;
+    logic fail_half;
+    for (int m = 0; m < NM; m++) begin
       if (half_upper[m] && w_code == 2'd1) begin
         hsel1_d[m] = 3'b100;
       end else if (half_upper[m] && w_code == 2'd2) begin
@@ -76,22 +81,18 @@ module dnb_phy_lane_sel #(
       end else begin
         hsel1_d[m] = 3'b001;
       end
-    end
-    for (genvar q = 0; q < P; q++) begin : g_q
-      logic fail_quarter;
-      logic fail_half;
-      if (q + N / 4 < P) begin : g_quarter
-        assign fail_quarter = fail[m][q+N/4];
-      end else begin : g_quarter_end
-        assign fail_quarter = 1'b1;
+      for (int q = 0; q < P; q++) begin
+        fail_quarter = 1'b1;
+        fail_half = 1'b1;
+        if (q + N / 4 < P) begin
+          fail_quarter = fail[m][q+N/4];
+        end
+        if (q + N / 2 < P) begin
+          fail_half = fail[m][q+N/2];
+        end
+        fp1_d[m][q] = (hsel1_d[m][0] && fail[m][q]) || (hsel1_d[m][1] && fail_quarter) ||
+            (hsel1_d[m][2] && fail_half);
       end
-      if (q + N / 2 < P) begin : g_half
-        assign fail_half = fail[m][q+N/2];
-      end else begin : g_half_end
-        assign fail_half = 1'b1;
-      end
-      assign fp1_d[m][q] = (hsel1_d[m][0] && fail[m][q]) || (hsel1_d[m][1] && fail_quarter) ||
-          (hsel1_d[m][2] && fail_half);
     end
   end
 
@@ -110,61 +111,67 @@ module dnb_phy_lane_sel #(
   end
 
   // Stages 2 and 3: inclusive prefix count of failed lanes, Kogge-Stone, saturating at C.
-  // Level l adds the count of lane q - 2^l; each level is a generate scope of its own.
-  thermo_t                 incl_q  [NM][P];
-  logic    [NM-1:0][P-1:0] fp2_q;
-  logic    [NM-1:0][P-1:0] fp3_q;
-  logic    [NM-1:0][  2:0] hsel2_q;
-  logic    [NM-1:0][  2:0] hsel3_q;
-  logic    [NM-1:0]        act2_q;
-  logic    [NM-1:0]        act3_q;
-  logic    [   1:0]        w2_q;
-  logic    [   1:0]        w3_q;
+  // Level l (1..LEVELS) adds the count of lane q - 2^(l-1); levels 1..LEVELS_A before the
+  // middle register, the rest after it.
+  thermo_t mid_d [NM][P];
+  thermo_t mid_q [NM][P];
+  thermo_t incl_d[NM][P];
+  thermo_t incl_q[NM][P];
 
-  for (genvar m = 0; m < NM; m++) begin : g_prefix
-    for (genvar l = 0; l <= LEVELS; l++) begin : g_lvl
-      localparam int DIST = 1 << ((l > 0) ? l - 1 : 0);  // distance added by level l
-      thermo_t cnt[P];
-      for (genvar q = 0; q < P; q++) begin : g_q
-        if (l == 0) begin : g_in
-          assign cnt[q] = thermo_t'(fp1_q[m][q]);
-        end else if (l == LEVELS_A) begin : g_reg
-          // Pipeline register between the two prefix stages
-          thermo_t mid;
-          thermo_t mid_q;
-          if (q >= DIST) begin : g_reg_add
-            assign mid = thermo_add(g_lvl[l-1].cnt[q], g_lvl[l-1].cnt[q-DIST], C);
-          end else begin : g_reg_pass
-            assign mid = g_lvl[l-1].cnt[q];
-          end
-          always_ff @(posedge clk) begin
-            if (!rst_n) begin
-              mid_q <= '0;
-            end else begin
-              mid_q <= mid;
-            end
-          end
-          assign cnt[q] = mid_q;
-        end else if (q >= DIST) begin : g_add
-          assign cnt[q] = thermo_add(g_lvl[l-1].cnt[q], g_lvl[l-1].cnt[q-DIST], C);
-        end else begin : g_pass
-          assign cnt[q] = g_lvl[l-1].cnt[q];
-        end
+  always_comb begin
+    thermo_t cur[P];
+    thermo_t nxt[P];
+    for (int m = 0; m < NM; m++) begin
+      for (int q = 0; q < P; q++) begin
+        cur[q] = thermo_t'(fp1_q[m][q]);
       end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      for (int l = 1; l <= LEVELS_A; l++) begin
         for (int q = 0; q < P; q++) begin
-          incl_q[m][q] <= '0;
+          nxt[q] = (q >= (1 << (l - 1))) ? thermo_add(cur[q], cur[q-(1<<(l-1))], C) : cur[q];
         end
-      end else begin
+        cur = nxt;
+      end
+      mid_d[m] = cur;
+    end
+  end
+
+  always_comb begin
+    thermo_t cur[P];
+    thermo_t nxt[P];
+    for (int m = 0; m < NM; m++) begin
+      cur = mid_q[m];
+      for (int l = LEVELS_A + 1; l <= LEVELS; l++) begin
         for (int q = 0; q < P; q++) begin
-          incl_q[m][q] <= g_lvl[LEVELS].cnt[q];
+          nxt[q] = (q >= (1 << (l - 1))) ? thermo_add(cur[q], cur[q-(1<<(l-1))], C) : cur[q];
+        end
+        cur = nxt;
+      end
+      incl_d[m] = cur;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NM; m++) begin
+      for (int q = 0; q < P; q++) begin
+        if (!rst_n) begin
+          mid_q[m][q]  <= '0;
+          incl_q[m][q] <= '0;
+        end else begin
+          mid_q[m][q]  <= mid_d[m][q];
+          incl_q[m][q] <= incl_d[m][q];
         end
       end
     end
   end
+
+  logic [NM-1:0][P-1:0] fp2_q;
+  logic [NM-1:0][P-1:0] fp3_q;
+  logic [NM-1:0][  2:0] hsel2_q;
+  logic [NM-1:0][  2:0] hsel3_q;
+  logic [NM-1:0]        act2_q;
+  logic [NM-1:0]        act3_q;
+  logic [   1:0]        w2_q;
+  logic [   1:0]        w3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,33 +195,33 @@ module dnb_phy_lane_sel #(
     end
   end
 
-  // Stage 4: shift select. f(q) is the inclusive count of lane q - 1; q - k must be below L.
+  // Stage 4: shift select. f(q), the failed lanes below q, is the inclusive count of lane q - 1;
+  // placed lane q carries logical lane q - k for k = f(q) when q has not failed and q - k < L.
   logic [NM-1:0][P-1:0][S:0] sel_d;
   logic [NM-1:0][P-1:0][S:0] sel_q;
   logic [NM-1:0][P-1:0]      used_q;
   logic [NM-1:0][  2:0]      hsel_q;
+  int                        lanes_l;
 
-  for (genvar m = 0; m < NM; m++) begin : g_sel
-    for (genvar q = 0; q < P; q++) begin : g_q
-      logic [C-1:0] f_below;  // failed lanes below q, saturating at C
-      if (q == 0) begin : g_first
-        assign f_below = '0;
-      end else begin : g_rest
-        assign f_below = incl_q[m][q-1][C-1:0];
-      end
-      for (genvar k = 0; k <= S; k++) begin : g_k
-        localparam bit FIT_FULL = (q - k >= 0) && (q - k < N);
-        localparam bit FIT_HALF = (q - k >= 0) && (q - k < N / 2);
-        localparam bit FIT_QUARTER = (q - k >= 0) && (q - k < N / 4);
-        logic count_is_k;
-        logic fits;
-        if (k == 0) begin : g_k0
-          assign count_is_k = !f_below[0];
-        end else begin : g_kn
-          assign count_is_k = f_below[k-1] && !f_below[k];
+  always_comb begin
+    case (w3_q)
+      2'd1: lanes_l = N / 2;
+      2'd2: lanes_l = N / 4;
+      default: lanes_l = N;
+    endcase
+  end
+
+  always_comb begin
+    thermo_t f_below;
+    logic    count_is_k;
+    for (int m = 0; m < NM; m++) begin
+      for (int q = 0; q < P; q++) begin
+        f_below = (q == 0) ? '0 : incl_q[m][q-1];
+        for (int k = 0; k <= S; k++) begin
+          count_is_k = (k == 0) ? !f_below[0] : (f_below[k-1] && !f_below[k]);
+          sel_d[m][q][k] = act3_q[m] && !fp3_q[m][q] && count_is_k && (q - k >= 0) &&
+              (q - k < lanes_l);
         end
-        assign fits = (w3_q == 2'd0) ? FIT_FULL : (w3_q == 2'd1) ? FIT_HALF : FIT_QUARTER;
-        assign sel_d[m][q][k] = act3_q[m] && !fp3_q[m][q] && count_is_k && fits;
       end
     end
   end
@@ -222,24 +229,22 @@ module dnb_phy_lane_sel #(
   // Receive physical lane used: placed lane x - H carries a logical lane.
   logic [NM-1:0][P-1:0] used_phys_d;
 
-  for (genvar m = 0; m < NM; m++) begin : g_index
-    for (genvar x = 0; x < P; x++) begin : g_phys
-      logic used_placed;
-      logic used_quarter;
-      logic used_half;
-      assign used_placed = |sel_d[m][x];
-      if (x >= N / 4) begin : g_quarter
-        assign used_quarter = |sel_d[m][x-N/4];
-      end else begin : g_quarter_none
-        assign used_quarter = 1'b0;
+  always_comb begin
+    logic used_quarter;
+    logic used_half;
+    for (int m = 0; m < NM; m++) begin
+      for (int x = 0; x < P; x++) begin
+        used_quarter = 1'b0;
+        used_half = 1'b0;
+        if (x >= N / 4) begin
+          used_quarter = |sel_d[m][x-N/4];
+        end
+        if (x >= N / 2) begin
+          used_half = |sel_d[m][x-N/2];
+        end
+        used_phys_d[m][x] = (hsel3_q[m][0] && (|sel_d[m][x])) || (hsel3_q[m][1] && used_quarter) ||
+            (hsel3_q[m][2] && used_half);
       end
-      if (x >= N / 2) begin : g_half
-        assign used_half = |sel_d[m][x-N/2];
-      end else begin : g_half_none
-        assign used_half = 1'b0;
-      end
-      assign used_phys_d[m][x] = (hsel3_q[m][0] && used_placed) ||
-          (hsel3_q[m][1] && used_quarter) || (hsel3_q[m][2] && used_half);
     end
   end
 

@@ -227,23 +227,6 @@ package dnb_phy_pkg;
     return w ^ scr_word(h);
   endfunction
 
-  // XOR masks of the LFSR advance by one 16-bit word: state bit k after the word is the XOR of
-  // the state bits set in lfsr_next_mask(k) (the map is linear; columns from unit vectors).
-  function automatic logic [SCR_W-1:0] lfsr_next_mask(int k);
-    logic [SCR_W-1:0] mask;
-    logic [SCR_W-1:0] unit;
-    logic [SCR_W-1:0] next;
-    mask = '0;
-    if (k >= 0 && k < SCR_W) begin
-      for (int b = 0; b < SCR_W; b++) begin
-        unit = SCR_W'(1'b1) << b;
-        next = scr_next(unit, scr_word(unit));
-        mask[b] = next[k];
-      end
-    end
-    return mask;
-  endfunction
-
   // Bit j of the word of an LFSR state (also of the PRBS prediction from a received history) is
   // the XOR of the state bits in lfsr_word_mask(j).
   function automatic logic [SCR_W-1:0] lfsr_word_mask(int j);

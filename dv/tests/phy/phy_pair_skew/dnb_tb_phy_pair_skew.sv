@@ -41,7 +41,9 @@ module dnb_tb_phy_pair_skew #(
   // Budget of chapter "Latency and throughput budget": logical PHY receive, lane words to RDI word
   localparam int RX_LATENCY_CYCLES = 2;
 
-  logic                                                        clk;
+  // Set by its declaration, before any process runs: an assignment at time 0 could make a
+  // falling edge at time 0 that some processes see and others do not.
+  logic                                                        clk = 1'b0;
   logic                                                        rst_n;
   int unsigned                                                 cycle;
   int unsigned                                                 errors;
@@ -235,7 +237,6 @@ module dnb_tb_phy_pair_skew #(
   // ---------------------------------------------------------------------------------------------
 
   initial begin
-    clk = 1'b0;
     scnt = '0;
     afe_tx_strobe = 1'b0;
     forever #1ns clk = !clk;
