@@ -76,6 +76,9 @@ module dnb_adapter_lsm #(
   if (cfg_error(CFG) != 0) begin : g_bad_cfg
     $error("dnb_adapter_lsm: illegal configuration (cfg_error %0d)", cfg_error(CFG));
   end
+  if (!LM_CODES_FIT) begin : g_bad_lm_code
+    $error("dnb_adapter_lsm: a LINKMGMT code does not fit in LM_IDX_W bits");
+  end
 
   // -------------------------------------------------------------------------------------------
   // State
@@ -131,6 +134,7 @@ module dnb_adapter_lsm #(
   logic                         stale_pop;
   logic                         snd;
   logic        [           7:0] snd_code;
+  logic        [  LM_IDX_W-1:0] snd_msg;  // the LM_* code to send, low bits
   logic        [          63:0] snd_data;
   logic                         can_send;
   logic        [FMT_MASK_W-1:0] local_mask;
@@ -321,9 +325,10 @@ module dnb_adapter_lsm #(
   // Phase transitions and their actions
   // -------------------------------------------------------------------------------------------
 
-  // The transition block selects the data of a message it sends (snd_sel) and the context of
-  // an error it reports (kind and message code) with small codes; the wide values are formed once
-  // from them below, so that the many branches steer a few bits instead of 64 and 32.
+  // The transition block selects the code of a message it sends (snd_msg, the low bits of the
+  // LM_* code), its data (snd_sel) and the context of an error it reports (kind and message code)
+  // with small codes; the wide values are formed once from them below, so that the many branches
+  // steer a few bits instead of 8, 64 and 32.
   typedef enum logic [3:0] {
     SD_NONE,
     SD_OFFER,
@@ -344,21 +349,21 @@ module dnb_adapter_lsm #(
     CTX_WIDTH         // the partner's protocol data width
   } ctx_kind_e;
 
-  snd_data_e snd_sel;
+  snd_data_e                     snd_sel;
 
-  // Actions of the cycle (with act_pop, snd, snd_code and snd_sel)
+  // Actions of the cycle (with act_pop, snd, snd_msg and snd_sel)
   logic                          le;  // enter LINKERROR
   logic                          le_send;
   logic                          le_report;
   err_code_e                     le_code;
   logic      [ERR_CONTEXT_W-1:0] le_ctx;
   ctx_kind_e                     le_ctx_kind;
-  logic      [              7:0] le_ctx_msg;
+  logic      [     LM_IDX_W-1:0] le_ctx_msg;
   logic                          perr;  // an error report that does not take the link down
   err_code_e                     perr_code;
   logic      [ERR_CONTEXT_W-1:0] perr_ctx;
   ctx_kind_e                     perr_ctx_kind;
-  logic      [              7:0] perr_ctx_msg;
+  logic      [     LM_IDX_W-1:0] perr_ctx_msg;
   logic                          a_record_req;
   logic                          a_own_rsp;
   logic      [   FMT_MASK_W-1:0] a_own_rsp_fmt;
@@ -419,13 +424,13 @@ module dnb_adapter_lsm #(
   // on a compare of the phase code per assigned signal.
   localparam int NUM_PHASES = int'(PH_LE_FLUSH) + 1;
   logic [NUM_PHASES-1:0] ph;
-  assign ph = NUM_PHASES'(1) << phase_q;
+  assign ph = NUM_PHASES'(1'b1) << phase_q;
 
   always_comb begin : fsm
     phase_d            = phase_q;
     act_pop            = 1'b0;
     snd                = 1'b0;
-    snd_code           = '0;
+    snd_msg            = '0;
     snd_sel            = SD_NONE;
     le                 = 1'b0;
     le_send            = 1'b1;
@@ -472,43 +477,43 @@ module dnb_adapter_lsm #(
           act_pop = 1'b1;
         end
         if ((pl_state_sts == RDI_STS_ACTIVE) && can_send) begin
-          snd      = 1'b1;
-          snd_code = LM_PARAM_REQ;
-          snd_sel  = SD_OFFER;
-          phase_d  = PH_PARAM;
+          snd     = 1'b1;
+          snd_msg = lm_idx(LM_PARAM_REQ);
+          snd_sel = SD_OFFER;
+          phase_d = PH_PARAM;
         end
       end
 
       ph[PH_PARAM]: begin
         if (lsm_expired) begin
-          le        = 1'b1;
-          le_report = 1'b1;
-          le_code   = ERR_PARAM_TIMEOUT;
-          le_ctx_msg = LM_PARAM_REQ;
+          le         = 1'b1;
+          le_report  = 1'b1;
+          le_code    = ERR_PARAM_TIMEOUT;
+          le_ctx_msg = lm_idx(LM_PARAM_REQ);
         end else if (rsp_mismatch) begin
-          le        = 1'b1;
-          le_report = 1'b1;
-          le_code   = ERR_NO_COMMON_FORMAT;
+          le          = 1'b1;
+          le_report   = 1'b1;
+          le_code     = ERR_NO_COMMON_FORMAT;
           le_ctx_kind = CTX_FMT_PARTNER;
         end else if (partner_valid && own_rsp) begin
           if (can_send && !paused) begin
-            snd      = 1'b1;
-            snd_code = LM_ACTIVE_REQ;
-            phase_d  = PH_ACTIVATE;
+            snd     = 1'b1;
+            snd_msg = lm_idx(LM_ACTIVE_REQ);
+            phase_d = PH_ACTIVATE;
           end
         end else if (h_param_req) begin
           if (head_sel == '0) begin
-            act_pop   = 1'b1;
-            le        = 1'b1;
-            le_report = 1'b1;
-            le_code   = ERR_NO_COMMON_FORMAT;
+            act_pop     = 1'b1;
+            le          = 1'b1;
+            le_report   = 1'b1;
+            le_code     = ERR_NO_COMMON_FORMAT;
             le_ctx_kind = CTX_FMT_HEAD;
           end else if (can_send && !paused) begin
-            act_pop                  = 1'b1;
-            a_record_req             = 1'b1;
-            snd                      = 1'b1;
-            snd_code                 = LM_PARAM_RSP;
-            snd_sel                  = SD_OFFER_SEL;
+            act_pop      = 1'b1;
+            a_record_req = 1'b1;
+            snd          = 1'b1;
+            snd_msg      = lm_idx(LM_PARAM_RSP);
+            snd_sel      = SD_OFFER_SEL;
           end
         end else if (h_param_rsp) begin
           act_pop       = 1'b1;
@@ -520,13 +525,13 @@ module dnb_adapter_lsm #(
           a_own_rsp = 1'b1;
         end else if (resend_expired && !own_rsp) begin
           if (!resend_left) begin
-            le        = 1'b1;
-            le_report = 1'b1;
-            le_code   = ERR_PARAM_TIMEOUT;
-            le_ctx_msg = LM_PARAM_REQ;
+            le         = 1'b1;
+            le_report  = 1'b1;
+            le_code    = ERR_PARAM_TIMEOUT;
+            le_ctx_msg = lm_idx(LM_PARAM_REQ);
           end else if (can_send && !paused) begin
             snd      = 1'b1;
-            snd_code = LM_PARAM_REQ;
+            snd_msg  = lm_idx(LM_PARAM_REQ);
             snd_sel  = SD_OFFER;
             a_resend = 1'b1;
           end
@@ -535,10 +540,10 @@ module dnb_adapter_lsm #(
 
       ph[PH_ACTIVATE], ph[PH_L2_ACTIVATE]: begin
         if (lsm_expired) begin
-          le        = 1'b1;
-          le_report = 1'b1;
-          le_code   = (phase_q == PH_ACTIVATE) ? ERR_PARAM_TIMEOUT : ERR_PM_TIMEOUT;
-          le_ctx_msg = LM_ACTIVE_REQ;
+          le         = 1'b1;
+          le_report  = 1'b1;
+          le_code    = (phase_q == PH_ACTIVATE) ? ERR_PARAM_TIMEOUT : ERR_PM_TIMEOUT;
+          le_ctx_msg = lm_idx(LM_ACTIVE_REQ);
         end else if ((phase_q == PH_L2_ACTIVATE) && h_param_req) begin
           // The partner lost its state: link down, then the exchange anew (the REQ waits).
           phase_d = PH_TRAIN;
@@ -548,22 +553,22 @@ module dnb_adapter_lsm #(
           a_pm_exit = (phase_q == PH_L2_ACTIVATE);
           // PX4: the link comes up, and a protocol width mismatch is reported once per link up.
           if ((phase_q == PH_ACTIVATE) && partner_width_differs) begin
-            perr      = 1'b1;
-            perr_code = ERR_WIDTH_MISMATCH;
+            perr          = 1'b1;
+            perr_code     = ERR_WIDTH_MISMATCH;
             perr_ctx_kind = CTX_WIDTH;
           end
         end else if (h_param_req) begin
           if (can_send && !paused) begin
-            act_pop                  = 1'b1;
-            snd                      = 1'b1;
-            snd_code                 = LM_PARAM_RSP;
-            snd_sel                  = SD_OFFER_FMT;
+            act_pop = 1'b1;
+            snd     = 1'b1;
+            snd_msg = lm_idx(LM_PARAM_RSP);
+            snd_sel = SD_OFFER_FMT;
           end
         end else if (h_active_req) begin
           if (can_send && !paused) begin
             act_pop    = 1'b1;
             snd        = 1'b1;
-            snd_code   = LM_ACTIVE_RSP;
+            snd_msg    = lm_idx(LM_ACTIVE_RSP);
             a_peer_act = 1'b1;
           end
         end else if (h_active_rsp) begin
@@ -571,21 +576,21 @@ module dnb_adapter_lsm #(
           a_own_act = 1'b1;
         end else if (h_wake_req) begin
           if (can_send) begin
-            act_pop  = 1'b1;
-            snd      = 1'b1;
-            snd_code = LM_WAKE_RSP;
+            act_pop = 1'b1;
+            snd     = 1'b1;
+            snd_msg = lm_idx(LM_WAKE_RSP);
           end
         end else if (h_wake_rsp) begin
           act_pop = 1'b1;
         end else if (resend_expired && !own_act_q) begin
           if (!resend_left && (phase_q == PH_ACTIVATE)) begin
-            le        = 1'b1;
-            le_report = 1'b1;
-            le_code   = ERR_PARAM_TIMEOUT;
-            le_ctx_msg = LM_ACTIVE_REQ;
+            le         = 1'b1;
+            le_report  = 1'b1;
+            le_code    = ERR_PARAM_TIMEOUT;
+            le_ctx_msg = lm_idx(LM_ACTIVE_REQ);
           end else if (resend_left && can_send && !paused) begin
             snd      = 1'b1;
-            snd_code = LM_ACTIVE_REQ;
+            snd_msg  = lm_idx(LM_ACTIVE_REQ);
             a_resend = 1'b1;
           end
         end
@@ -597,17 +602,17 @@ module dnb_adapter_lsm #(
           a_req_retrain      = retrain_req_val;
           act_pop            = retrain_pop;
           snd                = retrain_snd;
-          snd_code           = LM_RETRAIN_REQ;
+          snd_msg            = lm_idx(LM_RETRAIN_REQ);
           snd_sel            = SD_RETRAIN;
           a_esc_retrain_done = retrain_snd && esc_retrain_q;
           a_sw_retrain_done  = retrain_snd && !esc_retrain_q;
         end else begin
           if ((phase_q == PH_RUN) || (phase_q == PH_PM_DRAIN)) begin
             if ((phase_q == PH_PM_DRAIN) && lsm_expired) begin
-              phase_d   = PH_RUN;
-              perr      = 1'b1;
-              perr_code = ERR_PM_TIMEOUT;
-              perr_ctx_msg = LM_PM_REQ;
+              phase_d      = PH_RUN;
+              perr         = 1'b1;
+              perr_code    = ERR_PM_TIMEOUT;
+              perr_ctx_msg = lm_idx(LM_PM_REQ);
             end else if (h_pm_req) begin
               act_pop        = 1'b1;
               phase_d        = PH_PM_REMOTE;
@@ -616,9 +621,9 @@ module dnb_adapter_lsm #(
             end else if (h_wake_req) begin
               // Both dies woke at once: the partner's request still gets its answer.
               if (can_send) begin
-                act_pop  = 1'b1;
-                snd      = 1'b1;
-                snd_code = LM_WAKE_RSP;
+                act_pop = 1'b1;
+                snd     = 1'b1;
+                snd_msg = lm_idx(LM_WAKE_RSP);
               end
             end else if (h_active_rsp) begin
               act_pop      = 1'b1;
@@ -630,17 +635,17 @@ module dnb_adapter_lsm #(
               end
             end else if (drained && can_send) begin
               // Power-management entry starts only with the retry buffer empty.
-              snd      = 1'b1;
-              snd_code = LM_PM_REQ;
-              snd_sel  = SD_PM_OWN;
-              phase_d  = PH_PM_WAIT;
+              snd     = 1'b1;
+              snd_msg = lm_idx(LM_PM_REQ);
+              snd_sel = SD_PM_OWN;
+              phase_d = PH_PM_WAIT;
             end
           end else if (phase_q == PH_PM_WAIT) begin
             if (lsm_expired) begin
-              phase_d   = PH_RUN;
-              perr      = 1'b1;
-              perr_code = ERR_PM_TIMEOUT;
-              perr_ctx_msg = LM_PM_REQ;
+              phase_d      = PH_RUN;
+              perr         = 1'b1;
+              perr_code    = ERR_PM_TIMEOUT;
+              perr_ctx_msg = lm_idx(LM_PM_REQ);
             end else if (h_pm_ack) begin
               act_pop        = 1'b1;
               phase_d        = PH_PM_ENTER;
@@ -651,26 +656,26 @@ module dnb_adapter_lsm #(
               phase_d = PH_RUN;
             end else if (h_pm_req && drained && can_send) begin
               // Both dies asked at once: answered once drained again; the own ACK follows.
-              act_pop  = 1'b1;
-              snd      = 1'b1;
-              snd_code = LM_PM_ACK;
-              snd_sel  = SD_PM_AGREE;
+              act_pop = 1'b1;
+              snd     = 1'b1;
+              snd_msg = lm_idx(LM_PM_ACK);
+              snd_sel = SD_PM_AGREE;
             end
           end else begin  // PH_PM_REMOTE
             if (lsm_expired) begin
               if (can_send) begin
-                snd       = 1'b1;
-                snd_code  = LM_PM_NAK;
-                phase_d   = PH_RUN;
-                perr      = 1'b1;
-                perr_code = ERR_PM_TIMEOUT;
-                perr_ctx_msg = LM_PM_ACK;
+                snd          = 1'b1;
+                snd_msg      = lm_idx(LM_PM_NAK);
+                phase_d      = PH_RUN;
+                perr         = 1'b1;
+                perr_code    = ERR_PM_TIMEOUT;
+                perr_ctx_msg = lm_idx(LM_PM_ACK);
               end
             end else if (drained && can_send) begin
-              snd      = 1'b1;
-              snd_code = LM_PM_ACK;
-              snd_sel  = SD_PM_STATE;
-              phase_d  = PH_PM_ENTER;
+              snd     = 1'b1;
+              snd_msg = lm_idx(LM_PM_ACK);
+              snd_sel = SD_PM_STATE;
+              phase_d = PH_PM_ENTER;
             end
           end
         end
@@ -686,10 +691,10 @@ module dnb_adapter_lsm #(
         end else if (pl_state_sts == RDI_STS_RETRAIN) begin
           phase_d = PH_RETRAIN;
         end else if (lsm_expired) begin
-          le        = 1'b1;
-          le_report = 1'b1;
-          le_code   = ERR_PM_TIMEOUT;
-          le_ctx_msg = LM_PM_ACK;
+          le         = 1'b1;
+          le_report  = 1'b1;
+          le_code    = ERR_PM_TIMEOUT;
+          le_ctx_msg = lm_idx(LM_PM_ACK);
         end
       end
 
@@ -708,16 +713,16 @@ module dnb_adapter_lsm #(
       ph[PH_L1_IDLE], ph[PH_L2_IDLE]: begin
         if (h_wake_req) begin
           if (can_send) begin
-            act_pop  = 1'b1;
-            snd      = 1'b1;
-            snd_code = LM_WAKE_RSP;
-            a_wake   = 1'b1;
-            phase_d  = (phase_q == PH_L1_IDLE) ? PH_L1_WAKE : PH_L2_WAKE;
+            act_pop = 1'b1;
+            snd     = 1'b1;
+            snd_msg = lm_idx(LM_WAKE_RSP);
+            a_wake  = 1'b1;
+            phase_d = (phase_q == PH_L1_IDLE) ? PH_L1_WAKE : PH_L2_WAKE;
           end
         end else if (fdi_lp_valid || (pm_asked_q && (pm_ctrl == PM_REQ_NONE)) || sw_retrain_q) begin
           if (can_send) begin
             snd               = 1'b1;
-            snd_code          = LM_WAKE_REQ;
+            snd_msg           = lm_idx(LM_WAKE_REQ);
             a_wake            = 1'b1;
             a_wake_sent_val   = 1'b1;
             a_sw_retrain_done = 1'b1;
@@ -728,10 +733,10 @@ module dnb_adapter_lsm #(
 
       ph[PH_L1_WAKE], ph[PH_L2_WAKE]: begin
         if (lsm_expired) begin
-          le        = 1'b1;
-          le_report = 1'b1;
-          le_code   = ERR_PM_TIMEOUT;
-          le_ctx_msg = LM_WAKE_REQ;
+          le         = 1'b1;
+          le_report  = 1'b1;
+          le_code    = ERR_PM_TIMEOUT;
+          le_ctx_msg = lm_idx(LM_WAKE_REQ);
         end else if ((phase_q == PH_L2_WAKE) && h_param_req) begin
           // The partner lost its state: link down, then the exchange anew (the REQ waits).
           phase_d = PH_TRAIN;
@@ -740,31 +745,31 @@ module dnb_adapter_lsm #(
             phase_d   = PH_RUN;
             a_pm_exit = 1'b1;
           end else if (can_send) begin
-            snd      = 1'b1;
-            snd_code = LM_ACTIVE_REQ;
-            phase_d  = PH_L2_ACTIVATE;
+            snd     = 1'b1;
+            snd_msg = lm_idx(LM_ACTIVE_REQ);
+            phase_d = PH_L2_ACTIVATE;
           end
         end else if (h_wake_req) begin
           if (can_send) begin
-            act_pop  = 1'b1;
-            snd      = 1'b1;
-            snd_code = LM_WAKE_RSP;
+            act_pop = 1'b1;
+            snd     = 1'b1;
+            snd_msg = lm_idx(LM_WAKE_RSP);
           end
         end else if (h_wake_rsp) begin
           act_pop    = 1'b1;
           a_wake_rsp = 1'b1;
         end else if (resend_expired && !wake_done && resend_left && can_send) begin
           snd      = 1'b1;
-          snd_code = LM_WAKE_REQ;
+          snd_msg  = lm_idx(LM_WAKE_REQ);
           a_resend = 1'b1;
         end
       end
 
       ph[PH_LINKERROR]: begin
         if (le_send_q && can_send) begin
-          snd      = 1'b1;
-          snd_code = LM_LINKERROR;
-          snd_sel  = SD_LE_REASON;
+          snd     = 1'b1;
+          snd_msg = lm_idx(LM_LINKERROR);
+          snd_sel = SD_LE_REASON;
         end
         if (h_linkerror) begin
           act_pop = 1'b1;
@@ -781,19 +786,22 @@ module dnb_adapter_lsm #(
         end
       end
 
-      default: phase_d = PH_LINKERROR;
     endcase
+    // A phase code outside the encoding (no bit of ph set) leaves for LINKERROR.
+    if (ph == '0) begin
+      phase_d = PH_LINKERROR;
+    end
 
     // The LINKERROR row comes first.
     if (down) begin
-      le        = 1'b1;
-      le_send   = down_send;
-      le_report = down_report;
-      le_code   = down_code;
+      le          = 1'b1;
+      le_send     = down_send;
+      le_report   = down_report;
+      le_code     = down_code;
       le_ctx_kind = CTX_STATE_MSG;
-      le_ctx_msg = '0;
-      act_pop   = down_pop;
-      snd       = 1'b0;
+      le_ctx_msg  = '0;
+      act_pop     = down_pop;
+      snd         = 1'b0;
       if (down_code == ERR_PARTNER_LINKERROR) begin
         le_ctx_kind = CTX_PARTNER_LE;
       end
@@ -805,24 +813,25 @@ module dnb_adapter_lsm #(
     end
   end
 
-  function automatic logic [ERR_CONTEXT_W-1:0] ctx_value(ctx_kind_e kind, logic [7:0] msg);
+  function automatic logic [ERR_CONTEXT_W-1:0] ctx_value(ctx_kind_e kind, logic [LM_IDX_W-1:0] msg);
     case (kind)
       CTX_FMT_PARTNER: return {25'h0, partner_formats, 1'b0, local_mask};
       CTX_FMT_HEAD: return {25'h0, head_param.formats, 1'b0, local_mask};
       CTX_PARTNER_LE: return state_ctx | {8'h0, head_param[LM_REASON_W-1:0], LM_LINKERROR, 8'h0};
       CTX_WIDTH: return ERR_CONTEXT_W'(phy_partner.axi_data_w);
-      CTX_STATE_MSG: return state_ctx | {16'h0, msg, 8'h0};
+      CTX_STATE_MSG: return state_ctx | {16'h0, 8'(msg), 8'h0};
       default: return state_ctx;
     endcase
   endfunction
 
+  assign snd_code = 8'(snd_msg);
   assign le_ctx   = ctx_value(le_ctx_kind, le_ctx_msg);
   assign perr_ctx = ctx_value(perr_ctx_kind, perr_ctx_msg);
 
   always_comb begin
     snd_data = '0;
     case (snd_sel)
-      SD_OFFER: snd_data = offer_data;
+      SD_OFFER:     snd_data = offer_data;
       SD_OFFER_SEL: begin
         snd_data                 = offer_data;
         snd_data[FMT_MASK_W-1:0] = head_sel;
@@ -831,13 +840,13 @@ module dnb_adapter_lsm #(
         snd_data                 = offer_data;
         snd_data[FMT_MASK_W-1:0] = fmt_mask(sel_fmt_q);
       end
-      SD_PM_OWN: snd_data = 64'(pm_own_q);
-      SD_PM_AGREE: snd_data = 64'(pm_agree(pm_own_q, head_pm));
-      SD_PM_STATE: snd_data = 64'(pm_state_q);
-      SD_RETRAIN: snd_data = 64'(retrain_reason);
+      SD_PM_OWN:    snd_data = 64'(pm_own_q);
+      SD_PM_AGREE:  snd_data = 64'(pm_agree(pm_own_q, head_pm));
+      SD_PM_STATE:  snd_data = 64'(pm_state_q);
+      SD_RETRAIN:   snd_data = 64'(retrain_reason);
       SD_LE_REASON: snd_data = 64'(le_reason_q);
-      SD_NONE: snd_data = '0;
-      default: snd_data = '0;
+      SD_NONE:      snd_data = '0;
+      default:      snd_data = '0;
     endcase
   end
 

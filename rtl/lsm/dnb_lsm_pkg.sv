@@ -94,6 +94,24 @@ package dnb_lsm_pkg;
     logic [FMT_MASK_W-1:0] formats;   // [2:0]   REQ: formats offered; RSP: selected, one bit set
   } lm_param_t;
 
+  // The LINKMGMT codes (dnb_phy_pkg LM_*) are 1 to 11: the LSM's transition logic carries their
+  // low LM_IDX_W bits and widens them once for the message header (checked at elaboration).
+  localparam int LM_IDX_W = 4;
+
+  // The upper bits of a code are 0 (LM_CODES_FIT).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LM_IDX_W-1:0] lm_idx(logic [7:0] code);
+    return code[LM_IDX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // 1 when every LM_* code fits in LM_IDX_W bits.
+  localparam logic [7:0] LM_ALL_CODES = dnb_phy_pkg::LM_PARAM_REQ | dnb_phy_pkg::LM_PARAM_RSP |
+      dnb_phy_pkg::LM_ACTIVE_REQ | dnb_phy_pkg::LM_ACTIVE_RSP | dnb_phy_pkg::LM_PM_REQ |
+      dnb_phy_pkg::LM_PM_ACK | dnb_phy_pkg::LM_PM_NAK | dnb_phy_pkg::LM_WAKE_REQ |
+      dnb_phy_pkg::LM_WAKE_RSP | dnb_phy_pkg::LM_RETRAIN_REQ | dnb_phy_pkg::LM_LINKERROR;
+  localparam bit LM_CODES_FIT = (LM_ALL_CODES >> LM_IDX_W) == '0;
+
   // LM_PM_REQ and LM_PM_ACK data: [1:0] power state (pm_req_e encoding).
   localparam int LM_PM_STATE_W = 2;
   // LM_RETRAIN_REQ and LM_LINKERROR data: [7:0] reason (error code of the cause).
