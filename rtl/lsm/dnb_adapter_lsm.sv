@@ -424,7 +424,11 @@ module dnb_adapter_lsm #(
   // on a compare of the phase code per assigned signal.
   localparam int NUM_PHASES = int'(PH_LE_FLUSH) + 1;
   logic [NUM_PHASES-1:0] ph;
-  assign ph = NUM_PHASES'(1'b1) << phase_q;
+  logic                  phase_legal;
+  assign phase_legal = (phase_q <= PH_LE_FLUSH);
+  // A phase code outside the encoding (only from a random state before reset) takes the LINKERROR
+  // branch, so that exactly one branch matches in every state.
+  assign ph = NUM_PHASES'(1'b1) << (phase_legal ? phase_q : PH_LINKERROR);
 
   always_comb begin : fsm
     phase_d            = phase_q;
@@ -732,7 +736,11 @@ module dnb_adapter_lsm #(
       end
 
       ph[PH_L1_WAKE], ph[PH_L2_WAKE]: begin
-        if (lsm_expired) begin
+        // The handshake timer bounds the wake handshake only: once this die's LM_WAKE_REQ is
+        // answered (or it answered the partner's), the PHY's retrain or full training is bounded
+        // by the LTSM's own timers (TRAINERROR reports LINKERROR), and an L2 exit trains longer
+        // than TMR_LSM_TIMEOUT.
+        if (lsm_expired && !wake_done) begin
           le         = 1'b1;
           le_report  = 1'b1;
           le_code    = ERR_PM_TIMEOUT;
@@ -787,8 +795,8 @@ module dnb_adapter_lsm #(
       end
 
     endcase
-    // A phase code outside the encoding (no bit of ph set) leaves for LINKERROR.
-    if (ph == '0) begin
+    // A phase code outside the encoding leaves for LINKERROR.
+    if (!phase_legal) begin
       phase_d = PH_LINKERROR;
     end
 
