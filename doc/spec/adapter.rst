@@ -484,7 +484,11 @@ and expected in the current phase (it is then popped and acted on).
        answered again in WAKE and ACTIVE.RUN, and a duplicate ``LM_WAKE_RSP`` is stale)
      - (stay)
    * - L1.WAKE, L2.WAKE
-     - ``TMR_LSM_TIMEOUT`` expires
+     - ``TMR_LSM_TIMEOUT`` expires while this die's ``LM_WAKE_REQ`` is unanswered. The timer bounds
+       the wake handshake, not the training after it: the retrain of an L1 exit and the full
+       mainband training of an L2 exit are bounded by the LTSM's own timers (TRAINERROR is
+       ``pl_state_sts = LINKERROR``), and an L2 exit trains longer than the test-length
+       ``TMR_LSM_TIMEOUT``.
      - ``ERR_PM_TIMEOUT``
      - LINKERROR
    * - RETRAIN

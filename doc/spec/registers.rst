@@ -434,7 +434,7 @@ Baseband-DFE / RF-control.
      - ``CAP_POOLS0``
      - 7:0, 15:8, 23:16, 31:24
      - ``WREQ_HDR``, ``WREQ_DATA``, ``RREQ_HDR``, ``RSP_HDR``: receive pools advertised
-     - 32, 64, 32, 64 / 8, 32, 8, 8
+     - 32, 128, 32, 64 / 8, 32, 8, 8
      - implemented
    * - ``0x020``
      - ``CAP_POOLS1``
@@ -1601,6 +1601,27 @@ When the access ends, ``BUSY`` falls, ``ERR_CODE`` and (reads) ``MBOX_RDATA`` ar
 ``REMOTE_ERROR``). A completion that arrives after its timeout is discarded by the sideband
 controller. Link down does not abort an access: the sideband is independent of the mainband, and an
 access whose sideband is lost ends by timeout.
+
+How the sideband controller carries an access out (requester and responder of the chapter
+"Sideband controller"):
+
+* The request carries an 8-bit tag, stepped once per request. A completion ends the access only
+  when its tag and its code (read or write completion) match the outstanding request; any other
+  completion, such as one arriving after its access timed out, is popped and discarded.
+* The timer takes ``TMR_REMOTE_TIMEOUT`` (the effective value) when the access starts; a value of 0
+  never expires, and the access then ends only with its completion.
+* ``ERR_CODE`` 1 and 2 are also error reports of the sideband controller to the first-error capture:
+  ``ERR_REMOTE_TIMEOUT`` and ``ERR_REMOTE_ERROR``, context the register address. ``ERR_CODE`` 3 is
+  not an error report.
+* At the partner, a request received while its ``SB_UP`` is 0 is discarded unanswered (the
+  requester's timeout ends it). A refused request (mailbox range, or any ``PSLVERR`` rule) is
+  answered with the error bit and no effect, and reported there as ``ERR_REMOTE_REJECT`` (context:
+  bits 15:0 the address, bit 16 set for a write). A full completion queue holds requests back; none
+  is dropped.
+* Timing in ``lclk`` cycles: the request reaches the sideband transmit queue 2 cycles after the
+  ``MBOX_CMD`` write takes effect; ``BUSY`` falls 1 cycle after the matching completion reaches the
+  head of its receive queue, or ``TMR_REMOTE_TIMEOUT`` + 1 cycles after the start at the latest
+  (timeout), or 1 cycle after the start when refused with ``ERR_CODE`` 3.
 
 Access by the partner
 ---------------------

@@ -349,8 +349,8 @@ transition.
        ``LINK_CMD.RETRAIN`` (``LM_WAKE_REQ`` sent)
      - L1_WAKE, L2_WAKE
    * - L1_WAKE, L2_WAKE
-     - timer (``ERR_PM_TIMEOUT``); L2: ``LM_PARAM_REQ``; ``pl_state_sts`` = ACTIVE and the own
-       wake answered; ``LM_WAKE_REQ`` answered; ``LM_WAKE_RSP``; resend of ``LM_WAKE_REQ``
+     - timer while the own ``LM_WAKE_REQ`` is unanswered (``ERR_PM_TIMEOUT``); L2:
+       ``LM_PARAM_REQ``; ``pl_state_sts`` = ACTIVE and the own wake answered; ``LM_WAKE_REQ`` answered; ``LM_WAKE_RSP``; resend of ``LM_WAKE_REQ``
      - LINKERROR; TRAIN; L1: RUN (PM exit event), L2: L2_ACTIVATE with ``LM_ACTIVE_REQ`` sent
    * - LINKERROR
      - ``TMR_LSM_TIMEOUT`` and ``pl_state_sts`` RESET or LINKERROR (``LM_LINKERROR`` still to send
@@ -477,7 +477,46 @@ Timing for 500 MHz
   and a granule shifter into the cut register; the CRC-16 check is two stages; the decision at
   the check output is a few compares that set the registered cut pointer.
 
-No synthesis or timing result for this unit is claimed here.
+No timing result for this unit is claimed here.
+
+Area of the LSM
+~~~~~~~~~~~~~~~
+
+The synthesis review's word-level figure for the LSM, some 23,000 multiplexer bits and 6,600
+compare bits, is the netlist right after Yosys ``proc``, before any optimization. Measured here with
+Yosys 0.69 (``read_slang``) on ``dnb_adapter_lsm`` alone, RF-control configuration, inside a
+wrapper module that brings its interfaces out as ports (so nothing is folded from the rest of the
+design), for the LSM as it was before the rework and as it is now:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Before: mux bits, compare bits
+     - Now: mux bits, compare bits
+   * - after ``proc``
+     - 24,895, 7,499
+     - 8,090, 1,419
+   * - after ``proc; opt -full; wreduce``
+     - 941, 525
+     - 789, 563
+   * - generic cells after ``synth`` (whole LSM with timers, parameter record, sideband client)
+     - 1,584 cells
+     - 1,577 cells
+
+Why the count after ``proc`` is so large: the transition block is one process that assigns some
+forty action signals, and ``proc`` gives every ``if`` of it a multiplexer for every signal any of
+its branches assigns, so the wide values assigned inside the branches (64-bit message data, two
+32-bit error contexts, the 8-bit message code) were multiplied by the nesting depth, and the phase
+case compared the phase code once per branch and signal. The rework: the phase is decoded once into
+a one-hot vector for a parallel ``unique case``; the branches select the message data, the error
+context and the message code by small codes (4, 3 and 4 bits), widened once after the block. No
+feature changed: the reworked LSM was proved equivalent to the one before with Yosys
+(``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq 5``: 2,329 of 2,329 equivalence points
+proven; the same check reports unproven points for a one-line change of a sent message code). The
+optimizer removed almost all of those multiplexers anyway, so the mapped size hardly changes: the
+LSM is about 1,600 generic cells, well under one percent of the RF-control total, and the cells of
+that total are elsewhere.
 
 Parameters and elaboration checks
 ---------------------------------
@@ -491,23 +530,11 @@ configurations pass.
 Not built in this release
 -------------------------
 
-* ``ERR_WIDTH_MISMATCH``: the LSM sets ``width_mismatch`` at link up but reports no error; the
-  chapter "Error table" gives this report to the LSM (see "Differences from the specification").
-* The LSM has no bound checker and no unit test of its own.
+* The LSM has no unit test of its own; it runs in every top-level test.
 
 Differences from the specification
 ----------------------------------
 
-* Implied responses: in RESET.PARAM an ``LM_ACTIVE_REQ`` waiting at the head, with the partner's
-  request recorded, stands for the own ``LM_PARAM_RSP``; in RESET.ACTIVATE a good mainband word
-  (``pl_valid`` without ``pl_frame_err``) stands for the own ``LM_ACTIVE_RSP``, and the late real
-  one is then popped in ACTIVE without a stale count. The transition table of the chapter
-  "Die-to-die adapter" requires the responses themselves.
-* ``LM_WAKE_REQ`` is resent on the resend timer in L1.WAKE and L2.WAKE; the table names no resend
-  there.
-* On ``LM_PARAM_REQ`` in L2.WAKE the LSM goes to RESET.TRAIN (link down, epoch incremented, retry
-  state cleared) without sending ``LM_LINKERROR`` or requesting RDI LINKERROR; the table says
-  "link down as in the LINKERROR row".
 * F68 transmit pause: TG2 puts the PDS at the first flit position without a flit; the store waits
   ``PAUSE_CYCLES`` starved cycles first, and ``lp_valid`` is low in those cycles although the
   position is not a multiple of G. With equal RDI widths on both dies every word is a block and
@@ -517,8 +544,6 @@ Differences from the specification
   block; those bytes enter the partner's byte stream but not this store's position count, so the
   later flits and the PDS fill are misplaced against the partner's multiples of G. Found by
   reading the code; not reproduced in simulation.
-* A timer value of 0 expires at once (``count >= 0``); the chapter "Register map" says 0 means
-  "never expires" for a timeout.
 * ``TMR_LSM_TIMEOUT`` runs in every phase; only the phases listed above act on its expiry.
 
 Verification

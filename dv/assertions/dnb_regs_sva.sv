@@ -11,6 +11,8 @@
 //   the W1C and W1S rules (a set wins over a clear in the same cycle, no bit changes otherwise);
 //   FERR_STATUS VALID and MORE and MBOX_STATUS DONE follow theirs; the interrupt level is the OR of
 //   IRQ_PENDING one cycle before; the mailbox pulses and request obey the BUSY rule.
+// Coverage (lclk): the outcome of every mailbox access (read or write x ERR_CODE) and every
+//   interrupt cause that fires (one bin per IRQ_STATUS bit).
 // Attached with the bind at the end of this file.
 module dnb_regs_sva (
     // pclk
@@ -53,10 +55,14 @@ module dnb_regs_sva (
     input dnb_reg_pkg::mbox_req_t                               mbox_req,
     input logic                                                 mbox_done,
     input logic                                                 mbox_done_event,
+    input dnb_reg_pkg::mbox_rsp_t                               mbox_rsp,
     input dnb_regs_pkg::word_t                                  mbox_status
 );
 
   import dnb_regs_pkg::*;
+  // The simulator (Verilator 5.052) loses the std package (semaphore, mailbox) when a
+  // covergroup is elaborated before any use of it; this import makes std known first.
+  import std::semaphore;
 
   localparam int NI = dnb_reg_pkg::NUM_IRQ;
   localparam int REMOTE = int'(HOST_REMOTE);
@@ -339,6 +345,50 @@ module dnb_regs_sva (
   assert property (
       @(posedge clk) disable iff (!l_armed || !rst_n) mbox_done_event == (mbox_done && mbox_busy));
 
+  // ---------------------------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------------------------
+
+  logic                      cov_write;
+  dnb_reg_pkg::mbox_status_e cov_outcome;
+  int                        cov_cause;
+
+  covergroup cg_mbox;
+    option.per_instance = 1;
+    cp_dir: coverpoint cov_write {bins read = {1'b0}; bins write = {1'b1};}
+    cp_outcome: coverpoint cov_outcome {
+      bins ok = {dnb_reg_pkg::MBOX_OK};
+      bins timeout = {dnb_reg_pkg::MBOX_TIMEOUT};
+      bins remote_error = {dnb_reg_pkg::MBOX_REMOTE_ERROR};
+      bins no_sideband = {dnb_reg_pkg::MBOX_NO_SIDEBAND};
+    }
+    x_dir_outcome: cross cp_dir, cp_outcome;
+  endgroup
+
+  covergroup cg_irq;
+    option.per_instance = 1;
+    cp_cause: coverpoint cov_cause {bins cause[] = {[0 : NI - 1]};}
+  endgroup
+
+  cg_mbox u_cg_mbox = new();
+  cg_irq  u_cg_irq = new();
+
+  always @(posedge clk) begin
+    if (l_armed && rst_n === 1'b1) begin
+      if (mbox_done_event === 1'b1) begin
+        cov_write   = mbox_req.write;
+        cov_outcome = mbox_rsp.status;
+        u_cg_mbox.sample();
+      end
+      for (int i = 0; i < NI; i++) begin
+        if (irq_cause[i] === 1'b1) begin
+          cov_cause = i;
+          u_cg_irq.sample();
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind dnb_regs dnb_regs_sva u_dnb_regs_sva (
@@ -380,5 +430,6 @@ bind dnb_regs dnb_regs_sva u_dnb_regs_sva (
     .mbox_req       (mbox_req),
     .mbox_done      (mbox_done),
     .mbox_done_event(mbox_done_event),
+    .mbox_rsp       (mbox_rsp),
     .mbox_status    (rd_mbox_status)
 );

@@ -29,6 +29,9 @@ class dnb_pm_unacked_test extends dnb_regs_top_test_base;
     set_pm_req(DIE_A, PM_L1);
     wait_masters_idle(longint'(num_writes) * 400 + 20_000);
     wait_both_lsm(LSM_L1, 60_000, "entry after the drain");
+    // A credit return held back by the drain may wake the link once; it enters L1 again after
+    // the idle time.
+    wait_both_pm(PM_L1, 60_000, "in L1 after the drain");
     foreach (die[d]) begin
       expect_irq(d, IRQ_PM_ENTRY, 1'b1, "PM_ENTRY");
       expect_power(d, MB_STANDBY, "in L1");

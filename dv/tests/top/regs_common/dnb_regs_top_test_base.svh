@@ -196,6 +196,34 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
                    die[DIE_A].cycles()), 0);
   endtask
 
+  // Poll both dies until LINK_STATUS shows the power state pm (PM_L1 or PM_L2) in the LSM and
+  // the LTSM, with the link up: the LSM reports L1 or L2 also while it wakes (L1.WAKE, L2.WAKE),
+  // the LTSM only while the mainband is in the power state. Fails after max_cycles.
+  task wait_both_pm(int pm, longint max_cycles, string what);
+    longint deadline;
+    int lsm;
+    int ltsm;
+    bit up;
+    deadline = die[DIE_A].cycles() + max_cycles;
+    foreach (die[d]) begin
+      forever begin
+        read_lsm(d, lsm, ltsm, up);
+        if (up && lsm == ((pm == PM_L2) ? LSM_L2 : LSM_L1) &&
+            ltsm == ((pm == PM_L2) ? LTSM_L2 : LTSM_L1)) begin
+          break;
+        end
+        if (die[DIE_A].cycles() > deadline) begin
+          dump_status(die[d]);
+          fail($sformatf("die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d after %0d cycles",
+                         die[d].name, what, up, lsm, ltsm, max_cycles));
+        end
+        die[DIE_A].wait_lclk(20);
+      end
+    end
+    info($sformatf("%s: both dies in the power state at cycle %0d", what, die[DIE_A].cycles()),
+         0);
+  endtask
+
   task wait_both_lsm(int lsm, longint max_cycles, string what);
     wait_lsm(DIE_A, lsm, max_cycles, what);
     wait_lsm(DIE_B, lsm, max_cycles, what);
@@ -206,6 +234,7 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
     reg_data_t s;
     die[d].apb.read(REG_IRQ_STATUS, s);
     if (s[b] !== exp) begin
+      foreach (die[x]) dump_status(die[x]);
       fail($sformatf("die %s: IRQ_STATUS bit %0d (%s) = %0b, expected %0b", die[d].name, b, what,
                      s[b], exp));
     end

@@ -14,10 +14,13 @@
 //   - dnb_remote_write and dnb_remote_read of the partner's SCRATCH from both dies (DNB_OK, the
 //     data written); dnb_remote_read of an unmapped address returns DNB_EREMOTE, and the next
 //     dnb_irq_service reports REMOTE_DONE, REMOTE_ERROR and FIRST_ERROR with the captured
-//     error ERR_REMOTE_ERROR from the sideband controller, after which irq is low.
+//     error ERR_REMOTE_ERROR from the sideband controller, after which irq is low; the
+//     partner's own dnb_irq_service finds FIRST_ERROR with ERR_REMOTE_REJECT (it refused the
+//     access) and its irq falls.
 class dnb_regs_sw_test extends dnb_regs_top_test_base;
 
   localparam int ERR_REMOTE_ERROR = 'h55;
+  localparam int ERR_REMOTE_REJECT = 'h56;
   localparam int ERR_SRC_SIDEBAND = 2;
 
   function new();
@@ -144,6 +147,18 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       expect_result(d, 5, ERR_REMOTE_ERROR, "first error code");
       expect_result(d, 6, ERR_SRC_SIDEBAND, "first error source");
       wait_irq(d, 1'b0, "after the interrupt service");
+      // The partner refused the access: its sideband controller reported ERR_REMOTE_REJECT,
+      // which its own interrupt service finds (and re-arms the capture for its own access).
+      wait_irq(o, 1'b1, "remote access refused");
+      sw[o].call(dnb_sw_host::SW_IRQ_SERVICE);
+      if ((sw[o].result(2) & (1 << IRQ_FIRST_ERROR)) == 0) begin
+        fail($sformatf("die %s: dnb_irq_service found 0x%03h, without FIRST_ERROR", die[o].name,
+                       sw[o].result(2)));
+      end
+      expect_result(o, 3, 1, "first error valid at the refusing die");
+      expect_result(o, 5, ERR_REMOTE_REJECT, "first error code at the refusing die");
+      expect_result(o, 6, ERR_SRC_SIDEBAND, "first error source at the refusing die");
+      wait_irq(o, 1'b0, "after the refusing die's interrupt service");
     end
     traffic(20, 20);
   endtask

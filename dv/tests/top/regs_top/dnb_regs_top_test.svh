@@ -1,10 +1,12 @@
 // regs_top: the registers of two RF-control dies at the top level, expected values from chapter
 // "Register map" and from what the test and the channel model did:
-//   1. capabilities of both dies against the RF-control column of the capability table; the
-//      partner's offer (PARTNER_CAP_PHY) equals the partner's CAP_PHY (no LINK_CFG limits);
+//   1. capabilities of both dies (VERSION to CAP_BEATS) against the RF-control column of the
+//      capability table; the partner's offer (PARTNER_CAP_PHY) equals the partner's CAP_PHY (no
+//      LINK_CFG limits);
 //   2. per-flit counters against the traffic: writes from die A with directed word errors
 //      injected by the channel toward die B. With the link quiet: flits sent by A = flits
-//      received by B + CRC errors at B, flits sent by B = flits received by A (clean direction,
+//      received by B + CRC errors at B + the flits B's resynchronisation skipped (at most 9 per
+//      error: TG4 and TG2), flits sent by B = flits received by A (clean direction,
 //      no CRC error at A); naks sent by B = naks received by A; at least one CRC error, at most
 //      two per corrupted word (a word holds parts of at most two 68-byte flits); a replay at A;
 //      B received at least the flits the traffic's message units fill;
@@ -25,6 +27,10 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
   localparam int WORD_ERRORS = 4;
   localparam int UNIT_BYTES = 8;
   localparam int F68_PAYLOAD_UNITS = 8;
+  localparam int RESYNC_UNCOUNTED = 9;
+  localparam reg_addr_t R_CAP_POOLS0 = 16'h001C;
+  localparam reg_addr_t R_CAP_POOLS1 = 16'h0020;
+  localparam reg_addr_t R_CAP_BEATS = 16'h0024;
 
   virtual function string name();
     return "regs_top";
@@ -56,7 +62,12 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     expect_reg(d, R_CAP_PROTOCOL, 32'd256 | (32'd64 << 16) | (32'd8 << 24), "CAP_PROTOCOL");
     expect_reg(d, R_CAP_USER, 32'd16 | (32'd8 << 8) | (32'd8 << 16) | (32'd32 << 24), "CAP_USER");
     expect_reg(d, R_CAP_TAGS, 32'd8 | (32'd8 << 16), "CAP_TAGS");
-    expect_reg(d, R_CAP_BUFFERS, 32'd16 | (32'd8 << 8) | (32'd8 << 16), "CAP_BUFFERS");
+    expect_reg(d, R_CAP_BUFFERS, 32'd16 | (32'd8 << 8) | (32'd8 << 16) | (32'd8 << 24),
+               "CAP_BUFFERS");
+    expect_reg(d, R_CAP_POOLS0, 32'd8 | (32'd32 << 8) | (32'd8 << 16) | (32'd8 << 24),
+               "CAP_POOLS0");
+    expect_reg(d, R_CAP_POOLS1, 32'd32 | (32'd32 << 8), "CAP_POOLS1");
+    expect_reg(d, R_CAP_BEATS, 32'd64 | (32'd64 << 16), "CAP_BEATS");
   endtask
 
   task read_counters(int d, output longint c[NUM_COUNTERS]);
@@ -67,6 +78,7 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     longint ca[NUM_COUNTERS];
     longint cb[NUM_COUNTERS];
     longint units;
+    longint lost;
     int words0;
     int injected;
     reg_data_t v;
@@ -108,8 +120,16 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     info($sformatf("%0d word errors injected toward B, %0d message units sent by A", injected,
                    units), 0);
     if (injected != WORD_ERRORS) fail($sformatf("%0d word errors applied", injected));
-    if (ca[CNT_FLIT_TX] != cb[CNT_FLIT_RX] + cb[CNT_CRC_ERR]) begin
-      fail("flits sent by A differ from flits received by B plus B's CRC errors");
+    // After an F68 flit error the receiver resynchronises (TG4): it discards bytes up to the
+    // next multiple of G (32 bytes between two RF-control dies) until a candidate flit checks,
+    // and counts none of the flits in them. A flit starts at a multiple of 32 bytes once every
+    // 8 flits (68 = 2 * 32 + 4), and the replay begins with a PDS (TG2): at most
+    // RESYNC_UNCOUNTED flits per error go uncounted.
+    lost = ca[CNT_FLIT_TX] - cb[CNT_FLIT_RX] - cb[CNT_CRC_ERR];
+    info($sformatf("%0d flits sent by A counted neither received nor in error by B", lost), 0);
+    if (lost < 0 || lost > RESYNC_UNCOUNTED * cb[CNT_CRC_ERR]) begin
+      fail($sformatf("flits sent by A (%0d) against B's received (%0d) and CRC errors (%0d)",
+                     ca[CNT_FLIT_TX], cb[CNT_FLIT_RX], cb[CNT_CRC_ERR]));
     end
     if (cb[CNT_FLIT_TX] != ca[CNT_FLIT_RX] || ca[CNT_CRC_ERR] != 0) begin
       fail("flits sent by B differ from flits received by A, or A counted CRC errors");

@@ -2,6 +2,8 @@
 // "Register map", "Remote register access mailbox" and "Access by the partner"). Expected values
 // come from that chapter: the data written, VERSION, the partner's own APB view of the same
 // register, the error rules. Sequence:
+//   0. right after reset, before LINK_STATUS.SB_UP: a read and a write end at once with ERR_CODE 3
+//      (no sideband);
 //   1. during training: once LINK_STATUS.SB_UP is 1, die A writes and reads back the partner's
 //      SCRATCH until its link is up (interleaved with training messages); at least one access
 //      must complete, each with ERR_CODE 0 and the data written;
@@ -17,7 +19,7 @@
 //      earlier than TMR_REMOTE_TIMEOUT (test value 5,000 cycles); with the partner's answers cut
 //      the write still executes there; afterwards accesses work again;
 //   6. the partner in reset: an access started just before die B's resets are asserted ends by
-//      timeout (ERR_CODE 1).
+//      timeout (ERR_CODE 1); the first-error capture may hold the link loss first (MORE then set).
 class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
 
   localparam int REMOTE_TIMEOUT_TEST = 5000;  // TMR_REMOTE_TIMEOUT test value
@@ -52,6 +54,14 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
       super.bring_up();
       begin
         reg_data_t s;
+        // No access before the die's resets have been asserted and released.
+        die[DIE_A].wait_reset_done();
+        // Before the sideband is up (its initialization takes over a thousand cycles after
+        // LINK_EN) an access is refused at once with ERR_CODE 3.
+        die[DIE_A].apb.read(REG_LINK_STATUS, s);
+        if (s[LINK_STATUS_SB_UP]) fail("sideband up right after reset");
+        expect_remote(DIE_A, 1'b0, REG_SCRATCH, '0, MBOX_NO_SIDEBAND);
+        expect_remote(DIE_A, 1'b1, REG_SCRATCH, 32'h0BAD_5B00, MBOX_NO_SIDEBAND);
         do begin
           die[DIE_A].apb.read(REG_LINK_STATUS, s);
           if (!s[LINK_STATUS_SB_UP]) die[DIE_A].wait_lclk(50);
@@ -90,11 +100,14 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     end
   endtask
 
-  // A remote access whose message or answer is lost ends by timeout.
-  task timeout_access(int d, bit write, reg_addr_t addr, reg_data_t v);
+  // A remote access whose message or answer is lost ends by timeout. The first-error capture
+  // (re-armed before the access) holds ERR_REMOTE_TIMEOUT; with other_first, another error may
+  // come first (the partner's reset takes the link down), and the timeout then sets MORE.
+  task timeout_access(int d, bit write, reg_addr_t addr, reg_data_t v, bit other_first = 1'b0);
     int err_code;
     reg_data_t rdata;
     reg_data_t f;
+    reg_data_t st;
     longint t0;
     die[d].apb.write(REG_FERR_STATUS, 32'h3);
     t0 = die[DIE_A].cycles();
@@ -108,8 +121,10 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
                      die[DIE_A].cycles() - t0));
     end
     die[d].apb.read(REG_FERR_CODE, f);
-    if (f[7:0] != ERR_REMOTE_TIMEOUT[7:0]) begin
-      fail($sformatf("die %s: FERR_CODE 0x%08h after a remote timeout", die[d].name, f));
+    die[d].apb.read(REG_FERR_STATUS, st);
+    if (!st[0] || (f[7:0] != ERR_REMOTE_TIMEOUT[7:0] && !(other_first && st[1]))) begin
+      fail($sformatf("die %s: FERR_STATUS 0x%0h, FERR_CODE 0x%08h after a remote timeout",
+                     die[d].name, st, f));
     end
     info($sformatf("die %s: timeout after %0d cycles", die[d].name, die[DIE_A].cycles() - t0), 0);
   endtask
@@ -174,7 +189,7 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     // 6: the partner in reset while an access is in flight
     model.set_link_view(dnb_ref_model::LINK_NOT_USABLE);
     fork
-      timeout_access(DIE_A, 1'b0, REG_SCRATCH, '0);
+      timeout_access(DIE_A, 1'b0, REG_SCRATCH, '0, 1'b1);
       begin
         die[DIE_A].wait_lclk(20);
         fork
