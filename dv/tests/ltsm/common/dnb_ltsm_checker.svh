@@ -57,6 +57,7 @@ class dnb_ltsm_checker;
   // Tracking
   bit prev_relock;
   rate_e prev_rate;
+  bit rate_seen;  // prev_rate holds a sampled value (not before the first sample after rst_n)
   longint lock_since;
   longint rxclk_since;
   bit cal_locked_at_entry;
@@ -84,6 +85,7 @@ class dnb_ltsm_checker;
     flushed = 0;
     head_wait = 0;
     prev_relock = 0;
+    rate_seen = 0;
     lock_since = 0;
     rxclk_since = 0;
     active_t = -1;
@@ -596,7 +598,12 @@ class dnb_ltsm_checker;
     end
     // afe_rate changes only with a relock request, in every state (RESET keeps the rate the PLL
     // runs at; MBINIT.CAL relocks to 2 GT/s when needed).
-    if (!first && o.afe_rate != prev_rate) begin
+    // rst_n sets RATE_GT2 (section RESET); this is checked on the first sample after reset.
+    if (!rate_seen) begin
+      void'(dnb_ltsm_log::check(o.afe_rate == RATE_GT2,
+                                $sformatf("afe_rate %0d after rst_n", o.afe_rate)));
+    end
+    if (rate_seen && o.afe_rate != prev_rate) begin
       void'(dnb_ltsm_log::check(
           o.afe_pll_relock_req || prev_relock,
           $sformatf(
@@ -605,6 +612,7 @@ class dnb_ltsm_checker;
     end
     prev_relock = o.afe_pll_relock_req;
     prev_rate   = o.afe_rate;
+    rate_seen   = 1;
     // Compares
     if (o.cmp_start) begin
       cmp_rec_t c;
