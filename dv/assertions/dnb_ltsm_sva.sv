@@ -17,6 +17,7 @@
 // once per stay in ACTIVE (when the adapter has chosen the flit format) the rate x width x
 // format, lanes replaced by spares, a width below
 // the base width, a rate below the negotiated target (speed degrade) and reversed wiring.
+// +LTSM_TRACE prints state changes and the TRAIN messages sent and acted on.
 module dnb_ltsm_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
@@ -260,6 +261,30 @@ module dnb_ltsm_sva #(
         afe_rx_eq_preset,
         state
     );
+
+  // ---------------------------------------------------------------------------------------------
+  // Trace (plusarg +LTSM_TRACE): state changes, TRAIN messages sent, acted on and notifies taken,
+  // with the code fields of chapter "Sideband controller" (state [11:7], kind [6:4], attempt
+  // [19:12]) and the payload bits [31:24].
+  // ---------------------------------------------------------------------------------------------
+  bit trace_on;
+  initial trace_on = $test$plusargs("LTSM_TRACE");
+
+  always @(posedge clk) begin
+    if (trace_on && rst_n) begin
+      if (!first_q && state != state_q) begin
+        $display("[%0t] %m: state %0d -> %0d attempt %0d", $time, state_q, state, attempt);
+      end
+      if (tx_valid && tx_ready) begin
+        $display("[%0t] %m: sent state %0d kind %0d attempt %0d bits[31:24] 0x%02h", $time,
+                 tx_msg.hdr[11:7], tx_msg.hdr[6:4], tx_msg.hdr[19:12], tx_msg.hdr[31:24]);
+      end
+      if (act || notify) begin
+        $display("[%0t] %m: %s state %0d kind %0d attempt %0d bits[31:24] 0x%02h", $time,
+                 notify ? "notify" : "acted on", rx_state, rx_kind, rx_attempt, rx_hdr[31:24]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Coverage

@@ -77,6 +77,11 @@ interface dnb_tb_afe_if (
   // this direction gets at least rate_err_ppm[r] random errors per million words (a channel that
   // is good at low rates only).
   int rate_err_ppm[4] = '{default: 0};
+  // Rate-dependent errors of single lanes: while the transmit PLL runs at fast_err_rate or above,
+  // receive lane x gets at least fast_err_ppm[x] random errors per million words (a lane that
+  // fails only at speed).
+  int fast_err_ppm[MAX_LANES] = '{default: 0};
+  int fast_err_rate = 1;
 
   // ---------------------------------------------------------------------------------------------
   // Transmit PLL of the transmitting die

@@ -4,14 +4,15 @@
 // Per transmit strobe (afe_tx_strobe) the words are taken; a lane whose driver is disabled
 // (afe_tx_lane_en 0, or its module not powered on) sends 0. Wiring (per module reversal, then
 // crossed pairs) gives each receive lane its source; then, per receive lane: random bit errors
-// (err_ppm, rate_err_ppm at the transmit PLL's rate, eq_bad_ppm while an equalization preset is
-// wrong for the rate), directed bit errors, bit-level skew (the lane's bit stream delayed by
-// skew_ui bits, through a 64-word history), stuck-at. The result enters a delay line of
-// latency_cycles link-clock cycles (plus module_delay_cycles per module) and is presented in the receiving die's link clock with
-// the strobe afe_rx_strobe[m], while the forwarded clock of module m is locked. afe_rx_clk_lock[m]
+// (err_ppm, rate_err_ppm at the transmit PLL's rate, fast_err_ppm per lane at fast_err_rate and
+// above, eq_bad_ppm while an equalization preset is wrong for the rate), directed bit errors,
+// bit-level skew (the lane's bit stream delayed by skew_ui bits, through a 64-word history),
+// stuck-at. The result enters a delay line of latency_cycles link-clock cycles (plus
+// module_delay_cycles per module) and is presented in the receiving die's link clock with the
+// strobe afe_rx_strobe[m], while the forwarded clock of module m is locked. afe_rx_clk_lock[m]
 // rises fwd_lock_cycles after the forwarded clock arrives (transmit PLL locked and the module
-// powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations
-// connect lane a of module m to lane a of module m where both exist.
+// powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations connect
+// lane a of module m to lane a of module m where both exist.
 // Both dies' link clocks must have equal periods and different phases (the delay line is written
 // in the transmit clock and read in the receive clock). Knobs: dnb_tb_afe_if.
 module dnb_afe_lane_channel #(
@@ -194,6 +195,9 @@ module dnb_afe_lane_channel #(
         ppm = knobs.err_ppm[x];
         if (x < RX_NL && knobs.rate_err_ppm[knobs.pll_rate] > ppm) begin
           ppm = knobs.rate_err_ppm[knobs.pll_rate];
+        end
+        if (int'(knobs.pll_rate) >= knobs.fast_err_rate && knobs.fast_err_ppm[x] > ppm) begin
+          ppm = knobs.fast_err_ppm[x];
         end
         if (module_eq_bad[lane_module(x)] && knobs.eq_bad_ppm > ppm) ppm = knobs.eq_bad_ppm;
         if (ppm != 0 && ($urandom % 1000000) < ppm) begin

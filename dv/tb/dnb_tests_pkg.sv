@@ -76,6 +76,11 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_mixed/dnb_train_mixed_test.svh"
   `include "dv/tests/top/train_sb_stale_rfctl/dnb_train_sb_stale_rfctl_test.svh"
   `include "dv/tests/top/train_cmd_retrain_rfctl/dnb_train_cmd_retrain_rfctl_test.svh"
+  `include "dv/tests/top/train_half_degrade_rfctl/dnb_train_half_degrade_rfctl_test.svh"
+  `include "dv/tests/top/train_half_repair_rfctl/dnb_train_half_repair_rfctl_test.svh"
+  `include "dv/tests/top/train_mixed_repair/dnb_train_mixed_repair_test.svh"
+  `include "dv/tests/top/train_mixed_degrade/dnb_train_mixed_degrade_test.svh"
+  `include "dv/tests/top/train_retrain_repair_bbdfe/dnb_train_retrain_repair_bbdfe_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -326,6 +331,26 @@ package dnb_tests_pkg;
         dnb_train_cmd_retrain_rfctl_test t = new();
         test = t;
       end
+      "train_half_degrade_rfctl": begin
+        dnb_train_half_degrade_rfctl_test t = new();
+        test = t;
+      end
+      "train_half_repair_rfctl": begin
+        dnb_train_half_repair_rfctl_test t = new();
+        test = t;
+      end
+      "train_mixed_repair": begin
+        dnb_train_mixed_repair_test t = new();
+        test = t;
+      end
+      "train_mixed_degrade": begin
+        dnb_train_mixed_degrade_test t = new();
+        test = t;
+      end
+      "train_retrain_repair_bbdfe": begin
+        dnb_train_retrain_repair_bbdfe_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -348,7 +373,9 @@ package dnb_tests_pkg;
       " train_pll_fail_rfctl train_pll_timeout_rfctl train_speed_degrade_rfctl",
       " train_speed_degrade_bbdfe train_repair_bbdfe train_repair_half_bbdfe",
       " train_reversal_bbdfe train_eq_presets_rfctl train_sb_delay_rfctl",
-      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl"
+      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl",
+      " train_half_degrade_rfctl train_half_repair_rfctl train_mixed_repair",
+      " train_mixed_degrade train_retrain_repair_bbdfe"
     };
   endfunction
 
