@@ -344,6 +344,34 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
      - Baseband-DFE die A against RF-control die B (``dv/tb/tb_mixed.f``, ``DNB_TB_MIXED``)
      - 4 GT/s, one module, die A quarter width (16 lanes), die B full width, F68,
        WIDTH_MISMATCH 1 on both dies, every write answered SLVERR (reference model)
+   * - ``train_half_degrade_rfctl``
+     - three stuck lanes in the low half toward B, and three lanes of the high half with 30 %
+       errors at 4 GT/s only
+     - WIDTH in REPAIRMB; in DATATRAIN at 4 GT/s SPEED (no width below half in a pair of equal
+       configurations): link at 2 GT/s, half width, nothing repaired, two relocks per die; traffic
+   * - ``train_half_repair_rfctl``
+     - three stuck lanes in the low half toward B, lane 12 with 30 % errors at 4 GT/s only
+     - half width, then REPAIR in DATATRAIN: MBTRAIN.REPAIR puts lane 12 on a spare of the upper
+       half; 4 GT/s, LANE_REPAIR 1 on B; traffic
+   * - ``train_mixed_repair``
+     - mixed pair; lane 5 toward A stuck at 0, lane 10 toward B stuck at 1
+     - as ``train_mixed``, each die repairs its lane with a spare (die A at quarter width)
+   * - ``train_mixed_degrade``
+     - mixed pair; lanes 2, 7 and 11 toward A with 30 % errors at 4 GT/s only
+     - SPEED (no width below the quarter-width base of die A): 2 GT/s, widths as
+       ``train_mixed``, nothing repaired, two relocks per die
+   * - ``train_retrain_repair_bbdfe``
+     - as ``train_retrain_repair_rfctl`` on a Baseband-DFE pair (module 0 lane 6 toward B)
+     - back to ACTIVE at 8 GT/s, full width, lane 6 on a spare; nothing lost or duplicated;
+       ``LATENCY retrain_repair cycles=N target=4000``, fails when missed
+   * - ``train_sb_stale_rfctl``
+     - as ``train_sb_delay_rfctl``, and lane 9 toward A sticks at 0 in ACTIVE under traffic
+     - RETRAIN and MBTRAIN.REPAIR with the delayed sideband; CNT_SB_STALE of A grows across the
+       retrain; back to ACTIVE with lane 9 on a spare; nothing lost or duplicated
+   * - ``train_cmd_retrain_rfctl``
+     - LINK_CMD.RETRAIN written on B under traffic
+     - one retrain (CNT_RETRAIN 1 on both dies), same rate, width and map; nothing lost or
+       duplicated
 
 Every top-level test also runs the bound LTSM checker ``dnb_ltsm_sva`` (legal states and
 transitions of the chapter, messages acted on only in their state and attempt, the TRAIN

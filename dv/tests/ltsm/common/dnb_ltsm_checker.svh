@@ -303,6 +303,10 @@ class dnb_ltsm_checker;
               now - st_since,
               CAL_WAIT_CYCLES)
       ));
+      // MBINIT.CAL runs at 2 GT/s: a die that kept another rate through RESET has relocked by
+      // now (every rate change comes with a relock request, checked in step()).
+      void'(dnb_ltsm_log::check(o.afe_rate == RATE_GT2,
+                                $sformatf("CAL_DONE_REQ with afe_rate %0d", o.afe_rate)));
       if (!cal_locked_at_entry) begin
         void'(dnb_ltsm_log::check(
             relocks.size() > 0 && relocks[$].cycle >= st_since - 1,
