@@ -83,6 +83,11 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_mixed/dnb_train_mixed_test.svh"
   `include "dv/tests/top/train_sb_stale_rfctl/dnb_train_sb_stale_rfctl_test.svh"
   `include "dv/tests/top/train_cmd_retrain_rfctl/dnb_train_cmd_retrain_rfctl_test.svh"
+  `include "dv/tests/top/train_half_degrade_rfctl/dnb_train_half_degrade_rfctl_test.svh"
+  `include "dv/tests/top/train_half_repair_rfctl/dnb_train_half_repair_rfctl_test.svh"
+  `include "dv/tests/top/train_mixed_repair/dnb_train_mixed_repair_test.svh"
+  `include "dv/tests/top/train_mixed_degrade/dnb_train_mixed_degrade_test.svh"
+  `include "dv/tests/top/train_retrain_repair_bbdfe/dnb_train_retrain_repair_bbdfe_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -163,6 +168,10 @@ package dnb_tests_pkg;
       end
       "perf_stream": begin
         dnb_perf_stream_test t = new();
+        test = t;
+      end
+      "mixed_width": begin
+        dnb_mixed_width_test t = new();
         test = t;
       end
       "f68_wr_rfctl": begin
@@ -357,8 +366,24 @@ package dnb_tests_pkg;
         dnb_train_cmd_retrain_rfctl_test t = new();
         test = t;
       end
-      "mixed_width": begin
-        dnb_mixed_width_test t = new();
+      "train_half_degrade_rfctl": begin
+        dnb_train_half_degrade_rfctl_test t = new();
+        test = t;
+      end
+      "train_half_repair_rfctl": begin
+        dnb_train_half_repair_rfctl_test t = new();
+        test = t;
+      end
+      "train_mixed_repair": begin
+        dnb_train_mixed_repair_test t = new();
+        test = t;
+      end
+      "train_mixed_degrade": begin
+        dnb_train_mixed_degrade_test t = new();
+        test = t;
+      end
+      "train_retrain_repair_bbdfe": begin
+        dnb_train_retrain_repair_bbdfe_test t = new();
         test = t;
       end
       default: test = null;
@@ -373,20 +398,21 @@ package dnb_tests_pkg;
       " rd_random_both_rfctl mixed_both mixed_both_rfctl strm_tdest strm_tdest_rfctl",
       " linkdrop_wr linkdrop_wr_rfctl linkdrop_rd linkdrop_rd_rfctl retrain_traffic",
       " retrain_traffic_rfctl aclk_reset_traffic aclk_reset_traffic_rfctl perf_stream",
-      " f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68 err_random_f256",
-      " err_cost_f256 err_directed_f68 err_final_ack_f68 err_escalate_f68 pm_l1 pm_l2",
-      " err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68 err_linkerror_f256",
-      " err_id_drop_f68",
-      " pm_unacked rra_mailbox regs_top regs_loopback regs_sw train_repair_stuck_rfctl",
-      " train_repair_noisy_rfctl train_repair_spares_rfctl train_repair_half_rfctl",
-      " train_repair_over_rfctl train_track_lane_rfctl train_clock_lane_rfctl",
-      " train_valid_lane_rfctl train_reversal_rfctl train_reversal_repair_rfctl",
-      " train_crossed_rfctl train_retrain_repair_rfctl train_pll_slow_rfctl",
-      " train_pll_fail_rfctl train_pll_timeout_rfctl train_speed_degrade_rfctl",
-      " train_speed_degrade_bbdfe train_repair_bbdfe train_repair_half_bbdfe",
-      " train_reversal_bbdfe train_eq_presets_rfctl train_sb_delay_rfctl",
-      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl",
-      " mixed_width"
+      " mixed_width f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68",
+      " err_random_f256 err_cost_f256 err_directed_f68 err_final_ack_f68",
+      " err_escalate_f68 err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68",
+      " err_linkerror_f256 err_id_drop_f68 pm_l1 pm_l2 pm_unacked rra_mailbox regs_top",
+      " regs_loopback regs_sw train_repair_stuck_rfctl train_repair_noisy_rfctl",
+      " train_repair_spares_rfctl train_repair_half_rfctl train_repair_over_rfctl",
+      " train_track_lane_rfctl train_clock_lane_rfctl train_valid_lane_rfctl",
+      " train_reversal_rfctl train_reversal_repair_rfctl train_crossed_rfctl",
+      " train_retrain_repair_rfctl train_pll_slow_rfctl train_pll_fail_rfctl",
+      " train_pll_timeout_rfctl train_speed_degrade_rfctl train_speed_degrade_bbdfe",
+      " train_repair_bbdfe train_repair_half_bbdfe train_reversal_bbdfe",
+      " train_eq_presets_rfctl train_sb_delay_rfctl train_late_reset_rfctl train_mixed",
+      " train_sb_stale_rfctl train_cmd_retrain_rfctl train_half_degrade_rfctl",
+      " train_half_repair_rfctl train_mixed_repair train_mixed_degrade",
+      " train_retrain_repair_bbdfe"
     };
   endfunction
 
