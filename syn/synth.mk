@@ -6,6 +6,7 @@
 #   make synth CONFIG=bbdfe          unit by unit (syn/synth_units.sh): each unit of the
 #                                    configuration synthesized and timed as its own top
 # SYNTH_FLOW=whole or units overrides the configuration's default (rfctl whole, bbdfe units).
+# UNIT_JOBS=2 runs two units at a time in the unit-by-unit flow (default one), sharing JOBS.
 # Runs the flow's synthesis step (Yosys with the slang frontend, ASAP7, syn/config_$(CONFIG).mk
 # and syn/dnb_d2d.sdc) and its post-synthesis timing report, nothing after it. Needs FLOW_HOME
 # (the ORFS "flow" folder). Results: $(BUILD)/synth/<run>/{logs,reports,results,objects};
@@ -33,6 +34,7 @@ SYNTH_UNITS = tx_bridge=u_top.u_tx_bridge rx_bridge=u_top.u_rx_bridge packer=u_t
 SYNTH_FLOW_rfctl = whole
 SYNTH_FLOW_bbdfe = units
 SYNTH_FLOW ?= $(SYNTH_FLOW_$(CONFIG))
+UNIT_JOBS ?= 1
 
 .PHONY: synth
 
@@ -42,7 +44,8 @@ synth:
 	@test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "FAIL synth: FLOW_HOME does not point to the ORFS flow folder"; exit 1; }
 ifeq ($(SYNTH_FLOW),units)
-	FLOW_HOME=$(FLOW_HOME) syn/synth_units.sh $(CONFIG) $(BUILD) $(JOBS) $(SYNTH_UNITS)
+	FLOW_HOME=$(FLOW_HOME) UNIT_JOBS=$(UNIT_JOBS) \
+	  syn/synth_units.sh $(CONFIG) $(BUILD) $(JOBS) $(SYNTH_UNITS)
 else ifeq ($(SYNTH_FLOW),whole)
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config_$(CONFIG).mk) \
 	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) $(SYNTH_HIER_ARGS) synth synth-report
