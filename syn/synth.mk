@@ -1,8 +1,8 @@
 # Synthesis of one shipped configuration with the OpenROAD flow scripts (ORFS), included by the
 # top-level Makefile.
 #   make synth CONFIG=rfctl          the whole configuration, flattened
-#   make synth CONFIG=rfctl HIER=1   the whole configuration, modules of SYNTH_KEEP_SIZE NAND2
-#                                    equivalents or more kept: cells and area per unit
+#   make synth CONFIG=rfctl HIER=1   the whole configuration, the units, their submodules and
+#                                    other large modules kept: cells and area per unit
 #   make synth CONFIG=bbdfe          unit by unit (syn/synth_units.sh): each unit of the
 #                                    configuration synthesized and timed as its own top
 # SYNTH_FLOW=whole or units overrides the configuration's default (rfctl whole, bbdfe units).
@@ -14,14 +14,19 @@
 
 CONFIG ?= rfctl
 SYNTH_CONFIGS := rfctl bbdfe
-# HIER=1: keep every module of at least SYNTH_KEEP_SIZE NAND2 equivalents as its own module of the
-# netlist (ORFS SYNTH_HIERARCHICAL), so that synth_stat.txt gives cells and area per unit and per
-# large submodule; the same mapping as the flat run otherwise. Its own work folder.
+# HIER=1: keep the units and their submodules (KEEP_DEPTH levels below u_top, syn/keep_units.tcl)
+# and every other module of at least SYNTH_KEEP_SIZE NAND2 equivalents as modules of the netlist
+# (ORFS SYNTH_HIERARCHICAL), so that synth_stat.txt gives cells and area per unit and submodule;
+# the same mapping as the flat run otherwise, but no optimization across the kept boundaries.
+# Its own work folder. The size rule alone kept none of the units of RF-control (it kept the
+# adapter LSM, the CRC checkers, the crossing FIFOs and the macro tiles and flattened the rest).
 HIER ?= 0
 SYNTH_KEEP_SIZE ?= 1000
+KEEP_DEPTH ?= 2
 SYNTH_WORK = $(abspath $(BUILD))/synth/$(CONFIG)$(if $(filter 1,$(HIER)),_hier)
 SYNTH_HIER_ARGS = $(if $(filter 1,$(HIER)),SYNTH_HIERARCHICAL=1 \
-  SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_KEEP_SIZE))
+  SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_KEEP_SIZE) \
+  SYNTH_CANONICALIZE_TCL=$(abspath syn/keep_units.tcl) DNB_KEEP_DEPTH=$(KEEP_DEPTH))
 SYNTH_DESIGN = dnb_d2d_$(CONFIG)
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_DESIGN)/base
 
