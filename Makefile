@@ -20,13 +20,13 @@ all: lint test elab
 include syn/synth.mk
 
 lint:
-	scripts/lint.sh $(BUILD)
+	scripts/lint.sh $(BUILD) $(JOBS)
 
 test:
 	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TESTS)
 
 elab:
-	scripts/elab.sh $(BUILD)
+	scripts/elab.sh $(BUILD) $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -6,8 +6,11 @@ Make targets
 
 ``make lint``
   Verilator ``--lint-only -Wall`` and slang (all warnings as errors) on every target of
-  ``lint/targets.txt``, then Verible's format check on every ``.sv``, ``.svh`` and ``.v`` file
-  under ``rtl/``, ``dv/`` and ``lint/``. Details and waivers: ``lint/README.rst``.
+  ``lint/targets.txt`` (the shipped configurations, the common cells, the two-die testbench in
+  each configuration and the mixed pair, and the unit-test benches of the folders listed), then
+  Verible's format check on every ``.sv``, ``.svh`` and ``.v`` file under ``rtl/``, ``dv/`` and
+  ``lint/``. The checks run in parallel, ``JOBS`` at a time. Details and waivers:
+  ``lint/README.rst``.
 
 ``make test``
   Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
@@ -15,9 +18,11 @@ Make targets
   ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob.
 
 ``make elab``
-  Yosys reads every target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS`` defined) and
-  fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply
-  driven net.
+  Yosys reads every design target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS``
+  defined) twice, flattened and with the hierarchy kept, and fails on a latch other than the
+  clock gate's, a combinational loop, an undriven or a multiply driven net; with the hierarchy
+  kept, every module instance is checked on its own, so a net that two modules drive through
+  their ports fails. ``JOBS`` Yosys runs at a time.
 
 ``make synth CONFIG=rfctl`` (or ``CONFIG=bbdfe``)
   Synthesis of one shipped configuration with the OpenROAD flow scripts on ASAP7 and its
@@ -32,7 +37,8 @@ Make targets
 ``lint: FAIL (N of M checks failed)`` (likewise ``elab:``); they exit 1 on any failure.
 
 Variables: ``BUILD`` (build folder, default ``build/`` in the repository, ignored by git) and
-``JOBS`` (parallel builds and simulations of ``make test``, default the number of cores). CI runs
+``JOBS`` (processes at a time of ``make lint``, ``make test`` and ``make elab``; default the
+number of cores this process may run on, so ``taskset -c 0,1 make ...`` runs two). CI runs
 ``.ci/run``, which installs the Debian packages it needs, checks that the tools are on the path and
 runs the command of the "Test" section of ``README.md``.
 
@@ -55,31 +61,53 @@ A test is a folder ``dv/tests/<group>/<name>/`` with a file ``test.cfg`` of ``KE
 ``VFLAGS``
   Optional extra Verilator options for the build.
 
-Each test is built once with::
+Tests with the same ``TOP``, ``FILES`` and ``VFLAGS`` share one build: the top-level tests,
+which choose their test class with a ``+TEST=`` plusarg, are built once per testbench file list
+(``dv/tb/tb_bbdfe.f``, ``tb_rfctl.f``, ``tb_mixed.f``), in the folder of the first of them. A
+build has two steps, run from the repository root::
 
-    verilator --binary --timing --assert -x-assign unique -x-initial unique -Wno-fatal \
-      -j N --top-module TOP VFLAGS FILES
+    verilator --cc --exe --main --timing --assert -x-assign unique -x-initial unique -Wno-fatal \
+      --verilate-jobs 1 --output-split 5000 --output-split-cfuncs 5000 \
+      --top-module TOP -Mdir OBJ -o sim VFLAGS FILES
+    make -C OBJ -f VTOP.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-from the repository root. Tests with the same ``TOP``, ``FILES`` and ``VFLAGS`` (the top-level
-tests, which choose their test class with a ``+TEST=`` plusarg) share one build, made in the
-folder of the first of them; each seed runs in its own folder below the build folder with
+``--output-split`` and ``--output-split-cfuncs`` cut the generated C++ into files and functions
+of at most 5000 statements, so that the C++ compile runs in parallel and no single function is
+too large for the compiler. The C++ is compiled with ``-O1`` for the per-cycle code, ``-O0`` for
+the code that runs once (construction, initial values) and ``-O1`` for the Verilator runtime,
+instead of Verilator's default ``-Os``; the measured build and simulation times of both
+choices are in the README.
+
+Each seed runs in its own folder below the build folder with
 ``+verilator+rand+reset+2 +verilator+seed+SEED ARGS``, so every run starts from a random initial
-state. Tests run in parallel, ``JOBS`` at a time; the top-level tests, whose builds are by far
-the largest, start first, and each build runs as many compiler jobs as there are of the ``JOBS``
-that no other build holds when it starts.
+state.
+
+Scheduling: the runner holds ``JOBS`` slots (``--jobs``, default the cores the process may run
+on, from its CPU affinity). Every verilation, C++ compile and simulation holds one slot; the make
+of a C++ compile receives the slots as a GNU make jobserver and takes further slots for its
+parallel compiles, so that no more than ``JOBS`` processes run at once. The builds start in this
+order: the top-level builds first, then the builds whose seeds may take longest (sum of
+``TIMEOUT`` over the seeds). A finished verilation's compile comes before any simulation, and a
+simulation does not start while the running compiles have as many C++ files left as there are
+free slots, so that the largest builds are not slowed by the seeds of the smaller ones. Of the
+seeds of one build, those with the longest ``TIMEOUT`` start first.
 
 A seed passes only if the simulation exits with code 0 within ``TIMEOUT``, prints a line starting
 ``TEST PASSED`` and prints no line containing ``TEST FAILED``, ``%Error`` or ``%Fatal``. A time-out
 is a failure, and so is a build failure, for every seed of the test. A test that cannot run
 (a bad ``test.cfg``) fails. A run that finds no test fails.
 
-Output: one line per test and seed, ``PASS``, ``FAIL`` or ``KNOWN-FAIL``, the test folder, the
-seed, the reason of a failure and the log path (``build/tests/<group>/<name>/seed<N>.log``; the
-build log is ``build.log`` beside it). A failure is followed by the last lines of its log. Lines
-a test prints with a measured figure (starting ``THROUGHPUT`` or ``LATENCY``) are repeated under
-the seed's result line, so ``make test`` shows every figure. The run
-closes with the list of failures, a line ``N known-fail`` and the line ``N passed, N failed``,
-counting seeds. The exit code is 1 if any seed failed or no test ran.
+Output: a ``BUILT`` line per build with its wall time (verilation and C++), its CPU time and the
+peak memory of its largest process; one line per test and seed, ``PASS``, ``FAIL`` or
+``KNOWN-FAIL``, the test folder, the seed, its wall time, the reason of a failure and the log path
+(``build/tests/<group>/<name>/seed<N>.log``; the build log is ``build.log`` beside it). A failure is
+followed by the last lines of its log. Lines a test prints with a measured figure (starting
+``THROUGHPUT`` or ``LATENCY``) are repeated under the seed's result line, so ``make test`` shows
+every figure. The run closes with a line ``SIMTIME`` per build (its tests, seeds and the wall time
+of its simulations summed over the seeds; ``BUILD/test_times.txt`` lists the same sum per test, the
+slowest first), the list of failures, a line ``test: wall ... s, cpu ... s in N builds and ... s in
+simulations``, a line ``N known-fail`` and the line ``N passed, N failed``, counting seeds. The exit
+code is 1 if any seed failed or no test ran.
 
 Known failures
 ~~~~~~~~~~~~~~

@@ -1,15 +1,21 @@
 #!/usr/bin/env bash
-# Elaboration check: for every target of lint/targets.txt, Yosys reads the design with read_slang
-# (SYNTHESIS defined), flattens it and fails on any latch outside the clock-gate wrapper
-# dnb_clk_gate, any combinational loop, any multiply driven net and any undriven net. Both the exit
-# code and the report are checked. See lint/README.rst.
-# Usage: scripts/elab.sh [BUILD_DIR]   (default: build)
+# Elaboration check: for every target of lint/targets.txt whose checks include elab, Yosys reads
+# the design with read_slang (SYNTHESIS defined) twice: flattened, and with the hierarchy kept
+# (every module checked on its own, so that a net that two modules drive through their ports, an
+# interface modport for instance, is a multiple driver even where flattening would merge it). Each
+# fails on any latch outside the clock-gate wrapper dnb_clk_gate, any combinational loop, any
+# multiply driven net and any undriven net; both the exit code and the report are checked. The
+# checks run in parallel, at most JOBS at a time. See lint/README.rst.
+# Usage: scripts/elab.sh [BUILD_DIR [JOBS]]   (defaults: build, the cores this process may use)
 set -u
 cd "$(dirname "$0")/.."
 out="${1:-build}/elab"
+jobs="${2:-$(nproc)}"
 mkdir -p "$out"
+rm -f "$out"/*.log "$out"/*.rpt "$out"/*.rc "$out"/*.ys
 passed=0
 failed=0
+start=$(date +%s)
 
 command -v yosys >/dev/null || { echo "FAIL yosys is not on PATH"; failed=1; }
 # The ASAP7 RAM macros that the RAM wrappers instantiate under SYNTHESIS are black boxes whose
@@ -17,21 +23,15 @@ command -v yosys >/dev/null || { echo "FAIL yosys is not on PATH"; failed=1; }
 macros=(${FLOW_HOME:-/nonexistent}/platforms/asap7/lib/NLDM/fake{ram7,regfile}_*.lib)
 [ -f "${macros[0]}" ] || { echo "FAIL no ASAP7 macro Liberty files: ${macros[0]}"; failed=1; }
 
-while read -r name top flist extra; do
-  case "$name" in '' | '#'*) continue ;; esac
-  if [ -z "$flist" ] || [ -n "$extra" ] || [ ! -f "$flist" ]; then
-    echo "FAIL elab $name: file list '$flist' does not exist (or bad line in lint/targets.txt)"
-    failed=$((failed + 1))
-    continue
-  fi
-  log="$out/$name.log"
-  rpt="$out/$name"
-  rm -f "$rpt".*.rpt
-  # read_slang flattens the design; undriven bits come out as $buf cells fed by x, which
-  # setundef turns into $anyseq cells so that they can be selected and listed.
-  cat >"$out/$name.ys" <<EOF
+# script NAME TOP LIST MODE: write the Yosys script of one check (MODE flat or hier).
+script() {
+  local name=$1 top=$2 flist=$3 mode=$4 rpt="$out/$1.$4" keep=""
+  [ "$mode" = hier ] && keep="--keep-hierarchy"
+  # read_slang drives undriven bits with x through $buf cells, which setundef turns into
+  # $anyseq cells so that they can be selected and listed.
+  cat >"$out/$name.$mode.ys" <<EOF
 read_liberty -lib ${macros[*]}
-read_slang -D SYNTHESIS --top $top -f $flist
+read_slang -D SYNTHESIS $keep --top $top -f $flist
 hierarchy -check -top $top
 proc
 select -set latches t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u
@@ -48,30 +48,67 @@ select -assert-none t:\$anyseq
 check -assert
 log ELAB CHECKS DONE
 EOF
-  yosys -q -l "$log" -s "$out/$name.ys" >/dev/null 2>&1
-  rc=$?
+}
+
+# verdict NAME MODE: judge one finished check from its log, exit code and reports.
+verdict() {
+  local name=$1 mode=$2 rpt="$out/$1.$2" log="$out/$1.$2.log" rc latches gates undriven problems
+  local summary kind
+  rc=$(cat "$rpt.rc" 2>/dev/null || echo "?")
   count() { if [ -f "$1" ]; then grep -c . "$1"; else echo "?"; fi; }
   latches=$(count "$rpt.latch.rpt")
   gates=$(count "$rpt.gate.rpt")
   undriven=$(count "$rpt.undriven.rpt")
-  problems=$(sed -n 's/^Found and reported \([0-9]*\) problems\.$/\1/p' "$log" | head -n 1)
+  problems=$(sed -n 's/^Found and reported \([0-9]*\) problems\.$/\1/p' "$log" 2>/dev/null \
+    | head -n 1)
   summary="latches: $latches, clock-gate latches (allowed): $gates,"
   summary="$summary check problems (loops, conflicts): ${problems:-?}, undriven nets: $undriven"
   if [ "$rc" = 0 ] && grep -q '^ELAB CHECKS DONE$' "$log" \
     && ! grep -q -E '^(ERROR|Warning):' "$log" && [ "$latches$undriven$problems" = 000 ]; then
-    echo "PASS elab $name ($summary) log: $log"
+    echo "PASS elab $name $mode ($summary) log: $log"
     passed=$((passed + 1))
   else
-    echo "FAIL elab $name (exit code $rc; $summary) log: $log"
-    grep -h -A 6 -E '^(ERROR|Warning):|: error:' "$log" | head -n 30 | sed 's/^/    | /'
+    echo "FAIL elab $name $mode (exit code $rc; $summary) log: $log"
+    grep -h -A 6 -E '^(ERROR|Warning):|: error:' "$log" 2>/dev/null | head -n 30 \
+      | sed 's/^/    | /'
     for kind in latch_q undriven; do
       [ -s "$rpt.$kind.rpt" ] && sed "s/^/    | $kind: /" "$rpt.$kind.rpt" | head -n 20
     done
     failed=$((failed + 1))
   fi
-done <lint/targets.txt
+}
 
-[ $((passed + failed)) = 0 ] && { echo "FAIL no target in lint/targets.txt"; failed=1; }
+checks=()
+while read -r name top flist kinds extra; do
+  case "$name" in '' | '#'*) continue ;; esac
+  case ",${kinds:-elab}," in *,elab,*) ;; *) continue ;; esac
+  if [ "$top" = - ] || [ -z "$flist" ] || [ -n "$extra" ] || [ ! -f "$flist" ]; then
+    echo "FAIL elab $name: file list '$flist' does not exist (or bad line in lint/targets.txt)"
+    failed=$((failed + 1))
+    continue
+  fi
+  for mode in flat hier; do
+    script "$name" "$top" "$flist" "$mode"
+    checks+=("$name $mode")
+  done
+done <lint/targets.txt
+[ "${#checks[@]}" = 0 ] && { echo "FAIL no elab target in lint/targets.txt"; failed=1; }
+
+for check in "${checks[@]}"; do
+  read -r name mode <<<"$check"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  (
+    yosys -q -l "$out/$name.$mode.log" -s "$out/$name.$mode.ys" >/dev/null 2>&1
+    echo $? >"$out/$name.$mode.rc"
+  ) &
+done
+wait
+
+for check in "${checks[@]}"; do
+  read -r name mode <<<"$check"
+  verdict "$name" "$mode"
+done
+echo "elab: wall $(($(date +%s) - start)) s, $jobs jobs at a time"
 if [ "$failed" = 0 ]; then
   echo "elab: PASS (checks passed: $passed)"
 else

@@ -1,26 +1,40 @@
 #!/usr/bin/env python3
 """Build and run the self-checking tests under dv/tests with Verilator.
 
-Every folder dv/tests/<group>/<name>/ that holds a test.cfg is one test. The test is built once
-and run once per seed; a seed passes only if the simulation exits 0, prints a line starting
-"TEST PASSED" and prints no line containing "TEST FAILED", "%Error" or "%Fatal". The format of
-test.cfg, the output and dv/tests/known_failing.txt are described in doc/flow.rst.
+Every folder dv/tests/<group>/<name>/ that holds a test.cfg is one test. Tests with the same TOP,
+FILES and VFLAGS share one build; each test runs once per seed from it. A seed passes only if the
+simulation exits 0, prints a line starting "TEST PASSED" and prints no line containing
+"TEST FAILED", "%Error" or "%Fatal". The format of test.cfg, the output, the scheduling and
+dv/tests/known_failing.txt are described in doc/flow.rst.
 """
 
 import argparse
 import collections
+import fcntl
 import fnmatch
+import itertools
 import os
+import queue
+import resource
+import select
 import signal
 import subprocess
 import sys
+import termios
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-x-assign", "unique",
-                   "-x-initial", "unique", "-Wno-fatal"]
+# Verilation: C++ for an executable with its own main; the C++ is compiled by make afterwards.
+VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-x-assign", "unique",
+                   "-x-initial", "unique", "-Wno-fatal", "--verilate-jobs", "1"]
+# Generated C++ split into files of at most this many statements, and model functions split
+# likewise, so that the compile runs in parallel and no single function is huge (doc/flow.rst).
+SPLIT_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "5000"]
+# C++ optimization of the generated model (make variables of Verilator's makefile): the
+# per-cycle code (OPT_FAST), the initialization code (OPT_SLOW) and the Verilator runtime
+# (OPT_GLOBAL). Measured against the default (-Os, none, -Os) in doc/flow.rst.
+MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 CFG_KEYS = {"TOP", "FILES", "SEEDS", "TIMEOUT", "ARGS", "VFLAGS"}
 CFG_REQUIRED = ("TOP", "FILES", "SEEDS", "TIMEOUT")
@@ -30,7 +44,7 @@ FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
 FIGURE_PREFIXES = ("THROUGHPUT", "LATENCY")
 TAIL_LINES = 20
 LOG_LIMIT = 50 * 1024 * 1024
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps
 
 print_lock = threading.Lock()
 
@@ -102,9 +116,9 @@ class Output:
         self.tail = collections.deque(maxlen=TAIL_LINES)
         self.figures = []
 
-    def scan(self, stream, log):
+    def scan(self, stream, log, mode):
         written = 0
-        with open(log, "wb") as out:
+        with open(log, mode) as out:
             for raw in stream:
                 line = raw.decode(errors="replace").rstrip("\n")
                 self.tail.append(line)
@@ -119,36 +133,201 @@ class Output:
                         out.write(b"\n[log cut here: over %d bytes]\n" % LOG_LIMIT)
 
 
-def run_logged(cmd, log, cwd, timeout):
-    """Run cmd with output to log; return (exit code or None on time-out, Output)."""
+class Usage:
+    """Wall time, CPU time (user+sys, the process and its descendants) and the peak resident
+    memory of the largest single process of one command."""
+
+    def __init__(self, wall=0.0, cpu=0.0, peak_mb=0.0):
+        self.wall, self.cpu, self.peak_mb = wall, cpu, peak_mb
+
+    def __add__(self, other):
+        return Usage(self.wall + other.wall, self.cpu + other.cpu,
+                     max(self.peak_mb, other.peak_mb))
+
+
+def run_logged(cmd, log, cwd, timeout, env=None, pass_fds=(), append=False):
+    """Run cmd with output to log; return (exit code or None on time-out, Output, Usage)."""
     output = Output()
+    start = time.time()
     proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL, start_new_session=True)
-    reader = threading.Thread(target=output.scan, args=(proc.stdout, log))
+                            stdin=subprocess.DEVNULL, start_new_session=True, env=env,
+                            pass_fds=pass_fds)
+    reader = threading.Thread(target=output.scan, args=(proc.stdout, log, "ab" if append else "wb"))
     reader.start()
-    try:
-        rc = proc.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.wait()
-        rc = None
+    expired = threading.Event()
+
+    def kill():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, kill)
+    timer.start()
+    _, status, rusage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
     reader.join()
-    return rc, output
+    usage = Usage(time.time() - start, rusage.ru_utime + rusage.ru_stime, rusage.ru_maxrss / 1024)
+    return (None if expired.is_set() else proc.returncode), output, usage
+
+
+class Slots:
+    """The job slots of the run: a pipe that holds one byte per free slot. Every step the runner
+    starts (a verilation, a C++ compile, a simulation) holds one slot; the make of a C++ compile
+    gets the pipe as a GNU make jobserver and takes further slots for its parallel compiles, so
+    that no more than --jobs processes run at once in all."""
+
+    def __init__(self, count):
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * count)
+
+    def acquire(self):
+        # make may set the pipe non-blocking (the flag is shared with every process that holds
+        # the pipe), so wait for a byte with select.
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+                if token:
+                    return token
+            except BlockingIOError:
+                pass
+            select.select([self.read_fd], [], [])
+
+    def release(self, token):
+        os.write(self.write_fd, token)
+
+    def free(self):
+        """Slots free at this moment (bytes in the pipe)."""
+        count = bytearray(4)
+        fcntl.ioctl(self.read_fd, termios.FIONREAD, count)
+        return int.from_bytes(count, sys.byteorder)
+
+    def make_env(self):
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = f" -j --jobserver-auth={self.read_fd},{self.write_fd}"
+        env.pop("MAKELEVEL", None)
+        env.pop("MFLAGS", None)
+        return env
+
+
+class Build:
+    """One Verilator build and the tests that share it."""
+
+    def __init__(self, key, cfg):
+        self.key = key
+        self.cfg = cfg
+        self.tests = []  # (test, cfg)
+        self.rank = 0
+        self.binary = None
+        self.usage = Usage()
+        self.sim_wall = collections.Counter()  # test -> wall seconds of its seeds
+
+    @property
+    def first(self):
+        return self.tests[0][0]
+
+    def cost(self):
+        """Estimated simulation cost, to order the builds: the sum over its seeds of TIMEOUT."""
+        return sum(cfg["TIMEOUT"] * len(cfg["SEEDS"]) for _, cfg in self.tests)
 
 
 class Runner:
-    def __init__(self, root, build, known):
+    def __init__(self, root, build, known, jobs):
         self.root = root
         self.build = build
         self.known = known
+        self.jobs = jobs
+        self.slots = Slots(jobs)
         self.results = []  # (test, seed, status)
         self.lock = threading.Lock()
-        # Tests with the same TOP, FILES and VFLAGS (the top-level tests, which pick their test
-        # class with +TEST) share one build: key -> [lock, result of the build, test that made it]
-        self.shared = {}
-        self.active_builds = 0
+        self.tasks = queue.PriorityQueue()
+        self.order = itertools.count()
+        self.pending = 0
+        self.done = threading.Condition(self.lock)
+        self.build_usage = Usage()
+        self.sim_usage = Usage()
+        self.compiling = set()  # object folders of the C++ compiles running
+        self.gate = threading.Lock()  # simulations pass it one at a time
+        self.demand = (0.0, 0)  # (time, C++ units left) of the last look at those folders
 
-    def record(self, test, seed, ok, detail, log, lines=(), seconds=None, figures=()):
+    # ---- task queue: one slot per task, lower priority value first -----------------------------
+    def submit(self, priority, function, *args):
+        with self.lock:
+            self.pending += 1
+        self.tasks.put((priority, next(self.order), function, args))
+
+    def units_left(self):
+        """C++ files of the running compiles that have no object file yet (at most once a second
+        from the folders), and 2 for a compile whose precompiled headers are not written yet."""
+        with self.lock:
+            when, left = self.demand
+            folders = list(self.compiling)
+        if time.time() - when < 1.0:
+            return left
+        left = 0
+        for folder in folders:
+            names = set(os.listdir(folder))
+            if sum(name.endswith(".gch") for name in names) < 2:
+                left += 2
+                continue
+            left += sum(1 for name in names
+                        if name.endswith(".cpp") and name[:-4] + ".o" not in names)
+        with self.lock:
+            self.demand = (time.time(), left)
+        return left
+
+    def worker(self):
+        while True:
+            _, _, function, args = self.tasks.get()
+            if function is None:
+                return
+            try:
+                self.run_task(function, args)
+            except Exception as err:  # a runner fault fails the tests concerned, never the run
+                say(f"ERROR runner: {err!r}")
+            with self.lock:
+                self.pending -= 1
+                if self.pending == 0:
+                    self.done.notify_all()
+
+    def run_task(self, function, args):
+        """Run one task in a slot of its own."""
+        # A simulation waits while the C++ compiles could use every free slot: the compile of a
+        # build (through make's jobserver) comes before the simulations, so that the largest
+        # builds are not starved by the seeds of the smaller ones.
+        if function == self.run_seed:
+            with self.gate:
+                while self.units_left() >= max(1, self.slots.free()):
+                    time.sleep(0.5)
+                token = self.slots.acquire()
+        else:
+            token = self.slots.acquire()
+        try:
+            function(*args)
+        finally:
+            self.slots.release(token)
+
+    def run_all(self, builds):
+        # More threads than slots: a thread holding a waiting simulation must not keep a compile
+        # from starting. The slots bound what runs at once.
+        threads = [threading.Thread(target=self.worker, daemon=True)
+                   for _ in range(2 * self.jobs)]
+        for thread in threads:
+            thread.start()
+        for build in builds:
+            self.submit((2, build.rank), self.verilate, build)
+        with self.lock:
+            while self.pending:
+                self.done.wait()
+        for _ in threads:
+            self.tasks.put((9, next(self.order), None, ()))
+        for thread in threads:
+            thread.join()
+
+    # ---- results ---------------------------------------------------------------------------------
+    def record(self, test, seed, ok, detail, log, lines=(), usage=None, figures=()):
         reason = self.known.get(test)
         if ok:
             status = "PASS"
@@ -157,7 +336,7 @@ class Runner:
             status, note = "KNOWN-FAIL", f" ({detail}; known: {reason})"
         else:
             status, note = "FAIL", f" ({detail})"
-        took = "" if seconds is None else f" time={seconds:.1f}s"
+        took = "" if usage is None else f" time={usage.wall:.1f}s"
         text = [f"{status} {test} seed={seed}{took}{note} log: {shown(log)}"]
         text += ["    " + line for line in figures]
         if not ok:
@@ -166,58 +345,90 @@ class Runner:
         with self.lock:
             self.results.append((test, seed, status))
 
-    def build_test(self, test, cfg, jobs):
-        key = (cfg["TOP"], cfg["FILES"], cfg.get("VFLAGS", ""))
-        with self.lock:
-            entry = self.shared.setdefault(key, [threading.Lock(), None, test])
-        with entry[0]:
-            if entry[1] is None:
-                entry[1] = self.build_once(entry[2], cfg, jobs)
-            elif entry[2] != test:
-                say(f"BUILT {test}: shares the build of {entry[2]}")
-            return entry[1]
+    def fail_build(self, build, detail, log, lines):
+        for test, cfg in build.tests:
+            for index, seed in enumerate(cfg["SEEDS"]):
+                self.record(test, seed, False, detail, log, lines if index == 0 else ())
 
-    def build_once(self, test, cfg, jobs):
-        with self.lock:
-            build_jobs = max(1, jobs - self.active_builds)
-            self.active_builds += 1
-        try:
-            return self.build_with(test, cfg, build_jobs)
-        finally:
-            with self.lock:
-                self.active_builds -= 1
+    # ---- steps -----------------------------------------------------------------------------------
+    def work(self, build):
+        return self.build / "tests" / short(build.first)
 
-    def build_with(self, test, cfg, build_jobs):
-        work = self.build / "tests" / short(test)
+    def verilate(self, build):
+        cfg = build.cfg
+        work = self.work(build)
         work.mkdir(parents=True, exist_ok=True)
         log = work / "build.log"
-        cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(build_jobs), "--top-module", cfg["TOP"],
+        cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, "--top-module", cfg["TOP"],
                "-Mdir", str(work / "obj"), "-o", "sim", *cfg.get("VFLAGS", "").split()]
         for item in cfg["FILES"].split():
             cmd += ["-f", item] if item.endswith(".f") else [item]
-        start = time.time()
-        rc, output = run_logged(cmd, log, self.root, BUILD_TIMEOUT)
-        if rc != 0:
-            detail = "build timed out" if rc is None else f"build failed, exit code {rc}"
-            return None, detail, log, output.tail
-        say(f"BUILT {test} in {time.time() - start:.0f} s")
-        return work / "obj" / "sim", None, log, ()
-
-    def run_seed(self, test, cfg, binary, seed):
         try:
-            self.run_seed_checked(test, cfg, binary, seed)
+            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT)
+        except OSError as err:  # e.g. verilator missing: the tests fail, the run goes on
+            self.fail_build(build, f"build error: {err!r}", log, ())
+            return
+        build.usage = usage
+        if rc != 0:
+            detail = "verilation timed out" if rc is None else f"verilation failed, exit code {rc}"
+            self.fail_build(build, detail, log, output.tail)
+            return
+        build.verilate_wall = usage.wall
+        self.submit((0, build.rank), self.compile, build)
+
+    def compile(self, build):
+        work = self.work(build)
+        log = work / "build.log"
+        prefix = "V" + build.cfg["TOP"]
+        cmd = ["make", "-C", str(work / "obj"), "-f", f"{prefix}.mk", *MAKE_OPT]
+        with self.lock:
+            self.compiling.add(work / "obj")
+        try:
+            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT,
+                                           env=self.slots.make_env(),
+                                           pass_fds=(self.slots.read_fd, self.slots.write_fd),
+                                           append=True)
+        except OSError as err:
+            self.fail_build(build, f"build error: {err!r}", log, ())
+            return
+        finally:
+            with self.lock:
+                self.compiling.discard(work / "obj")
+        total = build.usage + usage
+        with self.lock:
+            self.build_usage = self.build_usage + total
+        if rc != 0:
+            detail = "C++ compile timed out" if rc is None else f"C++ compile failed, exit code {rc}"
+            self.fail_build(build, detail, log, output.tail)
+            return
+        say(f"BUILT {build.first} in {total.wall:.0f} s (verilation {build.verilate_wall:.0f} s, "
+            f"C++ {usage.wall:.0f} s; cpu {total.cpu:.0f} s; largest process "
+            f"{total.peak_mb:.0f} MB)")
+        for test, _ in build.tests[1:]:
+            say(f"BUILT {test}: shares the build of {build.first}")
+        build.binary = work / "obj" / "sim"
+        seeds = [(test, cfg, seed) for test, cfg in build.tests for seed in cfg["SEEDS"]]
+        # The seeds allowed the longest time start first.
+        seeds.sort(key=lambda item: -item[1]["TIMEOUT"])
+        for index, (test, cfg, seed) in enumerate(seeds):
+            self.submit((1, build.rank, index), self.run_seed, build, test, cfg, seed)
+
+    def run_seed(self, build, test, cfg, seed):
+        try:
+            self.run_seed_checked(build, test, cfg, seed)
         except Exception as err:  # a runner fault fails the seed, never the whole report
             self.record(test, seed, False, f"runner error: {err!r}", binary)
 
-    def run_seed_checked(self, test, cfg, binary, seed):
+    def run_seed_checked(self, build, test, cfg, seed):
         work = self.build / "tests" / short(test) / f"seed{seed}"
         work.mkdir(parents=True, exist_ok=True)
         log = work.with_suffix(".log")
         plusargs = cfg.get("ARGS", "").replace("{root}", str(self.root)).split()
-        cmd = [str(binary), *RUN_FLAGS, f"+verilator+seed+{seed}", *plusargs]
-        start = time.time()
-        rc, output = run_logged(cmd, log, work, cfg["TIMEOUT"])
-        seconds = time.time() - start
+        cmd = [str(build.binary), *RUN_FLAGS, f"+verilator+seed+{seed}", *plusargs]
+        rc, output, usage = run_logged(cmd, log, work, cfg["TIMEOUT"])
+        with self.lock:
+            self.sim_usage = self.sim_usage + usage
+            build.sim_wall[test] += usage.wall
         if rc is None:
             detail = f"timed out after {cfg['TIMEOUT']:g} s"
         elif rc != 0:
@@ -228,28 +439,10 @@ class Runner:
             detail = "no line starting 'TEST PASSED'"
         else:
             detail = None
-        self.record(test, seed, detail is None, detail, log, output.tail, seconds, output.figures)
-
-    def run_test(self, pool, test, cfg, error, jobs):
-        if error:
-            log = self.build / "tests" / short(test) / "config.log"
-            log.parent.mkdir(parents=True, exist_ok=True)
-            log.write_text(error + "\n")
-            for seed in cfg.get("SEEDS") if isinstance(cfg.get("SEEDS"), list) else ["?"]:
-                self.record(test, seed, False, "bad test.cfg", log, [error])
-            return []
-        try:
-            binary, detail, log, lines = self.build_test(test, cfg, jobs)
-        except Exception as err:  # e.g. verilator missing: the test fails, the run goes on
-            binary, detail, log, lines = None, f"build error: {err!r}", "-", ()
-        if binary is None:
-            for index, seed in enumerate(cfg["SEEDS"]):
-                self.record(test, seed, False, detail, log, lines if index == 0 else ())
-            return []
-        return [pool.submit(self.run_seed, test, cfg, binary, seed) for seed in cfg["SEEDS"]]
+        self.record(test, seed, detail is None, detail, log, output.tail, usage, output.figures)
 
 
-def select(tests, patterns):
+def select_tests(tests, patterns):
     """Tests whose folder path contains a pattern, or matches it as a glob (the whole path, the
     path below dv/tests or the folder name)."""
     if not patterns:
@@ -271,17 +464,21 @@ def main():
     parser.add_argument("--root", type=Path, default=here,
                         help="repository root (default: %(default)s)")
     parser.add_argument("--build", type=Path, help="build folder (default: ROOT/build)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
-                        help="parallel builds and simulations (default: %(default)s)")
+    # The cores this process may run on (taskset and cgroup CPU sets narrow them).
+    cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count()
+    parser.add_argument("-j", "--jobs", type=int, default=cores or 1,
+                        help="processes at a time: verilations, C++ compiles, simulations "
+                             "(default: %(default)s)")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     args = parser.parse_args()
     root = args.root.resolve()
     build = (args.build or root / "build").resolve()
     jobs = max(1, args.jobs)
+    start = time.time()
 
     all_tests = {str(path.parent.relative_to(root)): parse_cfg(path)
                  for path in sorted((root / "dv" / "tests").glob("**/test.cfg"))}
-    tests = select(all_tests, args.filters)
+    tests = select_tests(all_tests, args.filters)
     known, errors = parse_known_failing(root / "dv" / "tests" / "known_failing.txt")
     errors += [f"known_failing.txt lists '{name}', which is not a test folder"
                for name in known if name not in all_tests]
@@ -298,27 +495,62 @@ def main():
 
     for error in errors:
         say(f"ERROR {error}")
-    runner = Runner(root, build, known)
-    # The top-level tests have by far the largest builds: they start first, and each build takes
-    # as compiler jobs the cores that no other build holds when it starts (at least one).
-    order = sorted(tests.items(), key=lambda item: not item[0].startswith("dv/tests/top/"))
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        builds = [pool.submit(runner.run_test, pool, test, cfg, error, jobs)
-                  for test, (cfg, error) in order]
-        seeds = [future for job in builds for future in job.result()]
-        for future in seeds:
-            future.result()
+    runner = Runner(root, build, known, jobs)
+    builds = {}
+    for test, (cfg, error) in tests.items():
+        if error:
+            log = build / "tests" / short(test) / "config.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            log.write_text(error + "\n")
+            for seed in cfg.get("SEEDS") if isinstance(cfg.get("SEEDS"), list) else ["?"]:
+                runner.record(test, seed, False, "bad test.cfg", log, [error])
+            continue
+        key = (cfg["TOP"], cfg["FILES"], cfg.get("VFLAGS", ""))
+        builds.setdefault(key, Build(key, cfg)).tests.append((test, cfg))
+    # Order of the builds: the top-level testbench builds (by far the largest) first, then the
+    # builds whose seeds may run the longest.
+    ordered = sorted(builds.values(),
+                     key=lambda b: (not b.first.startswith("dv/tests/top/"), -b.cost(), b.first))
+    for rank, item in enumerate(ordered):
+        item.rank = rank
+    runner.run_all(ordered)
+    # A seed without a result (a fault of the runner) fails.
+    seen = {(test, seed) for test, seed, _ in runner.results}
+    for item in ordered:
+        for test, cfg in item.tests:
+            for seed in cfg["SEEDS"]:
+                if (test, seed) not in seen:
+                    runner.record(test, seed, False, "no result (runner fault)", build)
 
     statuses = [status for _, _, status in runner.results]
-    passed, failed = statuses.count("PASS"), statuses.count("FAIL") + len(errors)
+    passed = statuses.count("PASS")
+    failed = statuses.count("FAIL") + len(errors)
     known_fail = statuses.count("KNOWN-FAIL")
     failures = sorted(f"{test} seed={seed}" for test, seed, status in runner.results
                       if status == "FAIL")
+    # Simulation time per build and per test (wall seconds, summed over the seeds), the slowest
+    # first; the table per test goes to BUILD/test_times.txt.
+    table = []
+    for item in ordered:
+        total = sum(item.sim_wall.values())
+        seeds = sum(len(cfg["SEEDS"]) for _, cfg in item.tests)
+        say(f"SIMTIME build of {item.first}: {len(item.tests)} tests, {seeds} seeds, "
+            f"{total:.0f} s")
+        for test, cfg in sorted(item.tests, key=lambda t: -item.sim_wall[t[0]]):
+            table.append(f"{item.sim_wall[test]:8.1f} s  {len(cfg['SEEDS'])} seeds  {test}  "
+                         f"(build of {item.first})")
+    if table:
+        build.mkdir(parents=True, exist_ok=True)
+        (build / "test_times.txt").write_text("\n".join(table) + "\n")
     if not tests:
         say(f"ERROR no test found under {root / 'dv' / 'tests'}"
             + (f" matching {args.filters}" if args.filters else ""))
     for item in failures + errors:
         say(f"FAILED {item}")
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    say(f"test: wall {time.time() - start:.0f} s, cpu {runner.build_usage.cpu:.0f} s in "
+        f"{len(builds)} builds and {runner.sim_usage.cpu:.0f} s in simulations "
+        f"(runner {own.ru_utime + own.ru_stime:.0f} s), {jobs} jobs at a time")
     say(f"{known_fail} known-fail")
     say(f"{passed} passed, {failed} failed")
     return 1 if failed or not statuses else 0

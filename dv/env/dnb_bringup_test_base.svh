@@ -65,7 +65,7 @@ virtual class dnb_bringup_test_base extends dnb_test_base;
       if (d.apb_vif.irq !== 1'b1) fail($sformatf("die %s: irq low with LINK_UP pending", d.name));
       // Front-end model: the die's transmit PLL runs at the negotiated rate, the forwarded clock
       // of every active module is locked at the partner, the active modules are powered on.
-      if (d.afe_tx.pll_rate != 2'(exp_rate) || !d.afe_tx.pll_locked) begin
+      if (d.afe_tx.pll_rate != 2'(unsigned'(exp_rate)) || !d.afe_tx.pll_locked) begin
         fail($sformatf(
              "die %s: transmit PLL at rate %0d, locked %0d; expected rate %0d",
              d.name,

@@ -12,9 +12,9 @@ virtual class dnb_component;
   string name;
   int die;
 
-  function new(string name, int die = -1);
-    this.name = name;
-    this.die  = die;
+  function new(string inst_name, int die_idx = -1);
+    this.name = inst_name;
+    this.die  = die_idx;
   endfunction
 
   virtual task run();

@@ -18,20 +18,20 @@ class dnb_die;
   afe_vif_t afe_rx;
   dnb_apb_driver apb;
 
-  function new(int idx, dnb_pkg::cfg_t cfg, s_axi_vif_t s_axi, m_axi_vif_t m_axi, axis_vif_t s_axis,
-               axis_vif_t m_axis, apb_vif_t apb_vif, clkrst_vif_t clk, afe_vif_t afe_tx,
-               afe_vif_t afe_rx);
-    this.idx = idx;
-    this.name = (idx == DIE_A) ? "A" : "B";
-    this.cfg = cfg;
-    this.s_axi = s_axi;
-    this.m_axi = m_axi;
-    this.s_axis = s_axis;
-    this.m_axis = m_axis;
-    this.apb_vif = apb_vif;
-    this.clk = clk;
-    this.afe_tx = afe_tx;
-    this.afe_rx = afe_rx;
+  function new(int die_idx, dnb_pkg::cfg_t die_cfg, s_axi_vif_t s_axi_port, m_axi_vif_t m_axi_port,
+               axis_vif_t s_axis_port, axis_vif_t m_axis_port, apb_vif_t apb_port,
+               clkrst_vif_t clk_port, afe_vif_t afe_tx_port, afe_vif_t afe_rx_port);
+    this.idx = die_idx;
+    this.name = (die_idx == DIE_A) ? "A" : "B";
+    this.cfg = die_cfg;
+    this.s_axi = s_axi_port;
+    this.m_axi = m_axi_port;
+    this.s_axis = s_axis_port;
+    this.m_axis = m_axis_port;
+    this.apb_vif = apb_port;
+    this.clk = clk_port;
+    this.afe_tx = afe_tx_port;
+    this.afe_rx = afe_rx_port;
   endfunction
 
   // Link-clock cycles of this die since its clocks started.

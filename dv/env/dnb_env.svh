@@ -16,8 +16,8 @@ class dnb_env;
   dnb_cov_collector coverage;
   protected bit started = 1'b0;
 
-  function new(dnb_tb_cfg cfg, dnb_die die_a, dnb_die die_b);
-    this.cfg   = cfg;
+  function new(dnb_tb_cfg tb_cfg, dnb_die die_a, dnb_die die_b);
+    this.cfg   = tb_cfg;
     die[DIE_A] = die_a;
     die[DIE_B] = die_b;
   endfunction

@@ -87,14 +87,16 @@ class dnb_tb_cfg;
     vif.period_ps[vif.DOM_PCLK]  = (die == DIE_A) ? pclk_a_ps : pclk_b_ps;
     vif.period_ps[vif.DOM_SBCLK] = (die == DIE_A) ? sbclk_ps : sbclk_b_ps;
     vif.phase_ps[vif.DOM_LCLK]   = (die == DIE_A) ? 0 : lclk_b_phase_ps;
-    vif.phase_ps[vif.DOM_ACLK]   = $urandom_range(vif.period_ps[vif.DOM_ACLK] - 1, 0);
-    vif.phase_ps[vif.DOM_PCLK]   = $urandom_range(vif.period_ps[vif.DOM_PCLK] - 1, 0);
+    vif.phase_ps[vif.DOM_ACLK]   = int'($urandom_range(unsigned'(vif.period_ps[vif.DOM_ACLK] - 1)));
+    vif.phase_ps[vif.DOM_PCLK]   = int'($urandom_range(unsigned'(vif.period_ps[vif.DOM_PCLK] - 1)));
     vif.phase_ps[vif.DOM_SBCLK]  = (die == DIE_A) ? 0 : sbclk_b_phase_ps;
   endfunction
 
   // Random release times, one per domain, inside [rst_min_ps, rst_max_ps].
   function void reset_release_times(output int release_ps[4]);
-    foreach (release_ps[d]) release_ps[d] = $urandom_range(rst_max_ps, rst_min_ps);
+    foreach (release_ps[d]) begin
+      release_ps[d] = int'($urandom_range(unsigned'(rst_max_ps), unsigned'(rst_min_ps)));
+    end
   endfunction
 
   // Defaults of one direction; to_die is the receiving die. Waits until the model has written
@@ -113,11 +115,12 @@ class dnb_tb_cfg;
     for (int m = 0; m < vif.num_modules; m++) begin
       vif.reversed[m] = reversed_mask[m];
       vif.sb_delay_words[m] = afe_sb_delay;
-      vif.sb_bit_offset[m] = (afe_sb_offset < 0) ? $urandom_range(7, 0) : afe_sb_offset;
+      vif.sb_bit_offset[m] = (afe_sb_offset < 0) ? int'($urandom_range(7)) : afe_sb_offset;
       vif.sb_err_ppm[m] = afe_sb_ber_ppm;
     end
     for (int x = 0; x < vif.lane_count(); x++) begin
-      vif.skew_ui[x] = (afe_skew_max_ui == 0) ? 0 : $urandom_range(afe_skew_max_ui, 0);
+      vif.skew_ui[x] = (afe_skew_max_ui == 0) ? 0 :
+          int'($urandom_range(unsigned'(afe_skew_max_ui)));
     end
     for (int x = 0; x < vif.num_modules * vif.phys_lanes; x++) vif.err_ppm[x] = afe_ber_ppm;
   endtask

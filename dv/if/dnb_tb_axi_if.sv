@@ -77,35 +77,118 @@ interface dnb_tb_axi_if #(
   logic              rvalid;
   logic              rready;
 
+  // What each side's clocking block drives. A clocking block output must not also be driven by
+  // a continuous assignment, and the port signals are (by the DUT's output ports), so mst_cb and
+  // slv_cb drive these copies; dnb_tb_axi_mst_drive or dnb_tb_axi_slv_drive, instantiated beside
+  // the interface, assigns the copies of the testbench's side to the port signals.
+  // Manager side (mst_cb)
+  logic [  ID_W-1:0] mst_awid;
+  logic [ADDR_W-1:0] mst_awaddr;
+  logic [       7:0] mst_awlen;
+  logic [       2:0] mst_awsize;
+  logic [       1:0] mst_awburst;
+  logic              mst_awlock;
+  logic [       3:0] mst_awcache;
+  logic [       2:0] mst_awprot;
+  logic [       3:0] mst_awqos;
+  logic [       3:0] mst_awregion;
+  logic [USER_W-1:0] mst_awuser;
+  logic              mst_awvalid;
+  logic [DATA_W-1:0] mst_wdata;
+  logic [STRB_W-1:0] mst_wstrb;
+  logic              mst_wlast;
+  logic [USER_W-1:0] mst_wuser;
+  logic              mst_wvalid;
+  logic              mst_bready;
+  logic [  ID_W-1:0] mst_arid;
+  logic [ADDR_W-1:0] mst_araddr;
+  logic [       7:0] mst_arlen;
+  logic [       2:0] mst_arsize;
+  logic [       1:0] mst_arburst;
+  logic              mst_arlock;
+  logic [       3:0] mst_arcache;
+  logic [       2:0] mst_arprot;
+  logic [       3:0] mst_arqos;
+  logic [       3:0] mst_arregion;
+  logic [USER_W-1:0] mst_aruser;
+  logic              mst_arvalid;
+  logic              mst_rready;
+  // Subordinate side (slv_cb)
+  logic              slv_awready;
+  logic              slv_wready;
+  logic [  ID_W-1:0] slv_bid;
+  logic [       1:0] slv_bresp;
+  logic [USER_W-1:0] slv_buser;
+  logic              slv_bvalid;
+  logic              slv_arready;
+  logic [  ID_W-1:0] slv_rid;
+  logic [DATA_W-1:0] slv_rdata;
+  logic [       1:0] slv_rresp;
+  logic              slv_rlast;
+  logic [USER_W-1:0] slv_ruser;
+  logic              slv_rvalid;
+
   // Manager side (testbench drives requests into the DUT's subordinate port).
   clocking mst_cb @(posedge clk);
-    output awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos, awregion;
-    output awuser, awvalid;
+    output awid = mst_awid;
+    output awaddr = mst_awaddr;
+    output awlen = mst_awlen;
+    output awsize = mst_awsize;
+    output awburst = mst_awburst;
+    output awlock = mst_awlock;
+    output awcache = mst_awcache;
+    output awprot = mst_awprot;
+    output awqos = mst_awqos;
+    output awregion = mst_awregion;
+    output awuser = mst_awuser;
+    output awvalid = mst_awvalid;
     input awready;
-    output wdata, wstrb, wlast, wuser, wvalid;
+    output wdata = mst_wdata;
+    output wstrb = mst_wstrb;
+    output wlast = mst_wlast;
+    output wuser = mst_wuser;
+    output wvalid = mst_wvalid;
     input wready;
     input bid, bresp, buser, bvalid;
-    output bready;
-    output arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos, arregion;
-    output aruser, arvalid;
+    output bready = mst_bready;
+    output arid = mst_arid;
+    output araddr = mst_araddr;
+    output arlen = mst_arlen;
+    output arsize = mst_arsize;
+    output arburst = mst_arburst;
+    output arlock = mst_arlock;
+    output arcache = mst_arcache;
+    output arprot = mst_arprot;
+    output arqos = mst_arqos;
+    output arregion = mst_arregion;
+    output aruser = mst_aruser;
+    output arvalid = mst_arvalid;
     input arready;
     input rid, rdata, rresp, rlast, ruser, rvalid;
-    output rready;
+    output rready = mst_rready;
   endclocking
 
   // Subordinate side (testbench answers the DUT's manager port).
   clocking slv_cb @(posedge clk);
     input awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos, awregion;
     input awuser, awvalid;
-    output awready;
+    output awready = slv_awready;
     input wdata, wstrb, wlast, wuser, wvalid;
-    output wready;
-    output bid, bresp, buser, bvalid;
+    output wready = slv_wready;
+    output bid = slv_bid;
+    output bresp = slv_bresp;
+    output buser = slv_buser;
+    output bvalid = slv_bvalid;
     input bready;
     input arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos, arregion;
     input aruser, arvalid;
-    output arready;
-    output rid, rdata, rresp, rlast, ruser, rvalid;
+    output arready = slv_arready;
+    output rid = slv_rid;
+    output rdata = slv_rdata;
+    output rresp = slv_rresp;
+    output rlast = slv_rlast;
+    output ruser = slv_ruser;
+    output rvalid = slv_rvalid;
     input rready;
   endclocking
 

@@ -27,14 +27,37 @@ interface dnb_tb_axis_if #(
   logic [DEST_W-1:0] tdest;
   logic [USER_W-1:0] tuser;
 
+  // What each side's clocking block drives. A clocking block output must not also be driven by
+  // a continuous assignment, and the port signals are (by the DUT's output ports), so mst_cb and
+  // slv_cb drive these copies; dnb_tb_axis_mst_drive or dnb_tb_axis_slv_drive, instantiated
+  // beside the interface, assigns the copies of the testbench's side to the port signals.
+  // Transmitter side (mst_cb)
+  logic              mst_tvalid;
+  logic [DATA_W-1:0] mst_tdata;
+  logic [STRB_W-1:0] mst_tstrb;
+  logic [STRB_W-1:0] mst_tkeep;
+  logic              mst_tlast;
+  logic [  ID_W-1:0] mst_tid;
+  logic [DEST_W-1:0] mst_tdest;
+  logic [USER_W-1:0] mst_tuser;
+  // Receiver side (slv_cb)
+  logic              slv_tready;
+
   clocking mst_cb @(posedge clk);
-    output tvalid, tdata, tstrb, tkeep, tlast, tid, tdest, tuser;
+    output tvalid = mst_tvalid;
+    output tdata = mst_tdata;
+    output tstrb = mst_tstrb;
+    output tkeep = mst_tkeep;
+    output tlast = mst_tlast;
+    output tid = mst_tid;
+    output tdest = mst_tdest;
+    output tuser = mst_tuser;
     input tready;
   endclocking
 
   clocking slv_cb @(posedge clk);
     input tvalid, tdata, tstrb, tkeep, tlast, tid, tdest, tuser;
-    output tready;
+    output tready = slv_tready;
   endclocking
 
   clocking mon_cb @(posedge clk);

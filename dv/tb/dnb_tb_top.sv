@@ -110,6 +110,16 @@ module dnb_tb_top
       .clk  (u_clk_b.pclk),
       .rst_n(u_clk_b.p_rst_n)
   );
+  // The testbench's side of each AXI4 and AXI4-Stream port drives the port signals from what its
+  // clocking block writes; the DUT drives the others.
+  dnb_tb_axi_mst_drive u_s_axi_a_drive (.bus(u_s_axi_a));
+  dnb_tb_axi_mst_drive u_s_axi_b_drive (.bus(u_s_axi_b));
+  dnb_tb_axi_slv_drive u_m_axi_a_drive (.bus(u_m_axi_a));
+  dnb_tb_axi_slv_drive u_m_axi_b_drive (.bus(u_m_axi_b));
+  dnb_tb_axis_mst_drive u_s_axis_a_drive (.bus(u_s_axis_a));
+  dnb_tb_axis_mst_drive u_s_axis_b_drive (.bus(u_s_axis_b));
+  dnb_tb_axis_slv_drive u_m_axis_a_drive (.bus(u_m_axis_a));
+  dnb_tb_axis_slv_drive u_m_axis_b_drive (.bus(u_m_axis_b));
   // Knobs of the channel directions A to B and B to A
   dnb_tb_afe_if u_afe_ab (.clk(u_clk_a.lclk));
   dnb_tb_afe_if u_afe_ba (.clk(u_clk_b.lclk));

@@ -7,6 +7,10 @@ dv/if/dnb_tb_axi_if.sv
 dv/if/dnb_tb_axis_if.sv
 dv/if/dnb_tb_apb_if.sv
 dv/if/dnb_tb_afe_if.sv
+dv/if/dnb_tb_axi_mst_drive.sv
+dv/if/dnb_tb_axi_slv_drive.sv
+dv/if/dnb_tb_axis_mst_drive.sv
+dv/if/dnb_tb_axis_slv_drive.sv
 dv/env/dnb_tb_pkg.sv
 dv/agents/dnb_axi_agent_pkg.sv
 dv/model/dnb_ref_model_pkg.sv

@@ -90,7 +90,7 @@ module tb_cdc_handshake;
     #(40us);
     src_pct = 0;
     #(200ns);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (!idle[i]) fail($sformatf("harness %0d: word still in flight", i));
       if (delivered[i] < 300)
         fail($sformatf("harness %0d: only %0d words since the reset", i, delivered[i]));

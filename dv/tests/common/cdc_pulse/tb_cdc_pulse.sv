@@ -85,7 +85,7 @@ module tb_cdc_pulse;
     #(30us);
     enable = 1'b0;
     #(200ns);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (!idle[i]) fail($sformatf("harness %0d: pulses sent but not received", i));
       if (received[i] < 300)
         fail($sformatf("harness %0d: only %0d pulses since the reset", i, received[i]));

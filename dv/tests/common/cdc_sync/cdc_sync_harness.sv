@@ -56,7 +56,7 @@ module cdc_sync_harness #(
     d = '0;
     forever begin
       #(137ps);
-      if ((64'($time) % 64'(HALF_PS) != 0) && ($urandom_range(CHANGE_ODDS - 1) == 0)) begin
+      if (($time % 64'(HALF_PS) != 0) && ($urandom_range(CHANGE_ODDS - 1) == 0)) begin
         d = WIDTH'($urandom);
       end
     end

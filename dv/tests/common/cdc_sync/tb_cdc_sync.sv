@@ -62,7 +62,7 @@ module tb_cdc_sync;
     #(50ns);
     rst_req = 1'b0;
     #(3us);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (q_changes[i] < 200)
         fail($sformatf("harness %0d: q changed only %0d times", i, q_changes[i]));
     end

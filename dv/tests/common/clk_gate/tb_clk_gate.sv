@@ -136,7 +136,7 @@ module tb_clk_gate;
     gclk_edges    = 0;
     enabled_edges = 0;
     for (int phase = 0; phase < 12; phase++) begin
-      glitch_mode = phase % 3;
+      glitch_mode = unsigned'(phase % 3);
       test_en     = (phase % 4 == 3);
       repeat (CYCLES / 12) @(negedge clk);
     end

@@ -60,7 +60,7 @@ module credit_counter_harness #(
   endtask
 
   function automatic longint rand_upto(input longint hi);
-    return (hi <= 0) ? 0 : longint'($urandom_range(32'(hi)));
+    return (hi <= 0) ? 0 : longint'($urandom_range(unsigned'(32'(hi))));
   endfunction
 
   always @(posedge clk) begin
@@ -119,10 +119,10 @@ module credit_counter_harness #(
         // Favour small releases so that the count wanders instead of jumping to the pool.
         if ($urandom_range(3) != 0) r = (r < 2) ? r : rand_upto(2);
       end
-      consume <= CONSUME_W'(c);
+      consume <= unsigned'(CONSUME_W'(c));
       if ($urandom_range(1) == 1) begin
         release_valid <= 1'b1;
-        release_count <= WIDTH'(r);
+        release_count <= unsigned'(WIDTH'(r));
       end else begin
         release_valid <= 1'b0;
         release_count <= WIDTH'($urandom);

@@ -116,7 +116,7 @@ module tb_credit_counter;
     run_phase(1'b1, 20, 0, 97);
     reset_for(1);
     run_phase(1'b1, 10, 1, 4000);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (clip_low[i] == 0) fail($sformatf("harness %0d never clipped at 0", i));
       if (clip_high[i] == 0) fail($sformatf("harness %0d never clipped at the pool", i));
       if (at_zero[i] < 10) fail($sformatf("harness %0d rarely at 0", i));

@@ -145,7 +145,7 @@ module tb_fifo_async;
     phase(95, 10, 10);
     phase(50, 70, 30);
     phase(0, 100, 2);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (!empty[i]) fail($sformatf("harness %0d not drained", i));
       if (full_seen[i] < 10) fail($sformatf("harness %0d rarely full", i));
       if (words_read[i] < 1000)

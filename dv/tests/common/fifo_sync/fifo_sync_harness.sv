@@ -64,19 +64,19 @@ module fifo_sync_harness #(
     if (!rst_n) begin
       model.delete();
     end else begin
-      if (32'(count) != model.size()) begin
+      if (32'(count) != unsigned'(model.size())) begin
         fail($sformatf("count %0d, model holds %0d", count, model.size()));
       end
       if (rd_valid != (model.size() != 0)) begin
         fail($sformatf("rd_valid %0b with %0d words stored", rd_valid, model.size()));
       end
-      if (wr_ready != (model.size() != DEPTH)) begin
+      if (wr_ready != (unsigned'(model.size()) != DEPTH)) begin
         fail($sformatf("wr_ready %0b with %0d words stored", wr_ready, model.size()));
       end
       if (rd_valid && (rd_data != model[0])) begin
         fail($sformatf("rd_data %h, expected %h", rd_data, model[0]));
       end
-      if (model.size() == DEPTH) begin
+      if (unsigned'(model.size()) == DEPTH) begin
         full_cycles <= full_cycles + 1;
       end
       if (model.size() == 0) begin
@@ -93,7 +93,7 @@ module fifo_sync_harness #(
   end
 
   always @(posedge clk) begin
-    model_size <= model.size();
+    model_size <= unsigned'(model.size());
   end
 
   // Writer: keeps valid and data until accepted (valid/ready rule), else a new random choice.

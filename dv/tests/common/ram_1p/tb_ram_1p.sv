@@ -113,10 +113,10 @@ module tb_ram_1p;
 
   initial begin
     repeat (CYCLES) @(negedge clk);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (checks[i] < 1000) fail($sformatf("harness %0d: only %0d read checks", i, checks[i]));
     end
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if ((i != 3) && (i != 4) && (i != 5) && (hold_checks[i] < 1000)) begin
         fail($sformatf("harness %0d: only %0d hold checks", i, hold_checks[i]));
       end

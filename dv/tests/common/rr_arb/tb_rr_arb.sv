@@ -104,7 +104,7 @@ module tb_rr_arb;
     run_phase(1'b0, 10, 90, 2000);
     if (max_wait[2] != 7) fail($sformatf("N=8 longest wait %0d, expected 7", max_wait[2]));
     if (max_wait[1] != 2) fail($sformatf("N=3 longest wait %0d, expected 2", max_wait[1]));
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (grants_used[i] < 5000)
         fail($sformatf("harness %0d used only %0d grants", i, grants_used[i]));
     end

@@ -48,7 +48,7 @@ module rst_sync_harness #(
     forever begin
       steps = rst_async_n ? $urandom_range(400, 20) : $urandom_range(60, 1);
       repeat (steps) #(173ps);
-      while ((64'($time) % 64'(HALF_PS)) == 0) #(173ps);
+      while (($time % 64'(HALF_PS)) == 0) #(173ps);
       if (run) begin
         if (!rst_async_n && (steps * 173 < PERIOD_PS)) short_pulses <= short_pulses + 1;
         rst_async_n = !rst_async_n;

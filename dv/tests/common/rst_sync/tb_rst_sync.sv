@@ -49,7 +49,7 @@ module tb_rst_sync;
   initial begin
     run = 1'b1;
     #(400us);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (releases[i] < 100) fail($sformatf("harness %0d: only %0d releases", i, releases[i]));
       if (short_pulses[i] < 10)
         fail($sformatf("harness %0d: only %0d short pulses", i, short_pulses[i]));

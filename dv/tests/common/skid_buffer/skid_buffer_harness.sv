@@ -78,7 +78,7 @@ module skid_buffer_harness #(
   end
 
   always @(posedge clk) begin
-    model_size <= model.size();
+    model_size <= unsigned'(model.size());
   end
 
   // Sender: keeps valid and data until accepted.

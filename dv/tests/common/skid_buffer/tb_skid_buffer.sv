@@ -98,9 +98,9 @@ module tb_skid_buffer;
     reset_for(2);
     run_phase(50, 50, 3000);
     run_phase(100, 100, 10);
-    for (int i = 0; i < HARNESSES; i++) words_before[i] = words_out[i];
+    for (int i = 0; i < int'(HARNESSES); i++) words_before[i] = words_out[i];
     run_phase(100, 100, 1000);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (words_out[i] - words_before[i] != 1000) begin
         fail($sformatf(
              "harness %0d moved %0d words in 1000 full-rate cycles",
@@ -113,7 +113,7 @@ module tb_skid_buffer;
     reset_for(1);
     run_phase(80, 80, 3000);
     run_phase(0, 100, 10);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (model_size[i] != 0) fail($sformatf("harness %0d not drained", i));
       if (full_cycles[i] < 10) fail($sformatf("harness %0d skid register rarely used", i));
       if (words_out[i] < 5000) fail($sformatf("harness %0d moved only %0d words", i, words_out[i]));

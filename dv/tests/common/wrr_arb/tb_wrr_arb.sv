@@ -115,7 +115,7 @@ module tb_wrr_arb;
     reset_for(1);
     run_phase(1'b1, 80, 75, 10, 4000);
     run_phase(1'b0, 85, 95, 1, 2000);
-    for (int i = 0; i < HARNESSES; i++) begin
+    for (int i = 0; i < int'(HARNESSES); i++) begin
       if (grants_used[i] < 5000)
         fail($sformatf("harness %0d used only %0d grants", i, grants_used[i]));
       if (long_turns[i] < 100) fail($sformatf("harness %0d had few long turns", i));

@@ -114,7 +114,7 @@ module wrr_arb_harness #(
               used = used + 1;
               if (used > 2) long_turns <= long_turns + 1;
             end else begin
-              w            = int'(weight[i]);
+              w            = 32'(weight[i]);
               holder       = i;
               holder_valid = 1;
               used         = 1;
