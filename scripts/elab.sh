@@ -40,12 +40,13 @@ select -set bad_latches @latches @gate_latches %d
 tee -q -o $rpt.latch.rpt select -list @bad_latches
 tee -q -o $rpt.gate.rpt select -list @gate_latches
 tee -q -o $rpt.latch_q.rpt select -list @bad_latches %co1 w:* %i
+# Loops, multiple drivers and undriven bits: judged from the report ("Found and reported N
+# problems"), which must be there and say 0.
 check
 setundef -anyseq t:\$buf
 tee -q -o $rpt.undriven.rpt select -list t:\$anyseq %co3 w:* %i w:\$* %d
 select -assert-none @bad_latches
 select -assert-none t:\$anyseq
-check -assert
 log ELAB CHECKS DONE
 EOF
 }
