@@ -448,6 +448,13 @@ Raw-format ingress overflow, width mismatch, an aclk or lclk reset alone, comple
 other than OKAY, AXI rule errors (local answers are exercised only through link-down requests).
 Nothing was synthesized or timed.
 
+Top-level runs of the direct start of a read burst (first beat bypassing the buffer): Baseband-DFE
+``rd_random_both`` and ``mixed_both`` (seeds 1 to 3, the memories answering out of order and
+interleaving R beats across tags, R backpressure), RF-control ``rd_random_both_rfctl``,
+``mixed_both_rfctl``, ``retrain_traffic_rfctl`` and ``linkdrop_rd_rfctl``: all passed, with the
+scoreboard checking per-ID order, data and the per-burst interleaving of rule R6a. The pools of 96
+R and stream beats (Baseband-DFE) were not yet run in a Baseband-DFE pair.
+
 Known limitations
 -----------------
 

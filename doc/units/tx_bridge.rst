@@ -518,6 +518,17 @@ overflow, and a link loss under traffic; 8 seeds, lclk slower and faster than ac
 one-credit header pool. It is not part of the project's test suite; the unit's tests are written
 from the specification separately. Nothing was synthesized or timed.
 
+Top-level runs (two-die testbench, assertions and the bound checkers on, Verilator, seeds 1 to 3
+each): Baseband-DFE ``wr_4k_throughput`` (0.958 to 0.960 beats per cycle A to B, 0.994 to 0.997 B
+to A), ``perf_stream`` (payload 88.6 to 88.9 % at 0.90 W and 0.875 stream beats per cycle; the
+FDI-to-FDI and AXI-to-AXI latency targets are missed, 26 and 37 cycles), ``rd_random_both``,
+``mixed_both`` and ``strm_tdest`` passed with the pools of 64 R and stream beats; RF-control
+``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``, ``retrain_traffic_rfctl``
+and ``linkdrop_rd_rfctl`` passed. The credit round trip printed by this unit's checker
+(``LATENCY credit round trip``) is summarized in the chapter "Protocol layer", round-trip check.
+``aclk_reset_traffic_rfctl`` found the withdrawal of offered messages at the crossing reset (fixed
+as described under "Merge and output").
+
 Known limitations
 -----------------
 
@@ -529,7 +540,8 @@ Known limitations
   independent of ready in the letter of the handshake rule.
 * A credit is consumed when the message is loaded into the class output register, one cycle before
   the packer takes it; the register always hands it over unless the link goes down, when the
-  counters are reloaded anyway. At link down the output registers withdraw their valid.
+  counters are reloaded anyway. At link down the output registers withdraw their valid (the
+  packer then takes nothing, rule P4); the crossing reset alone never withdraws it.
 * The credit error flag is sticky until the next ``credits_load``: at most one event and one report
   per pool per link up.
 * Event counts saturate (7 bits in aclk, 9 in lclk); counts are lost only if aclk runs far faster

@@ -269,9 +269,10 @@ module dnb_tx_bridge_sva #(
   final begin
     for (int p = 0; p < NP; p++) begin
       if (rtt_n[p] != 0) begin
-        $display(
-            "LATENCY credit round trip %0s (%m): mean %0.1f min %0d max %0d lclk cycles, %0d credits",
-            POOL_NAME[p], real'(rtt_sum[p]) / real'(rtt_n[p]), rtt_min[p], rtt_max[p], rtt_n[p]);
+        // One output line from two calls (the format would pass 100 columns).
+        $write("LATENCY credit round trip %0s (%m): ", POOL_NAME[p]);
+        $display("mean %0.1f min %0d max %0d lclk cycles, %0d credits",
+                 real'(rtt_sum[p]) / real'(rtt_n[p]), rtt_min[p], rtt_max[p], rtt_n[p]);
       end
     end
   end
