@@ -423,8 +423,10 @@ Measured (bound checker of the TX bridge, per pool, mean over every credit of th
 STRM_DATA 67, RSP_HDR 66; test ``rd_random_both``: RSP_DATA 69, RREQ_HDR 70 to 72. The threshold
 wait (credit freed to return taken by the packer) is 4.6 cycles on average at full rate. The
 difference from the budget is the FDI-to-FDI latency, measured at 26 cycles against 14 in each
-direction (chapter "Latency and throughput budget"); without it the round trip is the budget.
-With RTT = 69, WREQ_DATA = 128 covers 1 beat per cycle with margin, and RSP_DATA and STRM_DATA
+direction: these tests' channel model adds lane skew (up to 159 UI and one cycle between modules),
+so the latest lane arrives after about 18 channel cycles instead of 6, and the receiver waits for
+it. Over a channel of 6 cycles for every lane the round trip is therefore about 45 cycles, within
+the budget; the pools are sized for the skewed channel. With RTT = 69, WREQ_DATA = 128 covers 1 beat per cycle with margin, and RSP_DATA and STRM_DATA
 are 96 beats so that R and stream beats at 1 beat per cycle each (the rate of ``s_axi`` R and of
 ``s_axis``) are not credit-limited (64 would hold them near 0.93). The header pools carry one
 message per burst and are never the limit at these rates. RF-control runs at most 16 bytes per
