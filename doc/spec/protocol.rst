@@ -426,10 +426,10 @@ difference from the budget is the FDI-to-FDI latency, measured at 26 cycles agai
 direction: these tests' channel model adds lane skew (up to 159 UI and one cycle between modules),
 so the latest lane arrives after about 18 channel cycles instead of 6, and the receiver waits for
 it. Over a channel of 6 cycles for every lane the round trip would be about 45 cycles (69 less
-twice 12; not run), within
-the budget; the pools are sized for the skewed channel. With RTT = 69, WREQ_DATA = 128 covers 1 beat per cycle with margin, and RSP_DATA and STRM_DATA
-are 96 beats so that R and stream beats at 1 beat per cycle each (the rate of ``s_axi`` R and of
-``s_axis``) are not credit-limited (64 would hold them near 0.93). The header pools carry one
+twice 12; not run), within the budget; the pools are sized for the skewed channel. With RTT = 69,
+WREQ_DATA = 128 covers 1 beat per cycle with margin, and RSP_DATA and STRM_DATA are 96 beats so
+that R and stream beats at 1 beat per cycle each (the rate of ``s_axi`` R and of ``s_axis``) are
+not credit-limited (64 would hold them near 0.93). The header pools carry one
 message per burst and are never the limit at these rates. RF-control runs at most 16 bytes per
 cycle (one 32-byte RDI word every second cycle at 4 GT/s), i.e. at most 0.4 beats per cycle of
 256 bits; its round trip is longer (gearbox), about 70 cycles, or 28 beats, under 32.
