@@ -319,21 +319,20 @@ no more than ``rob_beats`` of the read's beats remain.
 ``rd_local``, or ``rd_failed``); ``dnb_rx_tag_pick`` picks one, which becomes the active burst when
 the previous one has issued its last beat, so bursts never interleave (rule R6). Each cycle with
 room in the two-entry output queue issues one beat of the active burst: the next beat from the
-buffer when one is there (RAM read, the slot is free at once), else the R queue head when it is
-an acceptable beat of the active tag (bypass, rule R6: the reorder buffer accepts it without a
-slot, a RAM write or a list entry, and a datapath register holds it for the output queue), else,
-for a local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise the burst
-waits. Beats of one tag arrive in order, so with nothing buffered for the active tag the head is
-its next beat. The first beat of a burst bypasses the buffer too when no burst is active and no
-tag is picked: a queue head that is an acceptable beat of a head tag with nothing buffered and not
-picked (so no beat of it has arrived yet) starts its burst directly (*direct start*: the tag is
-marked picked and becomes the active burst with ARLEN beats left, and the beat is issued in the
-same cycle). Otherwise the first beat goes into the buffer, the tag becomes ready and the pick
-starts the burst (rule R6b). Bursts never interleave either way (rule R6a). RID = ``rd_id``,
-RLAST on beat ARLEN (counted). A failed read thus returns the beats it has, then SLVERR beats (rule E3); a
-local read returns ARLEN + 1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R
-handshake with RLAST is ``trk.rd_release``. A failed read with at least one SLVERR beat counts one
-``slverr_rd``.
+buffer when one is there (RAM read, the slot is free at once), else the R queue head when it is an
+acceptable beat of the active tag (bypass, rule R6: the reorder buffer accepts it without a slot, a
+RAM write or a list entry, and a datapath register holds it for the output queue), else, for a local
+or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise the burst waits. Beats
+of one tag arrive in order, so with nothing buffered for the active tag the head is its next beat.
+The first beat of a burst bypasses the buffer too when no burst is active and no tag is picked: a
+queue head that is an acceptable beat of a head tag with nothing buffered and not picked (so no beat
+of it has arrived yet) starts its burst directly (*direct start*: the tag is marked picked and
+becomes the active burst with ARLEN beats left, and the beat is issued in the same cycle). Otherwise
+the first beat goes into the buffer, the tag becomes ready and the pick starts the burst (rule R6b).
+Bursts never interleave either way (rule R6a). RID = ``rd_id``, RLAST on beat ARLEN (counted). A
+failed read thus returns the beats it has, then SLVERR beats (rule E3); a local read returns ARLEN +
+1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R handshake with RLAST is
+``trk.rd_release``. A failed read with at least one SLVERR beat counts one ``slverr_rd``.
 
 Stream output
 ~~~~~~~~~~~~~
@@ -472,7 +471,8 @@ Known limitations
 * Same-ID read bursts: the next burst of an ID can start only after the previous one's RLAST
   handshake (its tag becomes head then), a gap of a few cycles between same-ID bursts.
 * The B table, the per-tag list state of the reorder buffer and the issue tables (``wr_tags`` and
-  ``rd_tags`` entries) are flops; the pick's binary tag indexes 64-entry vectors through multiplexers. Not timed.
+  ``rd_tags`` entries) are flops; the pick's binary tag indexes 64-entry vectors through
+  multiplexers. Not timed.
 * ``dnb_rx_bridge.sv`` is about 660 lines, nearly all port, signal and instance lists; its logic
   is two assignments.
 * At most 16 writes may wait on ``m_axi`` for their W beats after their AW handshake (the W issue

@@ -169,13 +169,14 @@ RX bridge's free count) and cost one aclk cycle of read latency; the slice passe
 cycle. ``WREADY`` (W intake queue not empty, buffer not full) and ``TREADY`` (stream queue space, or
 the link not usable) are functions of registers as well.
 
-At the handshake of the intake (for a read: the slice head taken) the tag is allocated. The AXI rule check of the chapter "Protocol layer" (rules
-1 to 5, lowest failing rule reported) runs on the handshake cycle. A request is *forwarded* when
-``send_ok`` is high and no rule fails: its AW/AR message (2 units, every attribute, user and
-address zero-extended) is written into its queue on the handshake edge, and for a read the
-handshake is also the reservation (``trk.rsv_*``). Otherwise the tag is marked *local*; if the
-cause is the link (no rule error) it is also marked *failed*. A rule error reports
-``ERR_AXI_RULE`` with context ``{AXI ID, 000, write, rule}`` and one ``evt_axi_rule_error``.
+At the handshake of the intake (for a read: the slice head taken) the tag is allocated. The AXI rule
+check of the chapter "Protocol layer" (rules 1 to 5, lowest failing rule reported) runs on the
+handshake cycle. A request is *forwarded* when ``send_ok`` is high and no rule fails: its AW/AR
+message (2 units, every attribute, user and address zero-extended) is written into its queue on the
+handshake edge, and for a read the handshake is also the reservation (``trk.rsv_*``). Otherwise the
+tag is marked *local*; if the cause is the link (no rule error) it is also marked *failed*. A rule
+error reports ``ERR_AXI_RULE`` with context ``{AXI ID, 000, write, rule}`` and one
+``evt_axi_rule_error``.
 
 W path and write-data buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
