@@ -109,6 +109,10 @@ Coverage (``dv/coverage``)
   (covergroup, coverpoint or cross and bin name in the line's key); ``verilator_coverage
   --write-info`` or a ``grep`` of the bin names reads it, and runs of several tests are merged with
   ``verilator_coverage --write merged.dat a.dat b.dat``. No coverage run is part of ``make test``.
+  The crosses are plain (Verilator 5.052), so they hold bins that the specification makes
+  unreachable: FIXED above 16 beats, WRAP of one beat or above 16, sizes above
+  the bus width of the configuration; a missing bin is judged against that list, never counted as
+  a hole by itself.
 
 FDI probes (``dnb_fdi_probe``)
   Bound into every DUT top: they record each transmit FDI handshake (``lp_valid`` and
