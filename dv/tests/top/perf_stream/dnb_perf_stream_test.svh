@@ -1,6 +1,6 @@
 // perf_stream: the stream latency and payload targets of the chapter "Latency and throughput
-// budget" on a Baseband-DFE pair (F256, full width, 6-cycle channel, TMR_CREDIT_THRESHOLD at its
-// reset value 8).
+// budget" on a Baseband-DFE pair (F256, full width, 6-cycle channel without lane skew,
+// TMR_CREDIT_THRESHOLD at its reset value 8).
 //   1. Idle link, one direction at a time: NUM_IDLE single stream beats from die A, then from die
 //      B, spaced IDLE_GAP link-clock cycles apart, nothing else in that direction. Per beat: the
 //      FDI latency, from the transmitter's FDI handshake (lp_valid and pl_trdy) of the flit that
@@ -80,6 +80,10 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
         die[DIE_B].cfg != dnb_pkg::CFG_BASEBAND_DFE) begin
       fail("this test needs two Baseband-DFE dies");
     end
+    // The targets are stated for a 6-cycle channel: every lane is delayed by the channel alone.
+    // Lane skew would add the latest lane's delay (up to the deskew limit) to every flit, so it
+    // is not injected here; the traffic tests run with it.
+    inject_skew = 1'b0;
     super.configure();
     foreach (die[d]) begin
       mst[d].max_wr_outstanding = 64;
