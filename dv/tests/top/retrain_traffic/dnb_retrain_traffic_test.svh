@@ -2,7 +2,9 @@
 // RF-control). Both dies run random writes, reads and stream transfers in both directions (as
 // mixed_both, without error responses from the memories); meanwhile the test requests NUM_RETRAINS
 // retrains with LINK_CMD.RETRAIN, each on a random die at a random time, and waits for each to be
-// counted in CNT_RETRAIN and for the adapter to be ACTIVE again. The link stays up through RETRAIN
+// counted in CNT_RETRAIN and for the adapter to be ACTIVE again. Until the last retrain is back
+// in ACTIVE the test keeps at least FEED_TXNS requests and FEED_STREAM transfers queued on each
+// die, so that every retrain happens under traffic whatever the link's speed. The link stays up through RETRAIN
 // (chapter "Protocol layer", definition of link up), so the model keeps it usable: the scoreboard
 // checks that nothing is lost, duplicated, reordered or answered with an error across the
 // retrains, and that LINK_UP never reads 0.
@@ -11,6 +13,9 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
   int num_txns = 400;  // AXI4 requests per direction, plusarg +NUM_TXNS
   int num_stream = 600;  // stream transfers per direction, plusarg +NUM_STREAM
   int num_retrains = 3;  // plusarg +NUM_RETRAINS
+  localparam int FEED_TXNS = 32;  // requests kept queued per die while retraining
+  localparam int FEED_STREAM = 32;  // stream transfers kept queued per die while retraining
+  protected bit feeding = 1'b0;
 
   function new();
     void'($value$plusargs("NUM_TXNS=%d", num_txns));
@@ -41,21 +46,40 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
     end
   endtask
 
+  // A random write or read of die d.
+  protected function dnb_axi_txn random_txn(int d);
+    dnb_axi_txn t;
+    bit [AXI_ADDR_W-1:0] base;
+    t = new();
+    base = 64'h0000_0040_0000_0000 * 64'(d + 1);
+    if ($urandom_range(1, 0) == 0) begin
+      t.randomize_write(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30, 7, 25);
+    end else begin
+      t.randomize_read(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30, 7);
+    end
+    return t;
+  endfunction
+
+  // Keep die d's manager and stream source busy while feeding.
+  protected task feed(int d);
+    while (feeding) begin
+      while (mst[d].pending() < FEED_TXNS) mst[d].put(random_txn(d));
+      while (src[d].pending() < FEED_STREAM) src[d].put(random_stream(die[d], 20, 20));
+      die[d].wait_lclk(8);
+    end
+  endtask
+
   virtual task body();
     foreach (die[d]) begin
-      for (int i = 0; i < num_txns; i++) begin
-        dnb_axi_txn t;
-        bit [AXI_ADDR_W-1:0] base;
-        t = new();
-        base = 64'h0000_0040_0000_0000 * 64'(d + 1);
-        if ($urandom_range(1, 0) == 0) begin
-          t.randomize_write(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30, 7, 25);
-        end else begin
-          t.randomize_read(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30, 7);
-        end
-        mst[d].put(t);
-      end
+      for (int i = 0; i < num_txns; i++) mst[d].put(random_txn(d));
       for (int i = 0; i < num_stream; i++) src[d].put(random_stream(die[d], 20, 20));
+    end
+    feeding = 1'b1;
+    foreach (die[d]) begin
+      automatic int dd = d;
+      fork
+        feed(dd);
+      join_none
     end
     info($sformatf(
          "%0d AXI4 requests and %0d stream transfers queued per direction", num_txns, num_stream),
@@ -68,6 +92,7 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
       end
       retrain(die[$urandom_range(1, 0)]);
     end
+    feeding = 1'b0;
     wait_masters_idle(longint'(num_txns) * 300 + 20_000);
     wait_streams_idle(longint'(num_stream) * 50 + 20_000);
     info($sformatf("traffic complete at cycle %0d", die[DIE_A].cycles()), 0);
