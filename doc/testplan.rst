@@ -227,7 +227,8 @@ Top level
        reordered; the link comes back without software; the traffic after it as the model
        predicts.
    * - ``perf_stream``
-     - Baseband-DFE pair, F256, 6-cycle channel. Idle link, one direction at a time: 32 single
+     - Baseband-DFE pair, F256, 6-cycle channel without lane skew (skew would add the latest
+       lane's delay to every flit). Idle link, one direction at a time: 32 single
        full stream beats 300 cycles apart from each die. Then 4 KB writes (as
        ``wr_4k_throughput``) and saturated ``s_axis`` (full beats, TREADY high) in both
        directions; a 10,000-cycle window after 3,000 cycles of warm-up. Seeds 1 2.
@@ -558,3 +559,55 @@ runner's 1,800 s build limit), and once more from a separate build with the same
 
 Simulation speed of the Baseband-DFE pair on that machine: about 400 to 500 lclk cycles per second
 (a seed of ``wr_4k_throughput``, about 19,000 cycles, took 34 to 71 s).
+
+Protocol tests
+~~~~~~~~~~~~~~
+
+Run by hand from a separate build folder (Verilator with the runner's flags, the test run by the
+runner's own seed code, so with its pass rule), on a machine with a load average of about 25 on
+8 cores; times are wall seconds per seed.
+
+RF-control pair, on the tree merged with the other units' work at 05:00 UTC (``-f
+dv/tb/tb_rfctl.f``): every seed passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``rd_random_both_rfctl``
+     - 1 2
+     - pass, 12 s and 16 s; 300 reads per direction, 36 to 70 SLVERR beats per direction passed
+       back unchanged
+   * - ``mixed_both_rfctl``
+     - 1 2
+     - pass, 15 s and 17 s
+   * - ``strm_tdest_rfctl``
+     - 1 2
+     - pass, 14 s and 20 s; 1,500 transfers per direction on 255 and 256 TDEST values
+   * - ``linkdrop_wr_rfctl``
+     - 1 2
+     - pass, 38 s and 43 s; 8 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +8 each time
+   * - ``linkdrop_rd_rfctl``
+     - 1 2
+     - pass, 27 s and 24 s
+   * - ``retrain_traffic_rfctl``
+     - 1 2
+     - pass, 19 s and 21 s; three retrains, each back in ACTIVE after 1,850 to 1,950 cycles
+   * - ``aclk_reset_traffic_rfctl``
+     - 1 2
+     - pass, 30 s and 19 s (before the merge both seeds stopped on the packer checker's input-hold
+       rule at the reset; the TX bridge and that checker were changed since)
+
+Coverage of the protocol covergroups, from one ``--coverage-user`` build of the RF-control pair
+and seed 1 of ``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``,
+``linkdrop_rd_rfctl`` and ``retrain_traffic_rfctl``, merged with ``verilator_coverage``: credit
+levels 24 of 24 bins (every pool empty, low, high and full); response codes 8 of 8 (B and R
+times OKAY, EXOKAY, SLVERR, DECERR); burst type 3 of 3, length 6 of 7 (no burst above 64 beats),
+size 6 of 8 (sizes 6 and 7 exceed the 256-bit bus), burst x length x size 87 of 168 (the rest
+are the unreachable bins listed under "Coverage" and sizes above the bus); keep pattern 3 of 4
+(no contiguous low-byte TKEEP), keep x strobe 5 of 8; reorder depth 4 of 7 (8 tags: no depth of
+8 or more), direction x depth 6 of 14.
+
