@@ -579,7 +579,7 @@ dv/tb/tb_rfctl.f``): every seed passed.
      - Result, time per seed
    * - ``rd_random_both_rfctl``
      - 1 2
-     - pass, 12 s and 16 s; 300 reads per direction, 36 to 70 SLVERR beats per direction passed
+     - pass, 12 s and 16 s; 300 reads per direction, 60 to 72 SLVERR beats per direction passed
        back unchanged
    * - ``mixed_both_rfctl``
      - 1 2
@@ -592,7 +592,7 @@ dv/tb/tb_rfctl.f``): every seed passed.
      - pass, 38 s and 43 s; 8 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +8 each time
    * - ``linkdrop_rd_rfctl``
      - 1 2
-     - pass, 27 s and 24 s
+     - pass, 27 s and 24 s; 8 reads failed per drop, all beats SLVERR, counted once each
    * - ``retrain_traffic_rfctl``
      - 1 2
      - pass, 19 s and 21 s; three retrains, each back in ACTIVE after 1,850 to 1,950 cycles
