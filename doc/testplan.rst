@@ -215,7 +215,8 @@ Top level
    * - ``retrain_traffic``, ``retrain_traffic_rfctl``
      - Writes, reads and stream both ways; three ``LINK_CMD.RETRAIN`` requests on random dies at
        random times while traffic is pending. Seeds 1 2.
-     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again; ``LINK_UP`` never
+     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again, with at least 32
+       requests and 32 transfers kept queued per die until the last one; ``LINK_UP`` never
        0; nothing lost, duplicated, reordered or answered with an error (the model keeps the
        link usable).
    * - ``aclk_reset_traffic``, ``aclk_reset_traffic_rfctl``
@@ -600,6 +601,61 @@ dv/tb/tb_rfctl.f``): every seed passed.
      - 1 2
      - pass, 30 s and 19 s (before the merge both seeds stopped on the packer checker's input-hold
        rule at the reset; the TX bridge and that checker were changed since)
+
+Baseband-DFE pair (``-f dv/tb/tb_bbdfe.f``), on the tree before that merge (the same protocol
+RTL apart from the TX bridge's crossing-reset change, and the packer checker before its link-down
+exception); the retrain and stream-target tests as they were then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``wr_random_both``
+     - 1 2
+     - pass, 27 s and 20 s
+   * - ``wr_4k_throughput``
+     - 1 2
+     - pass, 55 s and 77 s; A to B 0.958, B to A 0.994 W beats per aclk cycle of the sender on
+       both seeds (0.967 to 0.968 per lclk cycle at the receiving manager ports), target 0.9 met
+   * - ``rd_random_both``
+     - 1 2
+     - pass, 41 s and 37 s
+   * - ``mixed_both``
+     - 1 2
+     - pass, 35 s and 32 s
+   * - ``strm_tdest``
+     - 1 2
+     - pass, 47 s and 37 s; 1,500 transfers per direction on all 256 TDEST values
+   * - ``linkdrop_wr``
+     - 1 2
+     - pass, 90 s and 102 s; 64 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
+   * - ``linkdrop_rd``
+     - 1 2
+     - pass, 91 s and 65 s; 64 reads failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
+   * - ``retrain_traffic``
+     - 1
+     - failed: the 400 requests per direction had completed before the second retrain (the
+       test's own check "traffic ended before retrain"); the test now keeps requests and
+       transfers queued until the last retrain is back in ACTIVE (passes on RF-control, seeds 1
+       2, 12 s and 11 s); not run again on Baseband-DFE
+   * - ``aclk_reset_traffic``
+     - 1
+     - failed on the packer checker's input-hold rule at the reset, like the RF-control version
+       before the merge; not run again on Baseband-DFE
+   * - ``perf_stream``
+     - 1
+     - with the lane skew of the traffic tests (159 UI plus one cycle between the modules), 172 s:
+       ``THROUGHPUT dir=A->B payload_pct=88.8 target=85.0 w_beats_per_cycle=0.901
+       stream_beats_per_cycle=0.875 MET``, B to A 88.8 % at 0.903 and 0.873; ``LATENCY stream
+       fdi_to_fdi idle cycles=26 target=14 MISSED``, ``LATENCY stream axi_to_axi idle
+       cycles=37.12 target=32 MISSED``; under load 26 cycles FDI to FDI on every flit, AXI to AXI
+       mean 42 and max 48. The skew adds the latest lane's delay to every flit, about 11 cycles
+       here; the test now runs without skew (the 6-cycle channel of the targets), not run yet
+       that way. The payload target is met and enforced (``+ENFORCE=payload``); the latency
+       targets are reported.
 
 Coverage of the protocol covergroups, from one ``--coverage-user`` build of the RF-control pair
 and seed 1 of ``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``,
