@@ -646,13 +646,14 @@ exception); the retrain and stream-target tests as they were then:
      - failed on the packer checker's input-hold rule at the reset, like the RF-control version
        before the merge; not run again on Baseband-DFE
    * - ``perf_stream``
-     - 1
-     - with the lane skew of the traffic tests (159 UI plus one cycle between the modules), 172 s:
-       ``THROUGHPUT dir=A->B payload_pct=88.8 target=85.0 w_beats_per_cycle=0.901
-       stream_beats_per_cycle=0.875 MET``, B to A 88.8 % at 0.903 and 0.873; ``LATENCY stream
-       fdi_to_fdi idle cycles=26 target=14 MISSED``, ``LATENCY stream axi_to_axi idle
-       cycles=37.12 target=32 MISSED``; under load 26 cycles FDI to FDI on every flit, AXI to AXI
-       mean 42 and max 48. The skew adds the latest lane's delay to every flit, about 11 cycles
+     - 1 2
+     - with the lane skew of the traffic tests (159 UI plus one cycle between the modules), 172 s
+       and 89 s: seed 1 ``THROUGHPUT dir=A->B payload_pct=88.8 target=85.0
+       w_beats_per_cycle=0.901 stream_beats_per_cycle=0.875 MET``, B to A 88.8 % at 0.903 and
+       0.873; seed 2 88.6 % and 88.7 % at 0.899 W and 0.874 to 0.875 stream beats per cycle;
+       ``LATENCY stream fdi_to_fdi idle cycles=26 target=14 MISSED`` and ``LATENCY stream
+       axi_to_axi idle cycles=37.12 target=32 MISSED`` (seed 2: 26 and 37.06); under load 26
+       cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the latest lane's delay to every flit, about 11 cycles
        here; the test now runs without skew (the 6-cycle channel of the targets), not run yet
        that way. The payload target is met and enforced (``+ENFORCE=payload``); the latency
        targets are reported.
