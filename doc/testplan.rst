@@ -109,6 +109,10 @@ Coverage (``dv/coverage``)
   (covergroup, coverpoint or cross and bin name in the line's key); ``verilator_coverage
   --write-info`` or a ``grep`` of the bin names reads it, and runs of several tests are merged with
   ``verilator_coverage --write merged.dat a.dat b.dat``. No coverage run is part of ``make test``.
+  The crosses are plain (Verilator 5.052), so they hold bins that the specification makes
+  unreachable: FIXED above 16 beats, WRAP of one beat or above 16, sizes above
+  the bus width of the configuration; a missing bin is judged against that list, never counted as
+  a hole by itself.
 
 FDI probes (``dnb_fdi_probe``)
   Bound into every DUT top: they record each transmit FDI handshake (``lp_valid`` and
@@ -211,7 +215,8 @@ Top level
    * - ``retrain_traffic``, ``retrain_traffic_rfctl``
      - Writes, reads and stream both ways; three ``LINK_CMD.RETRAIN`` requests on random dies at
        random times while traffic is pending. Seeds 1 2.
-     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again; ``LINK_UP`` never
+     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again, with at least 32
+       requests and 32 transfers kept queued per die until the last one; ``LINK_UP`` never
        0; nothing lost, duplicated, reordered or answered with an error (the model keeps the
        link usable).
    * - ``aclk_reset_traffic``, ``aclk_reset_traffic_rfctl``
@@ -223,7 +228,8 @@ Top level
        reordered; the link comes back without software; the traffic after it as the model
        predicts.
    * - ``perf_stream``
-     - Baseband-DFE pair, F256, 6-cycle channel. Idle link, one direction at a time: 32 single
+     - Baseband-DFE pair, F256, 6-cycle channel without lane skew (skew would add the latest
+       lane's delay to every flit). Idle link, one direction at a time: 32 single
        full stream beats 300 cycles apart from each die. Then 4 KB writes (as
        ``wr_4k_throughput``) and saturated ``s_axis`` (full beats, TREADY high) in both
        directions; a 10,000-cycle window after 3,000 cycles of warm-up. Seeds 1 2.
@@ -554,3 +560,111 @@ runner's 1,800 s build limit), and once more from a separate build with the same
 
 Simulation speed of the Baseband-DFE pair on that machine: about 400 to 500 lclk cycles per second
 (a seed of ``wr_4k_throughput``, about 19,000 cycles, took 34 to 71 s).
+
+Protocol tests
+~~~~~~~~~~~~~~
+
+Run by hand from a separate build folder (Verilator with the runner's flags, the test run by the
+runner's own seed code, so with its pass rule), on a machine with a load average of about 25 on
+8 cores; times are wall seconds per seed.
+
+RF-control pair, on the tree merged with the other units' work at 05:00 UTC (``-f
+dv/tb/tb_rfctl.f``): every seed passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``rd_random_both_rfctl``
+     - 1 2
+     - pass, 12 s and 16 s; 300 reads per direction, 60 to 72 SLVERR beats per direction passed
+       back unchanged
+   * - ``mixed_both_rfctl``
+     - 1 2
+     - pass, 15 s and 17 s
+   * - ``strm_tdest_rfctl``
+     - 1 2
+     - pass, 14 s and 20 s; 1,500 transfers per direction on 255 and 256 TDEST values
+   * - ``linkdrop_wr_rfctl``
+     - 1 2
+     - pass, 38 s and 43 s; 8 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +8 each time
+   * - ``linkdrop_rd_rfctl``
+     - 1 2
+     - pass, 27 s and 24 s; 8 reads failed per drop, all beats SLVERR, counted once each
+   * - ``retrain_traffic_rfctl``
+     - 1 2
+     - pass, 19 s and 21 s; three retrains, each back in ACTIVE after 1,850 to 1,950 cycles
+   * - ``aclk_reset_traffic_rfctl``
+     - 1 2
+     - pass, 30 s and 19 s (before the merge both seeds stopped on the packer checker's input-hold
+       rule at the reset; the TX bridge and that checker were changed since)
+
+Baseband-DFE pair (``-f dv/tb/tb_bbdfe.f``), on the tree before that merge (the same protocol
+RTL apart from the TX bridge's crossing-reset change, and the packer checker before its link-down
+exception); the retrain and stream-target tests as they were then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``wr_random_both``
+     - 1 2
+     - pass, 27 s and 20 s
+   * - ``wr_4k_throughput``
+     - 1 2
+     - pass, 55 s and 77 s; A to B 0.958, B to A 0.994 W beats per aclk cycle of the sender on
+       both seeds (0.967 to 0.968 per lclk cycle at the receiving manager ports), target 0.9 met
+   * - ``rd_random_both``
+     - 1 2
+     - pass, 41 s and 37 s
+   * - ``mixed_both``
+     - 1 2
+     - pass, 35 s and 32 s
+   * - ``strm_tdest``
+     - 1 2
+     - pass, 47 s and 37 s; 1,500 transfers per direction on all 256 TDEST values
+   * - ``linkdrop_wr``
+     - 1 2
+     - pass, 90 s and 102 s; 64 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
+   * - ``linkdrop_rd``
+     - 1 2
+     - pass, 91 s and 65 s; 64 reads failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
+   * - ``retrain_traffic``
+     - 1
+     - failed: the 400 requests per direction had completed before the second retrain (the
+       test's own check "traffic ended before retrain"); the test now keeps requests and
+       transfers queued until the last retrain is back in ACTIVE (passes on RF-control, seeds 1
+       2, 12 s and 11 s); not run again on Baseband-DFE
+   * - ``aclk_reset_traffic``
+     - 1
+     - failed on the packer checker's input-hold rule at the reset, like the RF-control version
+       before the merge; not run again on Baseband-DFE
+   * - ``perf_stream``
+     - 1 2
+     - with the lane skew of the traffic tests (159 UI plus one cycle between the modules), 172 s
+       and 89 s: seed 1 ``THROUGHPUT dir=A->B payload_pct=88.8 target=85.0
+       w_beats_per_cycle=0.901 stream_beats_per_cycle=0.875 MET``, B to A 88.8 % at 0.903 and
+       0.873; seed 2 88.6 % and 88.7 % at 0.899 W and 0.874 to 0.875 stream beats per cycle;
+       ``LATENCY stream fdi_to_fdi idle cycles=26 target=14 MISSED`` and ``LATENCY stream
+       axi_to_axi idle cycles=37.12 target=32 MISSED`` (seed 2: 26 and 37.06); under load 26
+       cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the latest lane's delay to every flit, about 11 cycles
+       here; the test now runs without skew (the 6-cycle channel of the targets), not run yet
+       that way. The payload target is met and enforced (``+ENFORCE=payload``); the latency
+       targets are reported.
+
+Coverage of the protocol covergroups, from one ``--coverage-user`` build of the RF-control pair
+and seed 1 of ``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``,
+``linkdrop_rd_rfctl`` and ``retrain_traffic_rfctl``, merged with ``verilator_coverage``: credit
+levels 24 of 24 bins (every pool empty, low, high and full); response codes 8 of 8 (B and R
+times OKAY, EXOKAY, SLVERR, DECERR); burst type 3 of 3, length 6 of 7 (no burst above 64 beats),
+size 6 of 8 (sizes 6 and 7 exceed the 256-bit bus), burst x length x size 87 of 168 (the rest
+are the unreachable bins listed under "Coverage" and sizes above the bus); keep pattern 3 of 4
+(no contiguous low-byte TKEEP), keep x strobe 5 of 8; reorder depth 4 of 7 (8 tags: no depth of
+8 or more), direction x depth 6 of 14.
+
