@@ -514,3 +514,63 @@ runner's 1,800 s build limit), and once more from a separate build with the same
 
 Simulation speed of the Baseband-DFE pair on that machine: about 400 to 500 lclk cycles per second
 (a seed of ``wr_4k_throughput``, about 19,000 cycles, took 34 to 71 s).
+
+Adapter formats and errors at the top level
+-------------------------------------------
+
+The tests ``dv/tests/top/f68_*``, ``raw_*`` and ``err_*`` run the retry engine, the CRC units, the
+gearboxes and the adapter LSM at the top level under random AXI4 writes in both directions
+(``dnb_f68_wr_rfctl_test`` and its derived classes); the scoreboard checks every write once, in
+order, with its response, and the adapter's bound checker checks the order of the beats across
+the link in every test. Corruptions come from the channel model (random bit errors per lane,
+windows of corrupted words, directed word errors at a strobe number); the expected counter
+changes come from the rules of the chapter "Die-to-die adapter".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and checks
+   * - ``f68_wr_rfctl``, ``f68_wr_bbdfe``, ``raw_wr_rfctl``
+     - F68 on RF-control; F256 falling back to F68 on Baseband-DFE (die B offers Raw and F68);
+       Raw on RF-control. LINK_PARAMS.FORMAT, scoreboard, and on the clean link no CRC error,
+       nak, replay, escalation, retrain, credit error or ID drop, and flits received equal to the
+       partner's flits sent.
+   * - ``err_random_f68``, ``err_random_f256``
+     - Random bit errors under full traffic; CRC error, nak and replay counters against the
+       corruptions the channel model reports.
+   * - ``err_cost_f256``
+     - 4 KB writes both ways on Baseband-DFE in F256, a clean phase and a phase with one corrupted
+       strobe in 10,000; THROUGHPUT line per direction with the cost beside the 3 % target, fails
+       when the cost is above it.
+   * - ``err_directed_f68``, ``err_directed_f256``
+     - The flit carrying a nak lost (the replay timer fires); the first replayed flit lost (the
+       nak timer asks again).
+   * - ``err_ack_f68``, ``err_ack_f256``
+     - A flit carrying an ack lost (no replay of the acknowledged flits); a nak arriving during a
+       replay (nak timer shorter than the round trip; at least one replay restarted while running,
+       from the retry engine checker's record).
+   * - ``err_final_ack_f68``
+     - The final ack lost on a quiet link: the replay and the duplicate make the ack be sent again;
+       no escalation, nothing more sent afterwards.
+   * - ``err_escalate_f68``
+     - Consecutive corruptions up to escalation, retrain and return to ACTIVE with nothing lost.
+   * - ``err_linkerror_f68``, ``err_linkerror_f256``
+     - Corruption toward one die whenever both retry engines are ACTIVE: escalation to retrain,
+       then to LINKERROR; every outstanding write answered SLVERR and counted in
+       CNT_LINKDOWN_SLVERR; traffic after the new link up.
+   * - ``err_id_drop_f68``
+     - Beats with protocol ID 1, 2, 3 and with a foreign stack ID put on each die's FDI by the
+       test helper ``dnb_adapter_sva_inject``; CNT_ID_DROP of the partner +4, then clean traffic.
+   * - ``retry/f68_tx_zero_word``, ``retry/f68_tx_bbdfe``
+     - Unit tests of the F68 transmit gearbox against a PHY model: a 32-byte word against a
+       256-byte G with the zero words the PHY inserts (counted in the stream position), and the
+       256-byte Baseband-DFE word; flits after a PDS start at a multiple of G, a receiver model
+       gets every flit in order.
+
+Coverage of the retry engine (``dnb_retry_engine_sva``): covergroups of the transmitted flit
+format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a running replay, the
+ack distance and the retry buffer occupancy; read with ``--coverage-user`` only (not collected in
+the runs above). The checker also prints a LATENCY line with the cycles from a nak decision to the
+first replayed flit.
