@@ -407,8 +407,8 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``bringup_bbdfe``, ``bringup_rfctl`` (a relock on the way to the top rate is required)
      - covered with the default relock delay; a test with a long relock delay is not built
    * - A nak arriving during replay, or a corrupted flit that carried an ack
-     - ``retry/f256_lossy`` (unit)
-     - unit test only; top-level test with channel errors not built
+     - ``retry/f256_lossy`` (unit); ``err_ack_f68``, ``err_ack_f256`` (top level)
+     - covered (the nak during a replay is counted by the retry engine checker and required)
    * - A PM request while flits are still unacknowledged
      - ``retry/f256_lossy`` (power-management drain, unit)
      - unit test only; top-level PM test not built
