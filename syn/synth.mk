@@ -1,11 +1,12 @@
 # Synthesis of one shipped configuration with the OpenROAD flow scripts (ORFS), included by the
 # top-level Makefile.
 #   make synth CONFIG=rfctl          the whole configuration, flattened
-#   make synth CONFIG=rfctl HIER=1   the whole configuration, modules of SYNTH_KEEP_SIZE NAND2
-#                                    equivalents or more kept: cells and area per unit
+#   make synth CONFIG=rfctl HIER=1   the whole configuration, the units, their submodules and
+#                                    other large modules kept: cells and area per unit
 #   make synth CONFIG=bbdfe          unit by unit (syn/synth_units.sh): each unit of the
 #                                    configuration synthesized and timed as its own top
 # SYNTH_FLOW=whole or units overrides the configuration's default (rfctl whole, bbdfe units).
+# UNIT_JOBS=2 runs two units at a time in the unit-by-unit flow (default one), sharing JOBS.
 # Runs the flow's synthesis step (Yosys with the slang frontend, ASAP7, syn/config_$(CONFIG).mk
 # and syn/dnb_d2d.sdc) and its post-synthesis timing report, nothing after it. Needs FLOW_HOME
 # (the ORFS "flow" folder). Results: $(BUILD)/synth/<run>/{logs,reports,results,objects};
@@ -13,14 +14,19 @@
 
 CONFIG ?= rfctl
 SYNTH_CONFIGS := rfctl bbdfe
-# HIER=1: keep every module of at least SYNTH_KEEP_SIZE NAND2 equivalents as its own module of the
-# netlist (ORFS SYNTH_HIERARCHICAL), so that synth_stat.txt gives cells and area per unit and per
-# large submodule; the same mapping as the flat run otherwise. Its own work folder.
+# HIER=1: keep the units and their submodules (KEEP_DEPTH levels below u_top, syn/keep_units.tcl)
+# and every other module of at least SYNTH_KEEP_SIZE NAND2 equivalents as modules of the netlist
+# (ORFS SYNTH_HIERARCHICAL), so that synth_stat.txt gives cells and area per unit and submodule;
+# the same mapping as the flat run otherwise, but no optimization across the kept boundaries.
+# Its own work folder. The size rule alone kept none of the units of RF-control (it kept the
+# adapter LSM, the CRC checkers, the crossing FIFOs and the macro tiles and flattened the rest).
 HIER ?= 0
 SYNTH_KEEP_SIZE ?= 1000
+KEEP_DEPTH ?= 2
 SYNTH_WORK = $(abspath $(BUILD))/synth/$(CONFIG)$(if $(filter 1,$(HIER)),_hier)
 SYNTH_HIER_ARGS = $(if $(filter 1,$(HIER)),SYNTH_HIERARCHICAL=1 \
-  SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_KEEP_SIZE))
+  SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_KEEP_SIZE) \
+  SYNTH_CANONICALIZE_TCL=$(abspath syn/keep_units.tcl) DNB_KEEP_DEPTH=$(KEEP_DEPTH))
 SYNTH_DESIGN = dnb_d2d_$(CONFIG)
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_DESIGN)/base
 
@@ -33,6 +39,7 @@ SYNTH_UNITS = tx_bridge=u_top.u_tx_bridge rx_bridge=u_top.u_rx_bridge packer=u_t
 SYNTH_FLOW_rfctl = whole
 SYNTH_FLOW_bbdfe = units
 SYNTH_FLOW ?= $(SYNTH_FLOW_$(CONFIG))
+UNIT_JOBS ?= 1
 
 .PHONY: synth
 
@@ -42,7 +49,8 @@ synth:
 	@test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "FAIL synth: FLOW_HOME does not point to the ORFS flow folder"; exit 1; }
 ifeq ($(SYNTH_FLOW),units)
-	FLOW_HOME=$(FLOW_HOME) syn/synth_units.sh $(CONFIG) $(BUILD) $(JOBS) $(SYNTH_UNITS)
+	FLOW_HOME=$(FLOW_HOME) UNIT_JOBS=$(UNIT_JOBS) \
+	  syn/synth_units.sh $(CONFIG) $(BUILD) $(JOBS) $(SYNTH_UNITS)
 else ifeq ($(SYNTH_FLOW),whole)
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config_$(CONFIG).mk) \
 	  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) $(SYNTH_HIER_ARGS) synth synth-report
