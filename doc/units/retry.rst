@@ -242,6 +242,24 @@ repositioning cycle and the first read follows one cycle later.
    * - t+5
      - ``tx_flit_valid`` of the first replayed flit; then one flit per cycle
 
+Replay start latency. The latency section of the chapter "Die-to-die adapter" budgets 2 cycles
+from the nak decision to the first replayed flit; the engine takes 5 (table above), measured by
+the bound checker's LATENCY line "nak decision to first replayed flit": 5 cycles in every
+replay without a stall, at most 7 with gearbox stalls (unit test ``retry/f256_lossy`` seed 1:
+minimum 5, maximum 7, mean 5.1 over 54 replays; ``err_directed_f68`` and ``err_ack_f68`` at the
+top level: 5). Two cycles cannot hold the work: the transmit pipeline alone takes 2 cycles from a
+flit entering CRC stage 1 to ``tx_flit_valid`` (the same 2 cycles as a new FDI beat), so the
+read would have to be issued, and its result framed, in the cycle of the decision, which puts the
+receiver's decision, the ack window arithmetic, the RAM address and the 128-input CRC trees in one
+2 ns cycle. The engine keeps the 5 cycles because the 3 cycles above the budget cost nothing
+measurable: each cycle of replay-start latency wastes at most one flit slot of the link per
+corrupted flit (the flit sent in that cycle is dropped by the receiver in NAK_SENT and sent
+again), so 3 cycles at one corrupted flit in 10,000 are at most 3 slots in 10,000, 0.03 % of the
+link even when it is saturated, one hundredth of the 3 % target; and ``err_cost_f256`` measures the
+whole cost of one corrupted flit in 10,000 (detection, nak round trip, these 5 cycles and the
+replay) on 4 KB writes both ways against the clean rate of the same run (see the test plan and
+the README for the figure).
+
 The replay timer counts while ``out > 0`` and ``link_active``; it restarts at every progress and
 every replay start and stops at ``out = 0`` (TR7). When ``link_active`` falls (retrain, PM, link
 down), the F256 and F68 flits in the pipeline, the skid register and the read result are dropped
@@ -410,7 +428,7 @@ Deviations from the specification and open points
 * The replay at a return to ACTIVE is not counted in ``evt_replay`` (``CNT_REPLAY`` counts replays
   by nak or replay timer).
 * The first replayed flit leaves 5 cycles after the nak is decided (the chapter's latency section
-  states 2).
+  states 2); see "Replay start latency" above for the measurement and why it is kept.
 * The F68 first-flag (``tx_flit_replay_start``) is also set on the flit after a read-pointer jump;
   the extra PDS alignment it causes is harmless.
 
