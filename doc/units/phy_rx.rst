@@ -383,7 +383,11 @@ this unit it checks the compare results and the per-lane error counters with exa
 counts (bit errors injected on chosen lanes in REVERSAL and REPAIRMB, a forwarded-clock lock drop
 in REPAIRCLK), the counter clear, and that the received RDI stream equals the accepted one (order,
 no loss, no extra word, no framing error) across per-lane skew up to the deskew limit; it prints
-the measured RDI-accept-to-``pl_valid`` latency. On the clean channel of the data phases it
+the measured RDI-accept-to-``pl_valid`` latency and fails when it exceeds the budget computed from
+the chapter (transmit 2 strobes, the channel model's delay of the latest lane, receive 2 cycles):
+the bound is exact, so a receive path of 3 cycles fails it. ``dv/tests/phy/phy_align_phase_rfctl``
+runs the RF-control test with every compare started 68 strobes after the pattern change, while
+the second ALIGN marker instance is crossing the lanes. On the clean channel of the data phases it
 also requires no ``pl_frame_err``, no framing event and no error report. Not exercised there:
 narrower widths and the upper region, blocks of more than one word, loopback, FIFO errors after
 alignment and the error reports themselves.
@@ -393,45 +397,27 @@ The unit is part of ``dnb_d2d_top`` and runs inside the top-level tests (``dv/te
 What was run
 ------------
 
-One run of the unit tests on the current working tree (Verilator, assertions on, random initial
-values), ``make test BUILD=<scratch folder> TESTS="ltsm phy" JOBS=2``, gave for the two PHY tests:
+On the committed tree, Verilator 5.052 with assertions on and random initial values, through
+``python3 scripts/run_tests.py --build <folder> -j 3 dv/tests/phy``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 10 12 50
+   :widths: 28 10 62
 
    * - Test
-     - Seed
-     - Result
-     - Channel of the seed, first failing checks
+     - Seeds
+     - Result (rate, measured RDI accept to ``pl_valid`` against the computed budget)
    * - ``phy_pair_skew``
-     - 1
-     - pass
-     - 8 GT/s, skew 0..190 bits (deskew limit 12 words)
-   * - ``phy_pair_skew``
-     - 2
-     - fail
-     - 4 GT/s, skew 0..191 bits, module 1's strobe lagging: ``CMP_ALIGN`` lanes of both modules
-       locked but not recorded (``cmp_lane_skew``), valid lanes failed; then lane-ID counts and
-       RDI words that differ (2,417 words received for 2,001 sent)
-   * - ``phy_pair_skew``
-     - 3
-     - fail
-     - 2 GT/s, skew 0..187 bits, module 1's strobe lagging: ``CMP_ALIGN`` lanes locked but not
-       recorded; then lane-ID results and RDI words that differ
+     - 1, 2, 3
+     - pass: 8 GT/s 17 of 17 cycles, 4 GT/s 33 of 33, 2 GT/s 63 of 63
    * - ``phy_pair_skew_rfctl``
-     - 1, 2
-     - pass
-     - 4 GT/s, skew 0..60 and 0..62 bits (deskew limit 4 words)
-   * - ``phy_pair_skew_rfctl``
-     - 3
-     - fail
-     - 2 GT/s, skew 0..63 bits: ``CMP_ALIGN`` lanes locked but not recorded, valid lane failed;
-       then lane-ID and PRBS counts and RDI words that differ
+     - 1, 2, 3
+     - pass: 4 GT/s 15 of 15, 4 GT/s 15 of 15, 2 GT/s 27 of 27
+   * - ``phy_align_phase_rfctl``
+     - 1, 2, 3
+     - pass: 15, 15, 27 cycles
 
-Every failing seed runs below 8 GT/s with a skew near the deskew limit and fails first in the
-alignment compare. A reading of ``dnb_phy_rx_deskew`` offers one candidate cause, not confirmed:
-the window counts ``Dlim`` read strobes from the cycle after the first ``pos1``, while ``pos1``
-follows its strobe by 2 cycles, so at 4 and 2 GT/s a position-1 word ``Dlim`` strobes after the
-first one is seen after the window has closed (at 8 GT/s it is still inside). The test files
-were not part of the committed tree when this was run.
+The latency equals the budget in every seed, so the receive path takes the 2 cycles of the
+chapter "Latency and throughput budget". With the test's edge processes rewritten as ``forever``
+loops (a scratch copy, not committed) both pair tests gave the same lines (channel, lane map,
+counts, latency) for seeds 1 to 3 as the committed ``always`` form.

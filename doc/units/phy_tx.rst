@@ -348,7 +348,8 @@ started compare, and the compare results change only at ``cmp_done`` or after ``
 What was run
 ------------
 
-The results of one run of ``phy_pair_skew`` and ``phy_pair_skew_rfctl`` are in the chapter
-"Logical PHY receive", section "What was run": 3 of 6 seeds passed; every failing seed fails first
-in the receive alignment compare, and no failure of the transmit port monitor was reported (0
-port errors in every seed).
+The results of ``phy_pair_skew``, ``phy_pair_skew_rfctl`` and ``phy_align_phase_rfctl`` are in the
+chapter "Logical PHY receive", section "What was run": every seed passed, with no transmit port
+error. The checker's new properties were each driven into a violation by a scratch testbench of
+the checker alone (not committed) and fired; a scratch copy of the transmit unit with every lane
+enabled in ``PAT_DATA`` failed the pair test on ``a_tx_lane_en`` and in the port monitor.
