@@ -478,8 +478,17 @@ written at every strobe of its module (``afe_rx_strobe[m]``) and read at every r
 limit: ``Dlim = min(D, 32) - 4`` word strobes between the earliest and the latest lane of the whole
 link (all modules). Baseband-DFE: 12 words (24 ns at 8 GT/s, 96 ns at 2 GT/s); RF-control: 4 words.
 
-Deskew, after every lane is bit-locked or ``ALIGN_RX_PERIODS`` (4) periods after the compare start,
-whichever is first:
+Deskew, after every expected lane is bit-locked (the data and spare lanes of the active modules
+that are not in ``rx_fail``, and their valid lanes) or ``ALIGN_HUNT_STROBES`` = ``2 * 64 + 8`` read
+strobes after the compare start, whichever is first. Every lane that can lock has locked by then:
+whatever its skew it sees one marker instance per period, so its first whole instance after the
+start arrives within 64 strobes and the confirming one 64 strobes later. The bound keeps a lane
+that never locks (stuck, or not connected) from delaying the deskew: the window below then opens
+at most ``64 + Dlim`` strobes after that point and closes ``Dlim`` later, so alignment ends at most
+``200 + 2 * Dlim`` (224 at Baseband-DFE) read strobes after the start, within the
+``ALIGN_TX_PERIODS`` (4) periods of 64 that MBTRAIN.DATATRAIN sends after the receiver's
+``START_RSP`` and its compare start. The end of ALIGN must come after alignment, or the receiver
+misses the scrambler reload.
 
 1. The first ``ALIGN_SPACE`` word (position 1) written into any bit-locked lane after that point
    *and after a quiet run* of ``Dlim + 2`` read strobes in which no bit-locked lane wrote a
@@ -536,8 +545,8 @@ are per receive physical lane ``[m][x]`` and hold until the next ``cmp_start``.
      - ``cmp_track_fail[m]``
    * - ``CMP_ALIGN``
      - Bit lock and deskew as above; no window of ``cmp_length``: done when ``align_done`` rises
-       or at ``ALIGN_RX_PERIODS + 2`` periods after the start (the quiet run can move the
-       window to the next marker instance)
+       or, without a window, 2 periods after the point above (``ALIGN_HUNT_STROBES + 128`` read
+       strobes after the start; the quiet run can move the window to the next marker instance)
      - ``cmp_lane_fail``, ``cmp_lane_skew``, ``cmp_valid_fail``
    * - ``CMP_LANEID``
      - Aligned word ``w`` of receive lane ``x``: valid ID when ``w[15:8] = ~w[7:0]``; identity

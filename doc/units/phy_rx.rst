@@ -195,14 +195,14 @@ Deskew controller (``deskew_state_e``):
    * - ``DS_HUNT``
      - every lane's lock cleared at the start; lanes hunt for bit lock
      - ARMED when every expected lane (data and spare lanes of active modules not in
-       ``rx_fail``, and their valid lanes) is locked, or 256 read strobes after the start (the
+       ``rx_fail``, and their valid lanes) is locked, or 136 read strobes after the start (the
        registered all-locked flag is cleared at the start, so the locks of the previous
        alignment never arm it)
    * - ``DS_ARMED``
      - hunting continues
      - WINDOW at the first position-1 word of a locked lane that follows a quiet run of
        ``Dlim + 2`` read strobes without one (it records too), so the window opens at the
-       earliest lane of a marker instance; FAIL 384 read strobes after the start
+       earliest lane of a marker instance; FAIL 264 read strobes after the start
    * - ``DS_WINDOW``
      - every locked lane records the FIFO slot of its first position-1 word; each module keeps
        the age (words written since) of its latest record
@@ -387,7 +387,10 @@ the measured RDI-accept-to-``pl_valid`` latency and fails when it exceeds the bu
 the chapter (transmit 2 strobes, the channel model's delay of the latest lane, receive 2 cycles):
 the bound is exact, so a receive path of 3 cycles fails it. ``dv/tests/phy/phy_align_phase_rfctl``
 runs the RF-control test with every compare started 68 strobes after the pattern change, while
-the second ALIGN marker instance is crossing the lanes. On the clean channel of the data phases it
+the second ALIGN marker instance is crossing the lanes. One DATATRAIN runs with a dead lane (reads
+0) that is not in ``rx_fail``: the deskew arms on its time bound, and the test requires that lane
+alone to fail, ``align_done`` and ``rx_scr_sync`` after the compare, within the 4 ALIGN periods
+that follow the compare start. On the clean channel of the data phases it
 also requires no ``pl_frame_err``, no framing event and no error report. Not exercised there:
 narrower widths and the upper region, blocks of more than one word, loopback, FIFO errors after
 alignment and the error reports themselves.

@@ -295,7 +295,9 @@ Unit tests: ``dv/tests/phy/phy_pair_skew`` (Baseband-DFE) and ``dv/tests/phy/phy
 (the same test with ``RF=1``, RF-control), three seeds each. They connect ``dnb_phy_tx`` through a
 lane channel model with per-lane skew up to the deskew limit to ``dnb_phy_rx`` and play both
 dies' LTSMs: QUIET, REPAIRCLK, REPAIRVAL, REVERSAL with bit errors on one lane, REPAIRMB with bit
-errors on two lanes, DATATRAIN, LINKINIT, ACTIVE with random RDI words, then a retrain through
+errors on two lanes, a DATATRAIN with a dead lane that is not in ``rx_fail`` (it alone may fail;
+the deskew arms on its time bound and must align the other lanes within the 4 ALIGN periods that
+follow the compare start), DATATRAIN, LINKINIT, ACTIVE with random RDI words, then a retrain through
 DATATRAIN, LINKINIT and ACTIVE, with scrambling off on the first pass and on on the second. A
 port monitor (``dnb_phy_tx_port_mon``) checks the transmit lane words (patterns, striping,
 scrambler, valid framing, the PRBS sequences of REPAIRMB under ``scr_init`` and of DATATRAIN after

@@ -9,11 +9,16 @@ package dnb_phy_rx_pkg;
   import dnb_phy_pkg::*;
 
   localparam int STB_CNT_W = ALIGN_POS_W;  // receive strobe counter modulo ALIGN_PERIOD
-  localparam int PERIOD_CNT_W = 9;  // read strobes since an alignment start, up to 6 periods
-  localparam int ALIGN_HUNT_STROBES = ALIGN_RX_PERIODS * ALIGN_PERIOD;  // 256
+  localparam int PERIOD_CNT_W = 9;  // read strobes since an alignment start, up to 8 periods
+  // The deskew is armed once every expected lane is bit-locked, or this many read strobes after
+  // the start beyond ALIGN_LOCK_PERIODS periods (every lane that can lock has locked by then: it
+  // sees a marker instance every period, whatever its skew), so a lane that never locks cannot
+  // hold the alignment past the ALIGN periods the transmitter sends in MBTRAIN.DATATRAIN.
+  localparam int ALIGN_LOCK_MARGIN = 8;
+  localparam int ALIGN_HUNT_STROBES = ALIGN_LOCK_PERIODS * ALIGN_PERIOD + ALIGN_LOCK_MARGIN;  // 136
   // Armed at the end of the hunt inside one marker instance, the window opens at the next
   // instance after a quiet run: up to two periods more.
-  localparam int ALIGN_GIVEUP_STROBES = (ALIGN_RX_PERIODS + 2) * ALIGN_PERIOD;  // 384
+  localparam int ALIGN_GIVEUP_STROBES = ALIGN_HUNT_STROBES + 2 * ALIGN_PERIOD;  // 264
   localparam int POPCNT16_W = 5;  // ones in one valid word, 0..16
 
   // Valid-lane FIFO entry: the classification of the aligned valid word (the deskewed valid

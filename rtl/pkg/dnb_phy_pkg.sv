@@ -145,7 +145,6 @@ package dnb_phy_pkg;
   localparam logic [PHY_WORD_W-1:0] ALIGN_FILL = 16'h5555;  // positions 2..63
   localparam int ALIGN_LOCK_PERIODS = 2;  // marker at the same offset in 2 periods in a row
   localparam int ALIGN_TX_PERIODS = 4;  // ALIGN periods sent after START_RSP, at least
-  localparam int ALIGN_RX_PERIODS = 4;  // periods the receiver waits for every lane to align
   localparam int DESKEW_PERIOD_LIMIT = 32;  // deskew limit is min(deskew_depth, 32) - 4 words
   localparam int PRBS_SETTLE_WORDS = 2;  // words skipped by the PRBS checker after a restart
 

@@ -5,7 +5,8 @@
 // time) delayed by its own number of bits (delay = 16 * words + bits); the receive word of a lane
 // at each strobe is the 16 bits that arrive in that word time. Data and spare lanes of a module
 // with reversed wiring arrive on receive lane P-1-a; valid and track lanes are never reversed.
-// err_xor is added to the receive lane words of the current cycle (bit-error injection). The
+// err_xor is added to the receive lane words of the current cycle (bit-error injection); a
+// receive data or spare lane with its stuck0 bit set reads 0 (a dead lane). The
 // track lane is passed with its word boundary (the receiver does not align it). Each module's
 // receive strobe follows the transmit strobe by one cycle plus lag[m] cycles.
 // Latency: 1 + lag[m] cycles plus the lane delay.
@@ -31,6 +32,7 @@ module dnb_phy_chan_model #(
     input  logic [    NM-1:0]            reversed,
     input  logic [    NM-1:0]            lag,
     input  logic [NM*P*W-1:0]            err_xor,
+    input  logic [  NM*P-1:0]            stuck0,
     // Receive side (to the receiving die's AFE ports)
     output logic [NM*P*W-1:0]            rx_data,
     output logic [  NM*W-1:0]            rx_valid,
@@ -81,8 +83,15 @@ module dnb_phy_chan_model #(
     t1 <= t0;
   end
 
+  logic [NM*P*W-1:0] alive;
+
+  always_comb begin
+    for (int k = 0; k < NM * P; k++) alive[k*W+:W] = {W{!stuck0[k]}};
+  end
+
   for (genvar m = 0; m < NM; m++) begin : g_mod
-    assign rx_data[m*P*W+:P*W] = (lag[m] ? d1[m*P*W+:P*W] : d0[m*P*W+:P*W]) ^ err_xor[m*P*W+:P*W];
+    assign rx_data[m*P*W+:P*W] = ((lag[m] ? d1[m*P*W+:P*W] : d0[m*P*W+:P*W]) ^
+                                  err_xor[m*P*W+:P*W]) & alive[m*P*W+:P*W];
     assign rx_valid[m*W+:W] = lag[m] ? v1[m*W+:W] : v0[m*W+:W];
     assign rx_track[m*W+:W] = lag[m] ? t1[m*W+:W] : t0[m*W+:W];
     assign rx_strobe[m] = lag[m] ? s1 : s0;

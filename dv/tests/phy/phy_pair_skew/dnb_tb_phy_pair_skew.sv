@@ -5,7 +5,9 @@
 // (PAT_CLOCK, CMP_TRACK clean, then with a forwarded-clock lock drop on one module); REPAIRVAL
 // (PAT_ALIGN, CMP_ALIGN); REVERSAL (PAT_LANEID, CMP_LANEID with bit errors injected on one lane);
 // REPAIRMB (PAT_PRBS, CMP_PRBS with bit errors on two lanes, one over and one within the error
-// limit); DATATRAIN (scr_init 0, PAT_ALIGN then PAT_PRBS after 4 periods, CMP_ALIGN_PRBS); LINKINIT
+// limit); DATATRAIN with a dead lane not in rx_fail (only it may fail, alignment must still end
+// within the 4 ALIGN periods); DATATRAIN (scr_init 0, PAT_ALIGN then PAT_PRBS after 4 periods,
+// CMP_ALIGN_PRBS); LINKINIT
 // (PAT_DATA idle, framing on); ACTIVE with random RDI words; then, with scrambling off for the
 // first pass and on for the second, a retrain through DATATRAIN, LINKINIT and ACTIVE again. The
 // channel delays each lane by a random number of bits up to the deskew limit of the chapter
@@ -67,6 +69,7 @@ module dnb_tb_phy_pair_skew #(
   logic                     [                     NM-1:0]      chan_reversed;
   logic                     [                     NM-1:0]      chan_lag;
   logic                     [                 NM*P*W-1:0]      err_xor;
+  logic                     [                   NM*P-1:0]      stuck0;
 
   // Receive unit side ports
   dnb_reg_pkg::ctrl_lane_t                                     lane_ctrl;
@@ -131,6 +134,7 @@ module dnb_tb_phy_pair_skew #(
       .reversed (chan_reversed),
       .lag      (chan_lag),
       .err_xor  (err_xor),
+      .stuck0   (stuck0),
       .rx_data  (afe_rx_data),
       .rx_valid (afe_rx_valid),
       .rx_track (afe_rx_track),
@@ -517,10 +521,22 @@ module dnb_tb_phy_pair_skew #(
     return (a == b) ? 2 : 3;
   endfunction
 
-  task automatic datatrain(input string what);
+  // MBTRAIN.DATATRAIN: ALIGN, the compare started, ALIGN_TX_PERIODS more ALIGN periods, PRBS.
+  // With dead_m >= 0 the receive lane (dead_m, dead_x), not in rx_fail, reads 0 throughout: it
+  // never bit-locks, so the deskew arms on its time bound and must still align every other lane
+  // before ALIGN ends; the dead lane alone fails (an all-zero lane passes the PRBS check: zero is
+  // a fixed point of the recurrence, and the check counts no error word on it).
+  task automatic datatrain(input string what, input int dead_m = -1, input int dead_x = 0);
     int wraps;
     logic [NM-1:0][P-1:0] zero;
+    logic [NM-1:0][P-1:0] exp_fail;
     zero = '0;
+    exp_fail = '0;
+    stuck0 = '0;
+    if (dead_m >= 0) begin
+      exp_fail[dead_m][dead_x] = 1'b1;
+      stuck0[dead_m*P+dead_x]  = 1'b1;
+    end
     set_common(ctrl_a.scr_en, 1'b0);
     ctrl_a.tx_pattern = PAT_ALIGN;
     mon_mode = MON_ALIGN_PRBS;
@@ -535,7 +551,8 @@ module dnb_tb_phy_pair_skew #(
     end
     ctrl_a.tx_pattern = PAT_PRBS;
     wait_done(3000);
-    expect_lane_vec({what, " CMP_ALIGN_PRBS cmp_lane_fail"}, ctrl_b.cmp_lane_fail, zero);
+    stuck0 = '0;
+    expect_lane_vec({what, " CMP_ALIGN_PRBS cmp_lane_fail"}, ctrl_b.cmp_lane_fail, exp_fail);
     expect_lane_vec({what, " CMP_ALIGN_PRBS cmp_lane_skew"}, ctrl_b.cmp_lane_skew, zero);
     if (ctrl_b.cmp_valid_fail !== '0) report({what, " CMP_ALIGN_PRBS cmp_valid_fail"});
     if (ctrl_b.align_done !== 1'b1) report({what, " align_done low after CMP_ALIGN_PRBS"});
@@ -587,6 +604,8 @@ module dnb_tb_phy_pair_skew #(
     int lane_b_x;
     int lane_c_m;
     int lane_c_x;
+    int lane_d_m;
+    int lane_d_x;
     int maxd;
     int mind;
     int j;
@@ -622,6 +641,7 @@ module dnb_tb_phy_pair_skew #(
     valid_pct = 70;
     chk_rx_events = 1'b0;
     err_xor = '0;
+    stuck0 = '0;
     // Reversed wiring (+REVERSED=mask, else by seed: 1 none, 2 every module, 3 the last module).
     if (!$value$plusargs("REVERSED=%d", rev)) begin
       rev = (seed_num == 2) ? (1 << NM) - 1 : ((seed_num == 3) ? 1 << (NM - 1) : 0);
@@ -804,6 +824,14 @@ module dnb_tb_phy_pair_skew #(
     $display("lane map: failed lane %0d.%0d, tx_reversed %b", lane_a_m, lane_a_x, chan_reversed);
     wait_cycles(MAP_SETTLE_CYCLES);
 
+    // A DATATRAIN with a dead lane that is not in rx_fail (a lane that fails after the map was
+    // made): only that lane may fail.
+    do begin
+      lane_d_m = below(NM);
+      lane_d_x = below(P);
+    end while (lane_d_m == lane_a_m && lane_d_x == lane_a_x);
+    $display("dead lane in DATATRAIN: %0d.%0d", lane_d_m, lane_d_x);
+    datatrain("dead lane", lane_d_m, lane_d_x);
     // Pass 1: scrambling off (striping visible on the lanes).
     datatrain("pass 1");
     linkinit_active("pass 1 (scrambling off)");
