@@ -401,7 +401,8 @@ What was run
 ------------
 
 On the committed tree, Verilator 5.052 with assertions on and random initial values, through
-``python3 scripts/run_tests.py --build <folder> -j 3 dv/tests/phy``:
+``python3 scripts/run_tests.py --build <folder> -j 3 dv/tests/phy`` and the RF-control top-level
+tests named below:
 
 .. list-table::
    :header-rows: 1
@@ -419,8 +420,18 @@ On the committed tree, Verilator 5.052 with assertions on and random initial val
    * - ``phy_align_phase_rfctl``
      - 1, 2, 3
      - pass: 15, 15, 27 cycles
+   * - ``bringup_rfctl``; ``train_repair_stuck_rfctl``, ``train_repair_noisy_rfctl``,
+       ``train_reversal_rfctl``, ``train_reversal_repair_rfctl``, ``train_retrain_repair_rfctl``,
+       ``train_sb_delay_rfctl``, ``train_sb_stale_rfctl``
+     - 1, 2, 3; 1, 2
+     - pass (``train_sb_stale_rfctl`` failed its retrain before the deskew arming bound of
+       section "Alignment and deskew" was shortened)
 
 The latency equals the budget in every seed, so the receive path takes the 2 cycles of the
 chapter "Latency and throughput budget". With the test's edge processes rewritten as ``forever``
 loops (a scratch copy, not committed) both pair tests gave the same lines (channel, lane map,
-counts, latency) for seeds 1 to 3 as the committed ``always`` form.
+counts, latency) for seeds 1 to 3 as the committed ``always`` form. A scratch copy with the
+earlier arming bound (4 periods after the start) failed the dead-lane DATATRAIN of
+``phy_pair_skew_rfctl`` in seeds 1 to 6, every lane failing, as ``train_sb_stale_rfctl`` did.
+The Baseband-DFE two-die
+tests (``bringup_bbdfe`` and others) were not run on this tree.
