@@ -280,7 +280,8 @@ applied after unmapping: ``data bit j = rx bit j XOR u_j``.
 (``dnb_phy_pkg::scr_seed``). The transmitter also has one LFSR per spare lane ``a`` (``N <= a <
 P``) of each module, used only by ``PAT_PRBS`` (section "Training patterns"), with index
 ``k = 256 + 72*m + a``. The multiplier is odd, so seeds are distinct; none of the indices 0..1023
-gives 0 (the only index that does is 1,798,953). Examples: ``seed(0) = 0x1FE341``, ``seed(1) = 0x4C98E8``, ``seed(64) = 0x4D4D01``.
+gives 0 (the only index that does is 1,798,953). Examples: ``seed(0) = 0x1FE341``,
+``seed(1) = 0x4C98E8``, ``seed(64) = 0x4D4D01``.
 The first word of lane (0, 0) after a reload is ``0x68E3`` and the state after it is ``0x41C716``.
 The index is independent of ``N`` and of the width, so both dies of a mixed pair use the same seed
 for the same logical lane.

@@ -301,7 +301,8 @@ follow the compare start), DATATRAIN, LINKINIT, ACTIVE with random RDI words, th
 DATATRAIN, LINKINIT and ACTIVE, with scrambling off on the first pass and on on the second. A
 port monitor (``dnb_phy_tx_port_mon``) checks the transmit lane words (patterns, striping,
 scrambler, valid framing, the PRBS sequences of REPAIRMB under ``scr_init`` and of DATATRAIN after
-ALIGN from the lane LFSRs' seeds) against a reference package written for the test. The channel has a
+ALIGN from the lane LFSRs' seeds) against a reference package written for the test. The channel
+has a
 random reversed wiring per module; after REPAIRMB one failed lane is repaired by the lane map on
 both sides and the reversal is applied to the transmitter. The test runs full width, all modules
 and one-word blocks: narrower widths, the upper region, other module counts and blocks of more

@@ -6,12 +6,12 @@
 //   first position-1 word of a bit-locked lane after a quiet run of Dlim + 2 read strobes without
 //   one (so never while one marker instance is still arriving across the lanes) opens a window
 //   of Dlim = min(D, 32) - 4 read strobes, in which every bit-locked lane records the slot of its
-//   first position-1 word. After the window, at one read strobe (measure) the least age over the modules' latest
-//   records (words written since) is taken, and at the next (set) every recorded lane's read
-//   pointer is set to its slot plus that age plus 2, the slot the lane reads at the following
-//   read strobe: all lanes then read the same word, the latest lane the word it writes in that
-//   cycle (FIFO write bypass; the ages count the word a module writes at the read strobe). The
-//   read-side ALIGN position counter restarts with the position of that word.
+//   first position-1 word. After the window, at one read strobe (measure) the least age over the
+//   modules' latest records (words written since) is taken, and at the next (set) every recorded
+//   lane's read pointer is set to its slot plus that age plus 2, the slot the lane reads at the
+//   following read strobe: all lanes then read the same word, the latest lane the word it writes
+//   in that cycle (FIFO write bypass; the ages count the word a module writes at the read
+//   strobe). The read-side ALIGN position counter restarts with the position of that word.
 //   align_done stays high until a FIFO over- or underflow on a recorded lane or a new start.
 //   Without a window 2 periods after arming the alignment fails (every lane unaligned).
 // Latency: align_done rises in the cycle after the set read strobe; finished pulses with it or
