@@ -280,7 +280,8 @@ applied after unmapping: ``data bit j = rx bit j XOR u_j``.
 (``dnb_phy_pkg::scr_seed``). The transmitter also has one LFSR per spare lane ``a`` (``N <= a <
 P``) of each module, used only by ``PAT_PRBS`` (section "Training patterns"), with index
 ``k = 256 + 72*m + a``. The multiplier is odd, so seeds are distinct; none of the indices 0..1023
-gives 0 (the only index that does is 1,798,953). Examples: ``seed(0) = 0x1FE341``, ``seed(1) = 0x4C98E8``, ``seed(64) = 0x4D4D01``.
+gives 0 (the only index that does is 1,798,953). Examples: ``seed(0) = 0x1FE341``,
+``seed(1) = 0x4C98E8``, ``seed(64) = 0x4D4D01``.
 The first word of lane (0, 0) after a reload is ``0x68E3`` and the state after it is ``0x41C716``.
 The index is independent of ``N`` and of the width, so both dies of a mixed pair use the same seed
 for the same logical lane.
@@ -478,8 +479,17 @@ written at every strobe of its module (``afe_rx_strobe[m]``) and read at every r
 limit: ``Dlim = min(D, 32) - 4`` word strobes between the earliest and the latest lane of the whole
 link (all modules). Baseband-DFE: 12 words (24 ns at 8 GT/s, 96 ns at 2 GT/s); RF-control: 4 words.
 
-Deskew, after every lane is bit-locked or ``ALIGN_RX_PERIODS`` (4) periods after the compare start,
-whichever is first:
+Deskew, after every expected lane is bit-locked (the data and spare lanes of the active modules
+that are not in ``rx_fail``, and their valid lanes) or ``ALIGN_HUNT_STROBES`` = ``2 * 64 + 8`` read
+strobes after the compare start, whichever is first. Every lane that can lock has locked by then:
+whatever its skew it sees one marker instance per period, so its first whole instance after the
+start arrives within 64 strobes and the confirming one 64 strobes later. The bound keeps a lane
+that never locks (stuck, or not connected) from delaying the deskew: the window below then opens
+at most ``64 + Dlim`` strobes after that point and closes ``Dlim`` later, so alignment ends at most
+``200 + 2 * Dlim`` (224 at Baseband-DFE) read strobes after the start, within the
+``ALIGN_TX_PERIODS`` (4) periods of 64 that MBTRAIN.DATATRAIN sends after the receiver's
+``START_RSP`` and its compare start. The end of ALIGN must come after alignment, or the receiver
+misses the scrambler reload.
 
 1. The first ``ALIGN_SPACE`` word (position 1) written into any bit-locked lane after that point
    *and after a quiet run* of ``Dlim + 2`` read strobes in which no bit-locked lane wrote a
@@ -536,8 +546,8 @@ are per receive physical lane ``[m][x]`` and hold until the next ``cmp_start``.
      - ``cmp_track_fail[m]``
    * - ``CMP_ALIGN``
      - Bit lock and deskew as above; no window of ``cmp_length``: done when ``align_done`` rises
-       or at ``ALIGN_RX_PERIODS + 2`` periods after the start (the quiet run can move the
-       window to the next marker instance)
+       or, without a window, 2 periods after the point above (``ALIGN_HUNT_STROBES + 128`` read
+       strobes after the start; the quiet run can move the window to the next marker instance)
      - ``cmp_lane_fail``, ``cmp_lane_skew``, ``cmp_valid_fail``
    * - ``CMP_LANEID``
      - Aligned word ``w`` of receive lane ``x``: valid ID when ``w[15:8] = ~w[7:0]``; identity
