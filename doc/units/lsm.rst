@@ -549,13 +549,19 @@ Differences from the specification
 Verification
 ------------
 
-There is no unit test folder for this unit (``dv/tests/`` has none for ``lsm``), and no bound
-checker of its own. The retry engine's unit test (``dv/tests/retry/f256_lossy``) does not include
-the files of this unit. The unit is part of ``dnb_d2d_top`` and so runs inside the top-level tests
-``dv/tests/top/bringup_bbdfe``, ``bringup_rfctl``, ``wr_4k_throughput`` and ``wr_random_both``,
-where ``dnb_fdi_checker`` checks the FDI of each die and ``dnb_retry_engine_sva`` the retry
-engine. ``bringup_rfctl`` runs F68 between two RF-control dies (equal RDI widths). The results
-of those tests are not reported here. No test seen sets ``LINK_CTRL.PM_REQ`` or ``LINK_CMD``,
-pairs dies of different RDI widths or drops sideband messages, so L1 and L2, the retrain and
-link-error commands, the F68 gearboxes with G larger than the local word, the ring-overflow path
-and the stale and implied-response rows are not exercised by any test seen.
+There is no unit test of the LSM; it runs inside every top-level test. Its bound checker
+``dnb_lsm_pm_sva`` (``dv/assertions``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
+with the retry buffer empty and every received flit acknowledged, that the RDI state request is
+L1 or L2 only with the retry buffer empty and that PM_DRAIN and PM_REMOTE hold the FDI transmit
+side; it counts the cycles a PM entry waited for the drain (plusarg ``+PM_EXPECT_DRAIN_WAIT``
+fails a run in which no entry waited), and covers the PM phases and their transitions (cover
+properties and a covergroup of the phase crossed with the phase before). The power-management
+tests between two RF-control dies (``python3 scripts/run_tests.py dv/tests/top/pm_``, seeds 1 to
+3, all passed on this branch): ``pm_l1`` and ``pm_l2`` enter L1 and L2 asked by either die, leave
+them by ``PM_REQ`` = 0 and by traffic from the die that asked and from its partner, with random
+writes before and after that the scoreboard checks, the LSM and LTSM states, the PM interrupts and
+the front-end power; ``pm_unacked`` asks for L1 while writes are unacknowledged over a 48-cycle
+channel and requires the wait for the drain. The register-block tests (``dv/tests/top/regs_*``,
+``rra_mailbox``) run L1 entries and exits beside remote register accesses, a commanded retrain
+and near-end loopback. Not exercised by any test: dies of different RDI widths in PM, sideband
+messages dropped during a PM handshake, ``LM_PARAM_REQ`` in L2.WAKE, and the PM timeouts.

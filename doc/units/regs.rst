@@ -349,7 +349,10 @@ re-arming write clears ``VALID`` and ``MORE``; ``MORE`` rises only while ``VALID
 ``MBOX_STATUS.DONE`` rises with a completion and holds until cleared or a new access starts;
 ``mbox_go`` is a one-cycle pulse that starts ``BUSY``, ``mbox_done`` comes only while ``BUSY``,
 and ``mbox_req`` is stable while ``BUSY``. The checker arms each domain's checks once it has seen
-that domain's reset (the reset synchronizers start from random values).
+that domain's reset (the reset synchronizers start from random values). Coverage in lclk: a
+covergroup of the outcome of every mailbox access (read or write crossed with ``ERR_CODE`` 0 to 3)
+and one of the interrupt causes that fire (one bin per ``IRQ_STATUS`` bit); they are read from the
+coverage data of a build with Verilator's ``--coverage-user``.
 
 What was run
 ------------
@@ -376,6 +379,19 @@ tests are written from the specification separately. Not run: ``TIME`` wrap to t
 counter saturation at ``0xFFFFFFFF`` (neither reachable in a short simulation), the status field
 placement of every status register beyond ``LINK_STATUS.LINK_UP``, and ``LANE_ERR``.
 
+The project's tests of this unit: ``dv/tests/regs/regs_apb`` (Baseband-DFE, seeds 1 to 3) and
+``regs_apb_rfctl`` (seed 1), the block against its model over APB and the remote host; and between
+two RF-control dies ``dv/tests/top/regs_top`` (capabilities, flit counters against the traffic
+with injected word errors, first-error capture with ``MORE`` and ``FERR_MORE_COUNT``, interrupt
+mask, status and clear on the ``irq`` pin, a commanded retrain with the per-lane error counter
+against the injected bit errors), ``regs_sw`` (the shipped C driver of ``sw/`` through DPI-C:
+bring-up, probe, status, interrupt service, counters, remote access and its errors),
+``regs_loopback`` (near-end loopback, each die its own partner) and ``rra_mailbox`` (remote
+accesses before the sideband is up, during training, after link up from both dies, with the error
+responses, beside traffic and L1, with the sideband cut each way, and with the partner in reset),
+each with seeds 1 to 3 (``python3 scripts/run_tests.py dv/tests/regs dv/tests/top/regs_
+dv/tests/top/rra_``).
+
 Known limitations
 -----------------
 
@@ -383,9 +399,6 @@ Known limitations
   throughput requirement, and both hosts wait for their response before the next request anyway.
 * ``FERR_TIME_*`` holds the ``TIME`` value of the capture cycle, one cycle after the cycle in which
   the unit raised the report; ``FERR_STATE`` is the link state of the same cycle.
-* The chapter "Register map" describes ``mbox_req_t`` with a valid/ready handshake; the block
-  follows the fixed port list (``mbox_go`` and ``mbox_done`` one-cycle pulses, one access at a time
-  by the ``BUSY`` rule), as the sideband controller does.
 * ``LANE_ERR`` read by one host right after the other host wrote ``LANE_SEL`` may show the previous
   lane (see "Register groups").
 * ``PENABLE`` is not used by the completer (the launch is at SETUP and ``PREADY`` comes two cycles

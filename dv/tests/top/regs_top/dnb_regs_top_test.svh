@@ -82,8 +82,12 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     int words0;
     int injected;
     reg_data_t v;
+    // The counters of the two dies are cleared one after the other: the link must be quiet then
+    // (the acks and credit returns of the earlier traffic sent), or a flit sent between the two
+    // clears is counted on one side only.
+    die[DIE_A].wait_lclk(3000);
+    foreach (die[d]) die[d].apb.write(REG_CNT_CTRL, 32'h1);
     foreach (die[d]) begin
-      die[d].apb.write(REG_CNT_CTRL, 32'h1);
       die[d].apb.write(REG_FERR_STATUS, 32'h3);
       die[d].apb.write(REG_IRQ_STATUS, 32'hFFF);
     end
