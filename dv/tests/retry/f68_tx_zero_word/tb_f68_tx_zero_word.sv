@@ -12,42 +12,48 @@
 //     bad flit test a candidate at each multiple of G) receives the flits in increasing number
 //     order without a duplicate, and receives every intact flit that starts at a multiple of G;
 //   - zero words were inserted and flits after a PDS were checked (the test reached its case).
-module tb_f68_tx_zero_word;
+// With CFG_SEL = 0 (test f68_tx_bbdfe) the same checks run on the Baseband-DFE gearbox, whose
+// 256-byte word equals G: no zero word may appear, and its write network rotates the flit within
+// 32 granules and repeats it over the 128-granule store.
+module tb_f68_tx_zero_word #(
+    parameter int CFG_SEL = 1  // 1: RF-control (32-byte word), 0: Baseband-DFE (256-byte word)
+);
 
   import dnb_pkg::*;
   import dnb_lsm_pkg::*;
 
-  localparam dnb_pkg::cfg_t CFG = dnb_pkg::CFG_RF_CONTROL;
+  localparam
+      dnb_pkg::cfg_t CFG = (CFG_SEL != 0) ? dnb_pkg::CFG_RF_CONTROL : dnb_pkg::CFG_BASEBAND_DFE;
   localparam int WORD_BYTES = dnb_pkg::rdi_bytes(CFG);
   localparam int G_BYTES = 256;
-  localparam logic [RDI_CODE_W-1:0] G_CODE = RDI_CODE_W'(3);  // log2(256 / 32)
+  localparam logic [RDI_CODE_W-1:0] G_CODE = RDI_CODE_W'($clog2(G_BYTES / WORD_BYTES));
   localparam int NUM_FLITS = 6000;
   localparam int MAX_CYCLES = 200_000;
   localparam logic [31:0] SUM_SALT = 32'hC3A5_5A3C;
 
-  logic                          clk = 1'b0;
-  logic                          rst_n;
-  logic                          restart;
-  logic                          open_q;
-  logic                          idle;
-  logic                          flit_valid;
-  logic                          flit_ready;
-  logic        [      F68_W-1:0] flit;
-  logic                          flit_replay_start;
-  logic                          lp_valid;
-  logic        [WORD_BYTES*8-1:0] lp_data;
-  logic                          pl_trdy;
-  logic                          evt_pds;
+  logic                            clk = 1'b0;
+  logic                            rst_n;
+  logic                            restart;
+  logic                            open_q;
+  logic                            idle;
+  logic                            flit_valid;
+  logic                            flit_ready;
+  logic         [       F68_W-1:0] flit;
+  logic                            flit_replay_start;
+  logic                            lp_valid;
+  logic         [WORD_BYTES*8-1:0] lp_data;
+  logic                            pl_trdy;
+  logic                            evt_pds;
 
   // Stream sent by the PHY model, one byte per entry
-  byte unsigned                  wire[$];
-  int                            inserted_words = 0;
-  int                            pds_count = 0;
-  int                            errors = 0;
+  byte unsigned                    stream             [$];
+  int                              inserted_words = 0;
+  int                              pds_count = 0;
+  int                              errors = 0;
   // Numbers of the flits taken first after a PDS
-  int                            after_pds[$];
-  bit                            pds_pending = 1'b0;
-  int                            sent = 0;
+  int                              after_pds          [$];
+  bit                              pds_pending = 1'b0;
+  int                              sent = 0;
 
   always #1 clk = ~clk;
 
@@ -86,9 +92,9 @@ module tb_f68_tx_zero_word;
   function automatic int flit_at(int off);
     logic [31:0] w[17];
     logic [31:0] sum;
-    if (off + F68_BYTES > wire.size()) return -1;
+    if (off + F68_BYTES > stream.size()) return -1;
     for (int k = 0; k < 17; k++) begin
-      w[k] = {wire[off+4*k+3], wire[off+4*k+2], wire[off+4*k+1], wire[off+4*k]};
+      w[k] = {stream[off+4*k+3], stream[off+4*k+2], stream[off+4*k+1], stream[off+4*k]};
     end
     sum = SUM_SALT;
     for (int k = 0; k < 16; k++) sum ^= w[k];
@@ -99,9 +105,9 @@ module tb_f68_tx_zero_word;
   function automatic bit pds_at(int off);
     logic [F68_W-1:0] p;
     p = pds_flit();
-    if (off + F68_BYTES > wire.size()) return 1'b0;
+    if (off + F68_BYTES > stream.size()) return 1'b0;
     for (int b = 0; b < F68_BYTES; b++) begin
-      if (wire[off+b] != p[8*b+:8]) return 1'b0;
+      if (stream[off+b] != p[8*b+:8]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -119,24 +125,25 @@ module tb_f68_tx_zero_word;
   always @(posedge clk) begin
     if (rst_n && pl_trdy) begin
       if (lp_valid) begin
-        for (int b = 0; b < WORD_BYTES; b++) wire.push_back(lp_data[8*b+:8]);
-      end else if ((wire.size() % G_BYTES) != 0) begin
-        for (int b = 0; b < WORD_BYTES; b++) wire.push_back(8'h00);
+        for (int b = 0; b < WORD_BYTES; b++) stream.push_back(lp_data[8*b+:8]);
+      end else if ((stream.size() % G_BYTES) != 0) begin
+        for (int b = 0; b < WORD_BYTES; b++) stream.push_back(8'h00);
         inserted_words++;
       end
     end
   end
 
-  // Flits taken first after each PDS.
+  // Flits taken first after each PDS. evt_pds is registered: seen high at an edge, the PDS was
+  // written in the cycle before, so a flit taken in the cycle that ends at this edge follows it.
   always @(posedge clk) begin
     if (rst_n) begin
+      if (evt_pds) begin
+        pds_pending = 1'b1;
+        pds_count++;
+      end
       if (flit_valid && flit_ready && pds_pending) begin
         after_pds.push_back(int'(flit[31:0]));
-        pds_pending <= 1'b0;
-      end
-      if (evt_pds) begin
-        pds_pending <= 1'b1;
-        pds_count++;
+        pds_pending = 1'b0;
       end
     end
   end
@@ -168,7 +175,9 @@ module tb_f68_tx_zero_word;
         sent++;
       end
       if (mode_left == 0) begin
-        case ($urandom_range(2, 0))
+        case ($urandom_range(
+            2, 0
+        ))
           0: rate = 100;
           1: rate = 30;
           default: rate = 5;
@@ -206,7 +215,7 @@ module tb_f68_tx_zero_word;
     int received;
     bit got[int];
     // Where each intact flit starts (flits sit on 4-byte granules).
-    for (int off = 0; off + F68_BYTES <= wire.size(); off += GRAN_BYTES) begin
+    for (int off = 0; off + F68_BYTES <= stream.size(); off += GRAN_BYTES) begin
       int n;
       n = flit_at(off);
       if (n >= 0 && !first_off.exists(n)) first_off[n] = off;
@@ -216,7 +225,7 @@ module tb_f68_tx_zero_word;
     resync = 1'b0;
     last = -1;
     received = 0;
-    while (pos + F68_BYTES <= wire.size()) begin
+    while (pos + F68_BYTES <= stream.size()) begin
       int n;
       bit is_pds;
       n = flit_at(pos);
@@ -225,7 +234,7 @@ module tb_f68_tx_zero_word;
         if (is_pds) pos = next_g(pos + F68_BYTES);
         else if (n >= 0) begin
           if (n <= last) error($sformatf("flit %0d received after flit %0d", n, last));
-          last = n;
+          last   = n;
           got[n] = 1'b1;
           received++;
           pos += F68_BYTES;
@@ -240,7 +249,7 @@ module tb_f68_tx_zero_word;
         end else if (n >= 0) begin
           resync = 1'b0;
           if (n <= last) error($sformatf("flit %0d received after flit %0d", n, last));
-          last = n;
+          last   = n;
           got[n] = 1'b1;
           received++;
           pos += F68_BYTES;
@@ -252,8 +261,9 @@ module tb_f68_tx_zero_word;
     // Intact flits at a multiple of G are always found.
     foreach (first_off[n]) begin
       if ((first_off[n] % G_BYTES) == 0 && !got.exists(n)) begin
-        error($sformatf("intact flit %0d at stream offset %0d (a multiple of G) not received", n,
-                        first_off[n]));
+        error($sformatf(
+              "intact flit %0d at stream offset %0d (a multiple of G) not received", n, first_off[n]
+              ));
       end
     end
     // The first flit after a PDS starts at a multiple of G.
@@ -264,16 +274,22 @@ module tb_f68_tx_zero_word;
       if (first_off.exists(n)) begin
         judged++;
         if ((first_off[n] % G_BYTES) != 0) begin
-          error($sformatf("flit %0d, the first after a PDS, starts at stream offset %0d (%0d %s)",
-                          n, first_off[n], first_off[n] % G_BYTES, "past a multiple of G"));
+          error($sformatf(
+                "flit %0d, the first after a PDS, starts at stream offset %0d (%0d %s)",
+                n,
+                first_off[n],
+                first_off[n] % G_BYTES,
+                "past a multiple of G"
+                ));
         end
       end
     end
     $display("tb_f68_tx_zero_word: %0d flits, %0d stream bytes, %0d zero words inserted, %0d PDS,",
-             sent, wire.size(), inserted_words, pds_count);
+             sent, stream.size(), inserted_words, pds_count);
     $display("  %0d flits after a PDS checked, %0d intact flits found, %0d received", judged,
              first_off.size(), received);
-    if (inserted_words < 20) error("too few zero words inserted");
+    if (G_BYTES > WORD_BYTES && inserted_words < 20) error("too few zero words inserted");
+    if (G_BYTES == WORD_BYTES && inserted_words != 0) error("zero words with G equal to the word");
     if (judged < 20) error("too few flits after a PDS checked");
     if (errors == 0) begin
       $display("TEST PASSED: tb_f68_tx_zero_word");
@@ -282,6 +298,6 @@ module tb_f68_tx_zero_word;
       $fatal(1, "checks failed");
     end
     $finish;
-  end
+  endtask
 
 endmodule
