@@ -5,7 +5,10 @@ Every error the block detects, in one table: where and when it is detected, what
 counter it feeds (chapter "Register map", link counters), the interrupt cause it raises, and the
 code it reports to the first-error capture (``FERR_CODE``; ``dnb_reg_pkg::err_code_e``). Every
 report also raises ``IRQ_FIRST_ERROR`` when it is the one captured (the capture holds the first
-report until software re-arms it). Rule names in the table (TR9, PX2, ...) refer to the chapters
+report until software re-arms it). Reports of one cycle are captured by a fixed priority (adapter,
+LTSM, logical PHY receive, sideband controller, TX bridge, RX bridge); every report not captured,
+in the capture cycle or later, sets the sticky ``FERR_STATUS.MORE`` and adds one to
+``FERR_MORE_COUNT`` (chapter "Register map", "First-error capture"). Rule names in the table (TR9, PX2, ...) refer to the chapters
 "Die-to-die adapter" and "Protocol layer".
 
 Errors are never silent: each either has a counter or reaches the first-error capture, or both.
@@ -153,7 +156,8 @@ errors.
      - ``IRQ_REMOTE_ERROR``
      - ``ERR_REMOTE_ERROR``
    * - Remote access refused
-     - register block: the partner's remote access breaks the access rules
+     - sideband controller (responder): the partner's remote access breaks the access rules
+       (mailbox range, or a ``PSLVERR`` rule of the register block)
      - error completion to the partner
      - none
      - none
@@ -171,7 +175,8 @@ errors.
      - ``IRQ_LINK_DOWN``
      - ``ERR_NO_COMMON_FORMAT``
    * - PM or wake timeout
-     - LSM: PM drain, PM response or wake not done within ``TMR_LSM_TIMEOUT``
+     - LSM: PM drain, PM response, or the answer to this die's ``LM_WAKE_REQ``, not done within
+       ``TMR_LSM_TIMEOUT`` (the training of an L1 or L2 exit is timed by the LTSM)
      - PM entry abandoned (back to ACTIVE); wake timeout: LINKERROR
      - none
      - ``IRQ_LINK_DOWN`` (wake only)
@@ -233,10 +238,11 @@ errors.
      - none
      - ``ERR_CREDIT_OVERFLOW`` (context: pool)
    * - Protocol width mismatch
-     - LSM at link up: partner axi_data_w differs (PX4)
+     - LSM at link up: partner axi_data_w differs (PX4); the RX bridge reports it too (protocol
+       source, so the capture takes the LSM's report and the other sets ``MORE``)
      - link stays up; every AXI request answered SLVERR locally; stream transfers discarded; no
        message sent
-     - none
+     - ``CNT_STREAM_DROP`` (discarded stream transfers)
      - ``IRQ_WIDTH_MISMATCH``
      - ``ERR_WIDTH_MISMATCH``
    * - Link down with outstanding requests

@@ -418,8 +418,9 @@ flit is the word); at RF-control Raw has ``N = 2``. Receive assembles ``N`` word
 ``dnb_gearbox_f68_tx`` keeps a store of ``STORE_GRANS`` 4-byte granules (2 words of 256 bytes at
 Baseband-DFE, 4 words of 32 bytes at RF-control), a count of stored granules, the head word, the
 tail granule and the stream position modulo the widest G. Each cycle it takes one flit (17
-granules) at the tail through a logarithmic rotator with its granule mask, and sends the head word
-once complete; a word that leaves is cleared, so free granules and padding are zero.
+granules) at the tail: the flit is rotated within ``ROT_GRANS`` granules (the smallest power of 2
+that holds 17, so 32) by a logarithmic rotator, repeated over the store, and written where the
+granule mask, rotated over ``STORE_GRANS``, selects; it sends the head word once complete; a word that leaves is cleared, so free granules and padding are zero.
 
 A PDS flit is written where a flit would start but none may, when the position is not a multiple
 of G: the stream has starved (no flit and no complete word) for ``PAUSE_CYCLES`` (2) cycles, the
@@ -428,7 +429,8 @@ aligned), or ``tx_open`` is low. The PDS word is padded with zeros and followed 
 words up to the next multiple of G; the next flit starts there. ``idle`` (store empty, no zero
 word pending, position aligned) is the stop at a flit boundary for the LSM. ``restart`` clears the
 store and returns to offset 0. ``flit_ready`` comes from registers and the replay flag, never from
-``pl_trdy``; ``lp_valid`` and ``lp_data`` come from registers through the head-word select. The
+``pl_trdy``; ``lp_valid`` and ``lp_data`` come from registers through an indexed head-word
+select. The
 store takes one flit per cycle while the RDI takes a word per cycle with 256-byte words; with
 32-byte words the RDI rate is the limit.
 
@@ -443,8 +445,9 @@ check: 68 bytes on, at the next multiple of G after a cut whose header says PDS,
 multiple of G in RESYNC. When the check disagrees with that choice (a flit error in step, or a
 good candidate in RESYNC) the younger cuts are dropped and cutting restarts where TG3 and TG4 say:
 after an error, RESYNC from the first multiple of G after the flit; after a good candidate, in step
-after it. Flit errors in step are delivered with their framing flag so that the retry engine naks
-them; failed RESYNC candidates are not delivered.
+after it. Flit errors in step are delivered with their framing flag and the CRC-16 result
+(``rx_flit_crc_bad``), which the retry engine takes instead of checking F68 flits again, so that it
+naks them; failed RESYNC candidates are not delivered.
 
 Words are kept from the oldest cut in flight, so a restart always finds its bytes. A word older
 than the oldest one needed (zero fill skipped by a jump) is dropped at the write. The ring holds
@@ -471,8 +474,9 @@ Timing for 500 MHz
   code compares. Timers: one 24-bit increment each, the expiry compare registered.
 * F256 and Raw transmit: ``lp_data`` is the retry engine's output register through an ``N``:1
   word select; ``tx_flit_ready`` depends on ``pl_trdy`` (the PHY's combinational ready).
-* F68 transmit: the write network is a ``log2(STORE_GRANS)``-stage rotator from the registered
-  tail; the count, head and position updates are small adders; outputs from registers.
+* F68 transmit: the write network is a ``log2(ROT_GRANS)``-stage (5) rotator of the flit from the
+  registered tail, repeated over the store, with the granule mask rotated over ``STORE_GRANS``;
+  the count, head and position updates are small adders; outputs from registers.
 * F68 receive: the cut reads the window words through an ``RX_WORDS``:1 select per window word
   and a granule shifter into the cut register; the CRC-16 check is two stages; the decision at
   the check output is a few compares that set the registered cut pointer.
