@@ -350,7 +350,8 @@ transition.
      - L1_WAKE, L2_WAKE
    * - L1_WAKE, L2_WAKE
      - timer while the own ``LM_WAKE_REQ`` is unanswered (``ERR_PM_TIMEOUT``); L2:
-       ``LM_PARAM_REQ``; ``pl_state_sts`` = ACTIVE and the own wake answered; ``LM_WAKE_REQ`` answered; ``LM_WAKE_RSP``; resend of ``LM_WAKE_REQ``
+       ``LM_PARAM_REQ``; ``pl_state_sts`` = ACTIVE and the own wake answered; ``LM_WAKE_REQ``
+       answered; ``LM_WAKE_RSP``; resend of ``LM_WAKE_REQ``
      - LINKERROR; TRAIN; L1: RUN (PM exit event), L2: L2_ACTIVATE with ``LM_ACTIVE_REQ`` sent
    * - LINKERROR
      - ``TMR_LSM_TIMEOUT`` and ``pl_state_sts`` RESET or LINKERROR (``LM_LINKERROR`` still to send
@@ -420,7 +421,8 @@ Baseband-DFE, 4 words of 32 bytes at RF-control), a count of stored granules, th
 tail granule and the stream position modulo the widest G. Each cycle it takes one flit (17
 granules) at the tail: the flit is rotated within ``ROT_GRANS`` granules (the smallest power of 2
 that holds 17, so 32) by a logarithmic rotator, repeated over the store, and written where the
-granule mask, rotated over ``STORE_GRANS``, selects; it sends the head word once complete; a word that leaves is cleared, so free granules and padding are zero.
+granule mask, rotated over ``STORE_GRANS``, selects; it sends the head word once complete; a word
+that leaves is cleared, so free granules and padding are zero.
 
 A PDS flit is written where a flit would start but none may, when the position is not a multiple
 of G: the stream has starved (no flit and no complete word) for ``PAUSE_CYCLES`` (2) cycles, the
