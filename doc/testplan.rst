@@ -248,6 +248,45 @@ Top level
        1 beats of RRESP SLVERR, RDATA 0, RLAST on the last); nothing on either manager port or
        ``m_axis``; per die ``CNT_LINKDOWN_SLVERR`` + number of requests, ``CNT_STREAM_DROP`` +
        number of stream transfers, ``CNT_MSG_ERR`` unchanged; link still up.
+   * - ``pm_l1``, ``pm_l2``
+     - RF-control pair, bring-up by the C driver; random writes both ways between the steps; L1
+       (L2) asked by die A, left by ``PM_REQ`` = 0; asked by die B, left by writes from B, entered
+       again by the idle time, left by writes from A, left by B's ``PM_REQ`` = 0. Seeds 1 2 3.
+     - Both dies' ``LSM_STATE`` and ``LTSM_STATE`` in the state while idle, ``IRQ_STATUS``
+       ``PM_ENTRY`` and ``PM_EXIT`` on both dies, front-end power (L1 standby, L2 off, on after
+       exit), no ``LINK_DOWN``; the scoreboard checks every write; ``dnb_lsm_pm_sva``.
+   * - ``pm_unacked``
+     - RF-control pair over the longest channel latency (48 cycles each way): die A asks for L1
+       while its writes are in flight. Seeds 1 2 3.
+     - The entry waits for the drain (``+PM_EXPECT_DRAIN_WAIT``: fails if no PM request waited),
+       LM_PM_REQ, LM_PM_ACK and the L1 request only drained (assertions); both dies in L1 with
+       standby power; exit and traffic; every write once (scoreboard).
+   * - ``regs_top``
+     - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
+       ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B. Seeds 1 2 3.
+     - Capability registers against the RF-control column; flit, CRC, nak and replay counters
+       against each other and the traffic (the F68 resynchronisation bound); first-error capture
+       (``ERR_CRC``, state, ``MORE``, ``FERR_MORE_COUNT``, re-arm); ``IRQ_SET``, ``IRQ_ENABLE``,
+       ``IRQ_PENDING``, W1C and the pin within 3 pclk cycles; ``CNT_RETRAIN`` on both dies; the
+       lane's error counter between 1 and the injected errors, every other lane 0; no repair.
+   * - ``regs_sw``
+     - RF-control pair driven by the shipped C driver (``sw/``) through DPI-C. Seeds 1 2 3.
+     - ``dnb_probe``, ``dnb_read_status``, ``dnb_irq_service`` (and the pin), ``dnb_read_counters``
+       against the other die, ``dnb_clear_counters``, ``dnb_remote_write`` and
+       ``dnb_remote_read`` (data, ``DNB_EREMOTE`` for an unmapped address, ``ERR_REMOTE_ERROR``
+       here and ``ERR_REMOTE_REJECT`` at the refusing die).
+   * - ``regs_loopback``
+     - Each RF-control die in near-end loopback (``LINK_CTRL.LOOPBACK``). Seeds 1 2 3.
+     - Link up, LTSM and LSM ACTIVE, own top rate, full width, module mask, lanes and format;
+       ``PARTNER_CAP_PHY`` equal to the own ``CAP_PHY``; a remote read returns the own SCRATCH.
+   * - ``rra_mailbox``
+     - RF-control pair: mailbox accesses before the sideband is up, during training, after link
+       up from both dies, to unmapped and mailbox addresses, beside writes and an L1 entry and
+       exit, with the sideband cut each way, and with die B reset during an access. Seeds 1 2 3.
+     - ``ERR_CODE`` 3, 0, 2 and 1 as the register chapter says, data against the partner's local
+       view, ``IRQ_STATUS`` ``REMOTE_DONE`` and ``REMOTE_ERROR``, first-error codes, timeouts no
+       earlier than ``TMR_REMOTE_TIMEOUT``, a write whose answer was lost executed, the partner's
+       ``MBOX_ADDR`` untouched, no ``LINK_DOWN`` in the interleaved part.
 
 Training at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,6 +463,10 @@ taken from their file headers.
    * - ``ltsm/*``
      - Link training state machine: bring-up, a sideband message ahead of the partner's state,
        timeouts (folders present; contents being written at the time of this plan).
+   * - ``regs/regs_apb``, ``regs/regs_apb_rfctl``
+     - Register block against its model over APB and the remote host, both configurations: reset
+       values, access types, refusals, effective control values, status, counters, first-error
+       capture, interrupts, mailbox, resets of each domain.
 
 Cover points
 ------------
@@ -449,8 +492,9 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``retry/f256_lossy`` (unit)
      - unit test only; top-level test with channel errors not built
    * - A PM request while flits are still unacknowledged
-     - ``retry/f256_lossy`` (power-management drain, unit)
-     - unit test only; top-level PM test not built
+     - ``retry/f256_lossy`` (power-management drain, unit); ``top/pm_unacked`` (RF-control pair,
+       48-cycle channel, ``dnb_lsm_pm_sva`` with ``+PM_EXPECT_DRAIN_WAIT``)
+     - covered at unit and top level
    * - A lane failing during training right after reversal detect
      - none
      - not built
@@ -479,8 +523,9 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``dnb_retry_engine_sva`` in ``retry/f256_lossy`` and every top-level test
      - covered in the unit test; top level without errors only
    * - PM entry only once the retry buffer is empty
-     - ``retry/f256_lossy`` (unit)
-     - top-level PM test not built
+     - ``retry/f256_lossy`` (unit); ``dnb_lsm_pm_sva`` in every top-level test (``top/pm_l1``,
+       ``pm_l2``, ``pm_unacked``, ``rra_mailbox`` enter L1 or L2)
+     - covered at unit and top level (RF-control pairs)
    * - No sideband message acted on before the local state expects it
      - ``ltsm/ltsm_early_msg`` (unit)
      - unit test only
@@ -514,7 +559,7 @@ Not built yet
 * AXI rule violations answered locally: the model predicts them (rule number, SLVERR), but no
   test drives a request that breaks a rule.
 * Channel impairments under traffic: bit errors and replay, lane failure and repair, width
-  degrade, speed change under traffic, retrain; power management.
+  degrade, speed change under traffic, retrain.
 * Covergroups of training states, formats, replay and credit levels; the coverage target.
 
 What was run
