@@ -515,9 +515,11 @@ forty action signals, and ``proc`` gives every ``if`` of it a multiplexer for ev
 its branches assigns, so the wide values assigned inside the branches (64-bit message data, two
 32-bit error contexts, the 8-bit message code) were multiplied by the nesting depth, and the phase
 case compared the phase code once per branch and signal. The rework: the phase is decoded once into
-a one-hot vector for a parallel ``unique case``; the branches select the message data, the error
-context and the message code by small codes (4, 3 and 4 bits), widened once after the block. No
-feature changed: the reworked LSM was proved equivalent to the one before with Yosys
+a one-hot vector for a parallel ``unique case`` (a phase code outside the encoding, possible only
+from a random state before reset, takes the LINKERROR branch); the branches select the message
+data, the error context and the message code by small codes (4, 3 and 4 bits), widened once after
+the block. No feature changed: the reworked LSM, with the later change of the wake timeout undone
+(row L1_WAKE, L2_WAKE above), was proved equivalent to the one before with Yosys
 (``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq 5``: 2,329 of 2,329 equivalence points
 proven; the same check reports unproven points for a one-line change of a sent message code). The
 optimizer removed almost all of those multiplexers anyway, so the mapped size hardly changes: the
