@@ -10,15 +10,15 @@
 //   phase with the phase before each change).
 // Attached with the bind at the end of this file.
 module dnb_lsm_pm_sva (
-    input logic                    clk,
-    input logic                    rst_n,
-    input dnb_lsm_pkg::lsm_phase_e phase,
-    input logic                    snd,
-    input logic              [7:0] snd_code,
-    input logic                    retry_empty,
-    input logic                    rx_all_acked,
-    input dnb_pkg::rdi_req_e       lp_state_req,
-    input logic                    tx_hold
+    input logic                          clk,
+    input logic                          rst_n,
+    input dnb_lsm_pkg::lsm_phase_e       phase,
+    input logic                          snd,
+    input logic                    [7:0] snd_code,
+    input logic                          retry_empty,
+    input logic                          rx_all_acked,
+    input dnb_pkg::rdi_req_e             lp_state_req,
+    input logic                          tx_hold
 );
 
   import dnb_lsm_pkg::*;
@@ -30,21 +30,21 @@ module dnb_lsm_pm_sva (
   assign drained = retry_empty && rx_all_acked;
 
   a_pm_req_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (snd && (snd_code == dnb_phy_pkg::LM_PM_REQ)) |-> drained);
+  assert property (@(posedge clk)
+                   disable iff (!rst_n) (snd && (snd_code == dnb_phy_pkg::LM_PM_REQ)) |-> drained);
 
   a_pm_ack_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (snd && (snd_code == dnb_phy_pkg::LM_PM_ACK)) |-> drained);
+  assert property (@(posedge clk)
+                   disable iff (!rst_n) (snd && (snd_code == dnb_phy_pkg::LM_PM_ACK)) |-> drained);
 
   a_pm_rdi_req_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ((lp_state_req == dnb_pkg::RDI_REQ_L1) ||
-                    (lp_state_req == dnb_pkg::RDI_REQ_L2)) |-> retry_empty);
+  assert property (
+      @(posedge clk) disable iff (!rst_n) ((lp_state_req == dnb_pkg::RDI_REQ_L1) ||
+                                           (lp_state_req == dnb_pkg::RDI_REQ_L2)) |-> retry_empty);
 
   a_pm_drain_holds_tx :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ((phase == PH_PM_DRAIN) || (phase == PH_PM_REMOTE)) |-> tx_hold);
+  assert property (@(posedge clk) disable
+                   iff (!rst_n) ((phase == PH_PM_DRAIN) || (phase == PH_PM_REMOTE)) |-> tx_hold);
 
   // -------------------------------------------------------------------------------------------
   // Drain waits
@@ -79,22 +79,22 @@ module dnb_lsm_pm_sva (
   c_drain_waits :
   cover property (@(posedge clk) disable iff (!rst_n) (phase == PH_PM_DRAIN) && !drained);
   c_wait_to_enter :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (phase == PH_PM_WAIT) ##1 (phase == PH_PM_ENTER));
+  cover property (
+      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_WAIT) ##1 (phase == PH_PM_ENTER));
   c_remote_to_enter :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (phase == PH_PM_REMOTE) ##1 (phase == PH_PM_ENTER));
+  cover property (
+      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_REMOTE) ##1 (phase == PH_PM_ENTER));
   c_enter_l1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (phase == PH_PM_ENTER) ##1 (phase == PH_L1_IDLE));
+  cover property (
+      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_ENTER) ##1 (phase == PH_L1_IDLE));
   c_enter_l2 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (phase == PH_PM_ENTER) ##1 (phase == PH_L2_IDLE));
+  cover property (
+      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_ENTER) ##1 (phase == PH_L2_IDLE));
   c_l1_exit :
   cover property (@(posedge clk) disable iff (!rst_n) (phase == PH_L1_WAKE) ##1 (phase == PH_RUN));
   c_l2_exit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  (phase == PH_L2_ACTIVATE) ##1 (phase == PH_RUN));
+  cover property (
+      @(posedge clk) disable iff (!rst_n) (phase == PH_L2_ACTIVATE) ##1 (phase == PH_RUN));
 
   lsm_phase_e prev_phase;
 

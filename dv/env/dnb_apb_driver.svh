@@ -24,7 +24,7 @@ class dnb_apb_driver extends dnb_component;
   endtask
 
   // One access; returns PRDATA and PSLVERR.
-  task access (bit write, reg_addr_t addr, reg_data_t wdata, logic [3:0] strb,
+  task access (bit is_write, reg_addr_t addr, reg_data_t wdata, logic [3:0] strb,
                output reg_data_t rdata, output bit slverr);
     int waited;
     bus.get(1);
@@ -32,10 +32,10 @@ class dnb_apb_driver extends dnb_component;
     // Setup phase
     vif.mst_cb.psel <= 1'b1;
     vif.mst_cb.penable <= 1'b0;
-    vif.mst_cb.pwrite <= write;
+    vif.mst_cb.pwrite <= is_write;
     vif.mst_cb.paddr <= addr;
-    vif.mst_cb.pwdata <= write ? wdata : '0;
-    vif.mst_cb.pstrb <= write ? strb : '0;
+    vif.mst_cb.pwdata <= is_write ? wdata : '0;
+    vif.mst_cb.pstrb <= is_write ? strb : '0;
     vif.mst_cb.pprot <= '0;
     @(vif.mst_cb);
     // Access phase
@@ -46,23 +46,24 @@ class dnb_apb_driver extends dnb_component;
       waited++;
       if (waited > timeout) begin
         fail($sformatf(
-             "no PREADY within %0d cycles (%s 0x%03h)", timeout, write ? "write" : "read", addr));
+             "no PREADY within %0d cycles (%s 0x%03h)", timeout, is_write ? "write" : "read", addr
+             ));
       end
     end while (vif.mst_cb.pready !== 1'b1);
     rdata  = vif.mst_cb.prdata;
     slverr = vif.mst_cb.pslverr;
     vif.mst_cb.psel <= 1'b0;
     vif.mst_cb.penable <= 1'b0;
-    if (write) writes++;
+    if (is_write) writes++;
     else reads++;
-    if ($isunknown(slverr) || (!write && $isunknown(rdata))) begin
-      fail($sformatf("unknown PSLVERR or PRDATA (%s 0x%03h)", write ? "write" : "read", addr));
+    if ($isunknown(slverr) || (!is_write && $isunknown(rdata))) begin
+      fail($sformatf("unknown PSLVERR or PRDATA (%s 0x%03h)", is_write ? "write" : "read", addr));
     end
     info($sformatf(
          "%s 0x%03h = 0x%08h%s",
-         write ? "write" : "read",
+         is_write ? "write" : "read",
          addr,
-         write ? wdata : rdata,
+         is_write ? wdata : rdata,
          slverr ? " PSLVERR" : ""
          ), 3);
     bus.put(1);

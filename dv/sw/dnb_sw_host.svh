@@ -4,11 +4,26 @@
 // real access takes) and its result handed back, until the driver function returns; result(i)
 // then gives its result words (0: the driver's return code, DNB_OK = 0). The operations and
 // their result words are those of dnb_sw_dpi.c.
-import "DPI-C" function int dnb_sw_start(input int die, input int op, input int a0, input int a1);
-import "DPI-C" function int dnb_sw_access(input int die, output int write, output int offset,
-                                          output int wdata);
-import "DPI-C" function int dnb_sw_resume(input int die, input int rdata);
-import "DPI-C" function int dnb_sw_result(input int die, input int idx);
+import "DPI-C" function int dnb_sw_start(
+  input int die,
+  input int op,
+  input int a0,
+  input int a1
+);
+import "DPI-C" function int dnb_sw_access(
+  input  int die,
+  output int write,
+  output int offset,
+  output int wdata
+);
+import "DPI-C" function int dnb_sw_resume(
+  input int die,
+  input int rdata
+);
+import "DPI-C" function int dnb_sw_result(
+  input int die,
+  input int idx
+);
 
 class dnb_sw_host;
 

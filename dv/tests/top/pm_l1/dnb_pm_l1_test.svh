@@ -39,8 +39,8 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
     foreach (die[d]) begin
       read_lsm(d, lsm, ltsm, up);
       if (!up || lsm != lsm_of(pm_state) || ltsm != ((pm_state == PM_L2) ? LTSM_L2 : LTSM_L1)) begin
-        fail($sformatf("die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d", die[d].name, what, up, lsm,
-                       ltsm));
+        fail($sformatf(
+             "die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d", die[d].name, what, up, lsm, ltsm));
       end
       expect_irq(d, IRQ_PM_ENTRY, 1'b1, {what, ": PM_ENTRY"});
       expect_power(d, (pm_state == PM_L2) ? MB_OFF : MB_STANDBY, what);

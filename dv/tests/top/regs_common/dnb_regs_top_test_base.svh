@@ -114,16 +114,19 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
           up_cycle[d] = die[DIE_A].cycles();
           if (sw[d].result(0) != dnb_sw_host::DNB_OK) begin
             dump_status(die[d]);
-            fail($sformatf("die %s: dnb_link_bring_up returned %0d", die[d].name,
-                           sw[d].result(0)));
+            fail($sformatf("die %s: dnb_link_bring_up returned %0d", die[d].name, sw[d].result(0)));
           end
           pending--;
         end
       join_none
     end
     wait (pending == 0);
-    info($sformatf("driver bring-up: link up at cycle %0d (A) and %0d (B), %0d register accesses",
-                   up_cycle[DIE_A], up_cycle[DIE_B], sw[DIE_A].accesses + sw[DIE_B].accesses), 0);
+    info($sformatf(
+         "driver bring-up: link up at cycle %0d (A) and %0d (B), %0d register accesses",
+         up_cycle[DIE_A],
+         up_cycle[DIE_B],
+         sw[DIE_A].accesses + sw[DIE_B].accesses
+         ), 0);
     model.set_link_view(dnb_ref_model::LINK_USABLE);
   endtask
 
@@ -136,9 +139,9 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
     for (int i = 0; i < n; i++) begin
       dnb_axi_txn t;
       t = new();
-      t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h4_0000, 8,
-                        dnb_axi_txn::ALLOW_INCR | dnb_axi_txn::ALLOW_WRAP, 30,
-                        ($urandom_range(1, 0) == 0) ? 7 : -1, 25);
+      t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(unsigned'(d + 1)), 64'h4_0000, 8,
+                        dnb_axi_txn::ALLOW_INCR | dnb_axi_txn::ALLOW_WRAP, 30, ($urandom_range(1, 0
+                        ) == 0) ? 7 : -1, 25);
       mst[d].put(t);
       writes_sent[d]++;
       beats_sent[d] += longint'(t.len) + 1;
@@ -157,8 +160,8 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
   // -------------------------------------------------------------------------------------------
 
   function reg_data_t link_ctrl_value(int d);
-    return (32'(1) << LINK_CTRL_TEST_TIMERS) | (32'(1) << LINK_CTRL_LINK_EN) |
-        (32'(pm_ctrl[d]) << LINK_CTRL_PM_REQ_LSB);
+    return (32'(1'b1) << LINK_CTRL_TEST_TIMERS) | (32'(1'b1) << LINK_CTRL_LINK_EN) |
+        (32'(unsigned'(pm_ctrl[d])) << LINK_CTRL_PM_REQ_LSB);
   endfunction
 
   task set_pm_req(int d, int state);
@@ -187,13 +190,20 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
       if (cur == lsm) break;
       if (die[DIE_A].cycles() > deadline) begin
         dump_status(die[d]);
-        fail($sformatf("die %s: %s: LSM state %0d (LTSM %0d) after %0d cycles, expected %0d",
-                       die[d].name, what, cur, ltsm, max_cycles, lsm));
+        fail($sformatf(
+             "die %s: %s: LSM state %0d (LTSM %0d) after %0d cycles, expected %0d",
+             die[d].name,
+             what,
+             cur,
+             ltsm,
+             max_cycles,
+             lsm
+             ));
       end
       die[DIE_A].wait_lclk(20);
     end
-    info($sformatf("die %s: %s: LSM state %0d at cycle %0d", die[d].name, what, lsm,
-                   die[DIE_A].cycles()), 0);
+    info($sformatf(
+         "die %s: %s: LSM state %0d at cycle %0d", die[d].name, what, lsm, die[DIE_A].cycles()), 0);
   endtask
 
   // Poll both dies until LINK_STATUS shows the power state pm (PM_L1 or PM_L2) in the LSM and
@@ -214,14 +224,20 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
         end
         if (die[DIE_A].cycles() > deadline) begin
           dump_status(die[d]);
-          fail($sformatf("die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d after %0d cycles",
-                         die[d].name, what, up, lsm, ltsm, max_cycles));
+          fail($sformatf(
+               "die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d after %0d cycles",
+               die[d].name,
+               what,
+               up,
+               lsm,
+               ltsm,
+               max_cycles
+               ));
         end
         die[DIE_A].wait_lclk(20);
       end
     end
-    info($sformatf("%s: both dies in the power state at cycle %0d", what, die[DIE_A].cycles()),
-         0);
+    info($sformatf("%s: both dies in the power state at cycle %0d", what, die[DIE_A].cycles()), 0);
   endtask
 
   task wait_both_lsm(int lsm, longint max_cycles, string what);
@@ -235,18 +251,24 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
     die[d].apb.read(REG_IRQ_STATUS, s);
     if (s[b] !== exp) begin
       foreach (die[x]) dump_status(die[x]);
-      fail($sformatf("die %s: IRQ_STATUS bit %0d (%s) = %0b, expected %0b", die[d].name, b, what,
-                     s[b], exp));
+      fail($sformatf(
+           "die %s: IRQ_STATUS bit %0d (%s) = %0b, expected %0b", die[d].name, b, what, s[b], exp));
     end
-    die[d].apb.write(REG_IRQ_STATUS, 32'(1) << b);
+    die[d].apb.write(REG_IRQ_STATUS, 32'(1'b1) << b);
   endtask
 
   // The transmit power of every module of die d (afe_mb_power, seen by the channel model).
   function void expect_power(int d, int exp, string what);
     for (int m = 0; m < die[d].cfg.num_modules; m++) begin
       if (int'(die[d].afe_tx.mb_power[m]) != exp) begin
-        fail($sformatf("die %s: %s: module %0d power %0d, expected %0d", die[d].name, what, m,
-                       die[d].afe_tx.mb_power[m], exp));
+        fail($sformatf(
+             "die %s: %s: module %0d power %0d, expected %0d",
+             die[d].name,
+             what,
+             m,
+             die[d].afe_tx.mb_power[m],
+             exp
+             ));
       end
     end
   endfunction
@@ -287,22 +309,33 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
       die[d].apb.read(R_MBOX_STATUS, s);
       if (!s[MBOX_BUSY]) break;
       if (die[DIE_A].cycles() > deadline) begin
-        fail($sformatf("die %s: mailbox access to 0x%03h still busy after %0d cycles",
-                       die[d].name, addr, max_cycles));
+        fail($sformatf(
+             "die %s: mailbox access to 0x%03h still busy after %0d cycles",
+             die[d].name,
+             addr,
+             max_cycles
+             ));
       end
       die[DIE_A].wait_lclk(16);
     end
     err_code = int'(s[MBOX_ERR_CODE_LSB+:2]);
     if (!s[MBOX_DONE]) fail($sformatf("die %s: MBOX_STATUS.DONE not set", die[d].name));
     if (s[MBOX_ERROR] != (err_code != MBOX_OK)) begin
-      fail($sformatf("die %s: MBOX_STATUS.ERROR %0b with ERR_CODE %0d", die[d].name,
-                     s[MBOX_ERROR], err_code));
+      fail($sformatf(
+           "die %s: MBOX_STATUS.ERROR %0b with ERR_CODE %0d", die[d].name, s[MBOX_ERROR], err_code
+           ));
     end
     die[d].apb.read(R_MBOX_RDATA, rdata);
     // Clear DONE and ERROR for the next access.
     die[d].apb.write(R_MBOX_STATUS, 32'h6);
-    info($sformatf("die %s: remote %s 0x%03h: ERR_CODE %0d, RDATA 0x%08h", die[d].name,
-                   write ? "write" : "read", addr, err_code, rdata), 1);
+    info($sformatf(
+         "die %s: remote %s 0x%03h: ERR_CODE %0d, RDATA 0x%08h",
+         die[d].name,
+         write ? "write" : "read",
+         addr,
+         err_code,
+         rdata
+         ), 1);
   endtask
 
   // A remote access that must end with ERR_CODE exp (and, for a successful read, data rexp).
@@ -312,12 +345,19 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
     reg_data_t rdata;
     remote_access(d, write, addr, wdata, err_code, rdata);
     if (err_code != exp) begin
-      fail($sformatf("die %s: remote %s of 0x%03h: ERR_CODE %0d, expected %0d", die[d].name,
-                     write ? "write" : "read", addr, err_code, exp));
+      fail($sformatf(
+           "die %s: remote %s of 0x%03h: ERR_CODE %0d, expected %0d",
+           die[d].name,
+           write ? "write" : "read",
+           addr,
+           err_code,
+           exp
+           ));
     end
     if (check_data && rdata !== rexp) begin
-      fail($sformatf("die %s: remote read of 0x%03h: 0x%08h, expected 0x%08h", die[d].name, addr,
-                     rdata, rexp));
+      fail($sformatf(
+           "die %s: remote read of 0x%03h: 0x%08h, expected 0x%08h", die[d].name, addr, rdata, rexp
+           ));
     end
   endtask
 

@@ -18,8 +18,9 @@ class dnb_regs_loopback_test extends dnb_regs_top_test_base;
 
   virtual task enable_link(dnb_die d);
     d.apb.write(REG_LINK_CTRL, (32'(1) << LINK_CTRL_TEST_TIMERS) | (32'(1) << LINK_CTRL_LOOPBACK));
-    d.apb.write(REG_LINK_CTRL, (32'(1) << LINK_CTRL_TEST_TIMERS) | (32'(1) << LINK_CTRL_LOOPBACK) |
-                (32'(1) << LINK_CTRL_LINK_EN));
+    d.apb.write(REG_LINK_CTRL,
+                (32'(1) << LINK_CTRL_TEST_TIMERS) | (32'(1) << LINK_CTRL_LOOPBACK) |
+                    (32'(1) << LINK_CTRL_LINK_EN));
   endtask
 
   virtual task bring_up();
@@ -42,8 +43,8 @@ class dnb_regs_loopback_test extends dnb_regs_top_test_base;
                    (1 << die[d].cfg.num_modules) - 1, "LINK_PARAMS.MODULE_MASK");
       expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_LANES_LSB, 7, die[d].cfg.lanes,
                    "LINK_PARAMS.ACTIVE_LANES");
-      own = (die[d].cfg.formats[2]) ? FORMAT_F256 : (die[d].cfg.formats[1]) ? FORMAT_F68 :
-          FORMAT_RAW;
+      own = (die[d].cfg.formats[2]) ?
+          FORMAT_F256 : (die[d].cfg.formats[1]) ? FORMAT_F68 : FORMAT_RAW;
       expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_FORMAT_LSB, 2, own, "LINK_PARAMS.FORMAT");
       die[d].apb.read(REG_CAP_PHY, v);
       expect_field(die[d], R_PARTNER_CAP_PHY, 0, 32, int'(v), "PARTNER_CAP_PHY");

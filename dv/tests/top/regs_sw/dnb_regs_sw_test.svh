@@ -33,7 +33,8 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
   endfunction
 
   virtual task configure();
-    if (die[DIE_A].cfg != dnb_pkg::CFG_RF_CONTROL || die[DIE_B].cfg != dnb_pkg::CFG_RF_CONTROL) begin
+    if (die[DIE_A].cfg != dnb_pkg::CFG_RF_CONTROL ||
+        die[DIE_B].cfg != dnb_pkg::CFG_RF_CONTROL) begin
       fail("this test needs two RF-control dies");
     end
     super.configure();
@@ -41,8 +42,8 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
 
   task expect_result(int d, int idx, int exp, string what);
     if (sw[d].result(idx) != exp) begin
-      fail($sformatf("die %s: driver %s = %0d, expected %0d", die[d].name, what,
-                     sw[d].result(idx), exp));
+      fail($sformatf(
+           "die %s: driver %s = %0d, expected %0d", die[d].name, what, sw[d].result(idx), exp));
     end
   endtask
 
@@ -91,8 +92,9 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       wait_irq(d, 1'b1, "LINK_UP pending");
       sw[d].call(dnb_sw_host::SW_IRQ_SERVICE);
       if ((sw[d].result(2) & (1 << IRQ_LINK_UP)) == 0) begin
-        fail($sformatf("die %s: dnb_irq_service found 0x%03h, without LINK_UP", die[d].name,
-                       sw[d].result(2)));
+        fail($sformatf(
+             "die %s: dnb_irq_service found 0x%03h, without LINK_UP", die[d].name, sw[d].result(2)
+             ));
       end
       wait_irq(d, 1'b0, "after the interrupt service");
     end
@@ -105,9 +107,15 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       ca[i] = sw[DIE_A].result(i);
       cb[i] = sw[DIE_B].result(i);
     end
-    info($sformatf("driver counters: A flit_tx %0d flit_rx %0d crc %0d; B flit_tx %0d rx %0d crc %0d",
-                   ca[1 + CNT_FLIT_TX], ca[1 + CNT_FLIT_RX], ca[1 + CNT_CRC_ERR],
-                   cb[1 + CNT_FLIT_TX], cb[1 + CNT_FLIT_RX], cb[1 + CNT_CRC_ERR]), 0);
+    info($sformatf(
+         "driver counters: A flit_tx %0d flit_rx %0d crc %0d; B flit_tx %0d rx %0d crc %0d",
+         ca[1+CNT_FLIT_TX],
+         ca[1+CNT_FLIT_RX],
+         ca[1+CNT_CRC_ERR],
+         cb[1+CNT_FLIT_TX],
+         cb[1+CNT_FLIT_RX],
+         cb[1+CNT_CRC_ERR]
+         ), 0);
     if (ca[1+CNT_FLIT_TX] != cb[1+CNT_FLIT_RX] + cb[1+CNT_CRC_ERR] ||
         cb[1+CNT_FLIT_TX] != ca[1+CNT_FLIT_RX] + ca[1+CNT_CRC_ERR]) begin
       fail("flits sent by one die differ from flits received by the other plus its CRC errors");
@@ -116,9 +124,9 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
     if (ca[1+CNT_FLIT_TX] == 0 || cb[1+CNT_FLIT_TX] == 0) fail("no flits counted");
     sw[DIE_A].call(dnb_sw_host::SW_CLEAR_COUNTERS);
     sw[DIE_A].call(dnb_sw_host::SW_COUNTERS);
-    if (sw[DIE_A].result(1 + CNT_FLIT_TX) > ca[1 + CNT_FLIT_TX] / 2) begin
-      fail($sformatf("die A: %0d flits counted after dnb_clear_counters",
-                     sw[DIE_A].result(1 + CNT_FLIT_TX)));
+    if (sw[DIE_A].result(1 + CNT_FLIT_TX) > ca[1+CNT_FLIT_TX] / 2) begin
+      fail($sformatf(
+           "die A: %0d flits counted after dnb_clear_counters", sw[DIE_A].result(1 + CNT_FLIT_TX)));
     end
     // Remote access through the driver
     foreach (die[d]) begin
@@ -129,8 +137,8 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       sw[d].call(dnb_sw_host::SW_REMOTE_WRITE, int'(REG_SCRATCH), int'(x));
       expect_result(d, 0, dnb_sw_host::DNB_OK, "dnb_remote_write");
       die[o].apb.read(REG_SCRATCH, v);
-      if (v !== x) fail($sformatf("die %s: SCRATCH 0x%08h after remote write 0x%08h",
-                                  die[o].name, v, x));
+      if (v !== x)
+        fail($sformatf("die %s: SCRATCH 0x%08h after remote write 0x%08h", die[o].name, v, x));
       sw[d].call(dnb_sw_host::SW_REMOTE_READ, int'(REG_SCRATCH));
       expect_result(d, 0, dnb_sw_host::DNB_OK, "dnb_remote_read");
       expect_result(d, 1, int'(x), "dnb_remote_read data");
@@ -138,9 +146,10 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       expect_result(d, 0, dnb_sw_host::DNB_EREMOTE, "dnb_remote_read of an unmapped address");
       wait_irq(d, 1'b1, "remote error");
       sw[d].call(dnb_sw_host::SW_IRQ_SERVICE);
-      if ((sw[d].result(2) & ((1 << IRQ_REMOTE_DONE) | (1 << IRQ_REMOTE_ERROR) |
-                              (1 << IRQ_FIRST_ERROR))) !=
-          ((1 << IRQ_REMOTE_DONE) | (1 << IRQ_REMOTE_ERROR) | (1 << IRQ_FIRST_ERROR))) begin
+      if ((sw[d].result(
+              2
+          ) & ((1 << IRQ_REMOTE_DONE) | (1 << IRQ_REMOTE_ERROR) | (1 << IRQ_FIRST_ERROR))) !=
+              ((1 << IRQ_REMOTE_DONE) | (1 << IRQ_REMOTE_ERROR) | (1 << IRQ_FIRST_ERROR))) begin
         fail($sformatf("die %s: dnb_irq_service found 0x%03h", die[d].name, sw[d].result(2)));
       end
       expect_result(d, 3, 1, "first error valid");
@@ -152,8 +161,13 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       wait_irq(o, 1'b1, "remote access refused");
       sw[o].call(dnb_sw_host::SW_IRQ_SERVICE);
       if ((sw[o].result(2) & (1 << IRQ_FIRST_ERROR)) == 0) begin
-        fail($sformatf("die %s: dnb_irq_service found 0x%03h, without FIRST_ERROR", die[o].name,
-                       sw[o].result(2)));
+        fail($sformatf(
+             "die %s: dnb_irq_service found 0x%03h, without FIRST_ERROR",
+             die[o].name,
+             sw[o].result(
+                 2
+             )
+             ));
       end
       expect_result(o, 3, 1, "first error valid at the refusing die");
       expect_result(o, 5, ERR_REMOTE_REJECT, "first error code at the refusing die");

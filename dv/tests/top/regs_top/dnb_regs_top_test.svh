@@ -37,7 +37,8 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
   endfunction
 
   virtual task configure();
-    if (die[DIE_A].cfg != dnb_pkg::CFG_RF_CONTROL || die[DIE_B].cfg != dnb_pkg::CFG_RF_CONTROL) begin
+    if (die[DIE_A].cfg != dnb_pkg::CFG_RF_CONTROL ||
+        die[DIE_B].cfg != dnb_pkg::CFG_RF_CONTROL) begin
       fail("this test needs two RF-control dies");
     end
     super.configure();
@@ -47,8 +48,8 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     reg_data_t v;
     die[d].apb.read(addr, v);
     if (v !== exp) begin
-      fail($sformatf("die %s: %s (0x%03h) = 0x%08h, expected 0x%08h", die[d].name, what, addr, v,
-                     exp));
+      fail($sformatf(
+           "die %s: %s (0x%03h) = 0x%08h, expected 0x%08h", die[d].name, what, addr, v, exp));
     end
   endtask
 
@@ -77,7 +78,7 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
   task flit_counters();
     longint ca[NUM_COUNTERS];
     longint cb[NUM_COUNTERS];
-    longint units;
+    longint msg_units;
     longint lost;
     int words0;
     int injected;
@@ -93,7 +94,7 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     end
     die[DIE_B].apb.write(R_CRC_ERR_THRESHOLD, 32'd1);
     words0 = die[DIE_A].afe_tx.word_errors;
-    units = 0;
+    msg_units = 0;
     for (int i = 0; i < 60; i++) begin
       dnb_axi_txn t;
       t = new();
@@ -101,14 +102,19 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
                         dnb_axi_txn::ALLOW_INCR, 0, -1, 0);
       mst[DIE_A].put(t);
       // AW (2 units) and per beat a header unit and the data units (strobe units not counted)
-      units += 2 + (longint'(t.len) + 1) * (1 + die[DIE_A].cfg.axi_data_w / (8 * UNIT_BYTES));
+      msg_units += 2 +
+          (longint'(t.len) + 1) * longint'(1 + die[DIE_A].cfg.axi_data_w / (8 * UNIT_BYTES));
     end
     // Directed word errors on one data lane while the writes flow
     die[DIE_A].wait_lclk(300);
     for (int k = 0; k < WORD_ERRORS; k++) begin
-      if (!die[DIE_A].afe_tx.add_word_error(die[DIE_A].afe_rx.data_lane(0, 0),
-                                             die[DIE_A].afe_tx.tx_words + 40 + 150 * k,
-                                             16'h0101)) begin
+      if (!die[DIE_A].afe_tx.add_word_error(
+              die[DIE_A].afe_rx.data_lane(
+                  0, 0
+              ),
+              die[DIE_A].afe_tx.tx_words + longint'(40 + 150 * k),
+              16'h0101
+          )) begin
         fail("directed error table full");
       end
     end
@@ -117,12 +123,26 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     injected = die[DIE_A].afe_tx.word_errors - words0;
     read_counters(DIE_A, ca);
     read_counters(DIE_B, cb);
-    info($sformatf("A: flit_tx %0d flit_rx %0d crc %0d nak_tx %0d nak_rx %0d replay %0d", ca[0],
-                   ca[1], ca[2], ca[3], ca[4], ca[5]), 0);
-    info($sformatf("B: flit_tx %0d flit_rx %0d crc %0d nak_tx %0d nak_rx %0d replay %0d", cb[0],
-                   cb[1], cb[2], cb[3], cb[4], cb[5]), 0);
-    info($sformatf("%0d word errors injected toward B, %0d message units sent by A", injected,
-                   units), 0);
+    info($sformatf(
+         "A: flit_tx %0d flit_rx %0d crc %0d nak_tx %0d nak_rx %0d replay %0d",
+         ca[0],
+         ca[1],
+         ca[2],
+         ca[3],
+         ca[4],
+         ca[5]
+         ), 0);
+    info($sformatf(
+         "B: flit_tx %0d flit_rx %0d crc %0d nak_tx %0d nak_rx %0d replay %0d",
+         cb[0],
+         cb[1],
+         cb[2],
+         cb[3],
+         cb[4],
+         cb[5]
+         ), 0);
+    info($sformatf(
+         "%0d word errors injected toward B, %0d message units sent by A", injected, msg_units), 0);
     if (injected != WORD_ERRORS) fail($sformatf("%0d word errors applied", injected));
     // After an F68 flit error the receiver resynchronises (TG4): it discards bytes up to the
     // next multiple of G (32 bytes between two RF-control dies) until a candidate flit checks,
@@ -132,22 +152,29 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     lost = ca[CNT_FLIT_TX] - cb[CNT_FLIT_RX] - cb[CNT_CRC_ERR];
     info($sformatf("%0d flits sent by A counted neither received nor in error by B", lost), 0);
     if (lost < 0 || lost > RESYNC_UNCOUNTED * cb[CNT_CRC_ERR]) begin
-      fail($sformatf("flits sent by A (%0d) against B's received (%0d) and CRC errors (%0d)",
-                     ca[CNT_FLIT_TX], cb[CNT_FLIT_RX], cb[CNT_CRC_ERR]));
+      fail($sformatf(
+           "flits sent by A (%0d) against B's received (%0d) and CRC errors (%0d)",
+           ca[CNT_FLIT_TX],
+           cb[CNT_FLIT_RX],
+           cb[CNT_CRC_ERR]
+           ));
     end
     if (cb[CNT_FLIT_TX] != ca[CNT_FLIT_RX] || ca[CNT_CRC_ERR] != 0) begin
       fail("flits sent by B differ from flits received by A, or A counted CRC errors");
     end
     if (cb[CNT_CRC_ERR] < 1 || cb[CNT_CRC_ERR] > 2 * injected) begin
-      fail($sformatf("B counted %0d CRC errors for %0d corrupted words", cb[CNT_CRC_ERR],
-                     injected));
+      fail($sformatf("B counted %0d CRC errors for %0d corrupted words", cb[CNT_CRC_ERR], injected
+           ));
     end
     if (cb[CNT_NAK_TX] != ca[CNT_NAK_RX] || ca[CNT_NAK_RX] < 1 || ca[CNT_REPLAY] < 1) begin
       fail("naks sent by B, naks received by A and A's replays disagree");
     end
-    if (cb[CNT_FLIT_RX] < (units + F68_PAYLOAD_UNITS - 1) / F68_PAYLOAD_UNITS) begin
-      fail($sformatf("B received %0d flits, fewer than the %0d units of the traffic fill",
-                     cb[CNT_FLIT_RX], units));
+    if (cb[CNT_FLIT_RX] < (msg_units + F68_PAYLOAD_UNITS - 1) / F68_PAYLOAD_UNITS) begin
+      fail($sformatf(
+           "B received %0d flits, fewer than the %0d units of the traffic fill",
+           cb[CNT_FLIT_RX],
+           msg_units
+           ));
     end
     // First-error capture at B
     die[DIE_B].apb.read(REG_FERR_STATUS, v);
@@ -156,8 +183,8 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     end
     expect_reg(DIE_B, REG_FERR_CODE, ERR_CRC, "FERR_CODE (ERR_CRC from the adapter)");
     die[DIE_B].apb.read(REG_FERR_STATE, v);
-    if (!v[20] || v[10:8] != 3'(LSM_ACTIVE) || v[17:16] != 2'(FORMAT_F68) ||
-        v[13:12] != 2'(RATE_GT4)) begin
+    if (!v[20] || v[10:8] != 3'(unsigned'(LSM_ACTIVE)) || v[17:16] != 2'(unsigned'(FORMAT_F68)) ||
+        v[13:12] != 2'(unsigned'(RATE_GT4))) begin
       fail($sformatf("die B: FERR_STATE 0x%08h", v));
     end
     die[DIE_B].apb.read(R_FERR_MORE_COUNT, v);
@@ -177,8 +204,8 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
       if (die[d].apb_vif.irq === level) return;
       @(posedge die[d].clk.pclk);
     end
-    fail($sformatf("die %s: irq not %0b within %0d pclk cycles (%s)", die[d].name, level,
-                   max_pclk, what));
+    fail($sformatf(
+         "die %s: irq not %0b within %0d pclk cycles (%s)", die[d].name, level, max_pclk, what));
   endtask
 
   task irq_pin(int d);
@@ -232,13 +259,12 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
       expect_irq(d, IRQ_RETRAIN, 1'b1, "RETRAIN");
     end
     for (int x = 0; x < die[DIE_B].cfg.lanes + die[DIE_B].cfg.spares; x++) begin
-      die[DIE_B].apb.write(R_LANE_SEL, 32'(x));
+      die[DIE_B].apb.write(R_LANE_SEL, 32'(unsigned'(x)));
       die[DIE_B].apb.read(R_LANE_ERR, v);
       if (x == ERR_LANE) begin
         info($sformatf("die B: lane %0d error counter %0d", x, v), 0);
         if (v == 0 || int'(v) > injected) begin
-          fail($sformatf("die B: lane %0d error counter %0d, %0d errors injected", x, v,
-                         injected));
+          fail($sformatf("die B: lane %0d error counter %0d, %0d errors injected", x, v, injected));
         end
       end else if (v != 0) begin
         fail($sformatf("die B: clean lane %0d error counter %0d", x, v));

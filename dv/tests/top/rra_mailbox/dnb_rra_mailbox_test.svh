@@ -27,7 +27,6 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
   localparam reg_data_t ERR_REMOTE_ERROR = 32'h55;
 
   int training_accesses = 0;
-  bit link_seen_up = 1'b0;
 
   virtual function string name();
     return "rra_mailbox";
@@ -43,8 +42,12 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     if (check_local) begin
       die[o].apb.read(REG_SCRATCH, local_v);
       if (local_v !== v) begin
-        fail($sformatf("die %s: SCRATCH 0x%08h after the partner's remote write of 0x%08h",
-                       die[o].name, local_v, v));
+        fail($sformatf(
+             "die %s: SCRATCH 0x%08h after the partner's remote write of 0x%08h",
+             die[o].name,
+             local_v,
+             v
+             ));
       end
     end
   endtask
@@ -90,8 +93,12 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     expect_irq(d, IRQ_REMOTE_ERROR, 1'b1, "REMOTE_ERROR");
     die[d].apb.read(REG_FERR_CODE, v);
     if (v[7:0] != ERR_REMOTE_ERROR[7:0]) begin
-      fail($sformatf("die %s: FERR_CODE 0x%08h after a remote error, expected code 0x%02h",
-                     die[d].name, v, ERR_REMOTE_ERROR));
+      fail($sformatf(
+           "die %s: FERR_CODE 0x%08h after a remote error, expected code 0x%02h",
+           die[d].name,
+           v,
+           ERR_REMOTE_ERROR
+           ));
     end
     expect_remote(d, 1'b1, R_MBOX_ADDR, 32'h0000_0123, MBOX_REMOTE_ERROR);
     die[o].apb.read(R_MBOX_ADDR, v);
@@ -113,18 +120,26 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     t0 = die[DIE_A].cycles();
     remote_access(d, write, addr, v, err_code, rdata);
     if (err_code != MBOX_TIMEOUT) begin
-      fail($sformatf("die %s: lost access ended with ERR_CODE %0d, expected %0d (timeout)",
-                     die[d].name, err_code, MBOX_TIMEOUT));
+      fail($sformatf(
+           "die %s: lost access ended with ERR_CODE %0d, expected %0d (timeout)",
+           die[d].name,
+           err_code,
+           MBOX_TIMEOUT
+           ));
     end
     if (die[DIE_A].cycles() - t0 < REMOTE_TIMEOUT_TEST) begin
-      fail($sformatf("die %s: timeout after %0d cycles, before TMR_REMOTE_TIMEOUT", die[d].name,
-                     die[DIE_A].cycles() - t0));
+      fail($sformatf(
+           "die %s: timeout after %0d cycles, before TMR_REMOTE_TIMEOUT",
+           die[d].name,
+           die[DIE_A].cycles() - t0
+           ));
     end
     die[d].apb.read(REG_FERR_CODE, f);
     die[d].apb.read(REG_FERR_STATUS, st);
     if (!st[0] || (f[7:0] != ERR_REMOTE_TIMEOUT[7:0] && !(other_first && st[1]))) begin
-      fail($sformatf("die %s: FERR_STATUS 0x%0h, FERR_CODE 0x%08h after a remote timeout",
-                     die[d].name, st, f));
+      fail($sformatf(
+           "die %s: FERR_STATUS 0x%0h, FERR_CODE 0x%08h after a remote timeout", die[d].name, st, f
+           ));
     end
     info($sformatf("die %s: timeout after %0d cycles", die[d].name, die[DIE_A].cycles() - t0), 0);
   endtask
@@ -182,8 +197,8 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     timeout_access(DIE_A, 1'b1, REG_SCRATCH, w);
     for (int m = 0; m < 4; m++) die[DIE_B].afe_tx.sb_cut[m] = 1'b0;
     die[DIE_B].apb.read(REG_SCRATCH, v);
-    if (v !== w) fail($sformatf("die B: SCRATCH 0x%08h, the write whose answer was lost 0x%08h",
-                                v, w));
+    if (v !== w)
+      fail($sformatf("die B: SCRATCH 0x%08h, the write whose answer was lost 0x%08h", v, w));
     for (int i = 0; i < 4; i++) scratch_round(DIE_A, $urandom, 1'b1);
     traffic(20, 20);
     // 6: the partner in reset while an access is in flight
