@@ -350,7 +350,8 @@ transition.
      - L1_WAKE, L2_WAKE
    * - L1_WAKE, L2_WAKE
      - timer while the own ``LM_WAKE_REQ`` is unanswered (``ERR_PM_TIMEOUT``); L2:
-       ``LM_PARAM_REQ``; ``pl_state_sts`` = ACTIVE and the own wake answered; ``LM_WAKE_REQ`` answered; ``LM_WAKE_RSP``; resend of ``LM_WAKE_REQ``
+       ``LM_PARAM_REQ``; ``pl_state_sts`` = ACTIVE and the own wake answered; ``LM_WAKE_REQ``
+       answered; ``LM_WAKE_RSP``; resend of ``LM_WAKE_REQ``
      - LINKERROR; TRAIN; L1: RUN (PM exit event), L2: L2_ACTIVATE with ``LM_ACTIVE_REQ`` sent
    * - LINKERROR
      - ``TMR_LSM_TIMEOUT`` and ``pl_state_sts`` RESET or LINKERROR (``LM_LINKERROR`` still to send
@@ -418,8 +419,10 @@ flit is the word); at RF-control Raw has ``N = 2``. Receive assembles ``N`` word
 ``dnb_gearbox_f68_tx`` keeps a store of ``STORE_GRANS`` 4-byte granules (2 words of 256 bytes at
 Baseband-DFE, 4 words of 32 bytes at RF-control), a count of stored granules, the head word, the
 tail granule and the stream position modulo the widest G. Each cycle it takes one flit (17
-granules) at the tail through a logarithmic rotator with its granule mask, and sends the head word
-once complete; a word that leaves is cleared, so free granules and padding are zero.
+granules) at the tail: the flit is rotated within ``ROT_GRANS`` granules (the smallest power of 2
+that holds 17, so 32) by a logarithmic rotator, repeated over the store, and written where the
+granule mask, rotated over ``STORE_GRANS``, selects; it sends the head word once complete; a word
+that leaves is cleared, so free granules and padding are zero.
 
 A PDS flit is written where a flit would start but none may, when the position is not a multiple
 of G: the stream has starved (no flit and no complete word) for ``PAUSE_CYCLES`` (2) cycles, the
@@ -428,7 +431,8 @@ aligned), or ``tx_open`` is low. The PDS word is padded with zeros and followed 
 words up to the next multiple of G; the next flit starts there. ``idle`` (store empty, no zero
 word pending, position aligned) is the stop at a flit boundary for the LSM. ``restart`` clears the
 store and returns to offset 0. ``flit_ready`` comes from registers and the replay flag, never from
-``pl_trdy``; ``lp_valid`` and ``lp_data`` come from registers through the head-word select. The
+``pl_trdy``; ``lp_valid`` and ``lp_data`` come from registers through an indexed head-word
+select. The
 store takes one flit per cycle while the RDI takes a word per cycle with 256-byte words; with
 32-byte words the RDI rate is the limit.
 
@@ -443,8 +447,9 @@ check: 68 bytes on, at the next multiple of G after a cut whose header says PDS,
 multiple of G in RESYNC. When the check disagrees with that choice (a flit error in step, or a
 good candidate in RESYNC) the younger cuts are dropped and cutting restarts where TG3 and TG4 say:
 after an error, RESYNC from the first multiple of G after the flit; after a good candidate, in step
-after it. Flit errors in step are delivered with their framing flag so that the retry engine naks
-them; failed RESYNC candidates are not delivered.
+after it. Flit errors in step are delivered with their framing flag and the CRC-16 result
+(``rx_flit_crc_bad``), which the retry engine takes instead of checking F68 flits again, so that it
+naks them; failed RESYNC candidates are not delivered.
 
 Words are kept from the oldest cut in flight, so a restart always finds its bytes. A word older
 than the oldest one needed (zero fill skipped by a jump) is dropped at the write. The ring holds
@@ -471,8 +476,9 @@ Timing for 500 MHz
   code compares. Timers: one 24-bit increment each, the expiry compare registered.
 * F256 and Raw transmit: ``lp_data`` is the retry engine's output register through an ``N``:1
   word select; ``tx_flit_ready`` depends on ``pl_trdy`` (the PHY's combinational ready).
-* F68 transmit: the write network is a ``log2(STORE_GRANS)``-stage rotator from the registered
-  tail; the count, head and position updates are small adders; outputs from registers.
+* F68 transmit: the write network is a ``log2(ROT_GRANS)``-stage (5) rotator of the flit from the
+  registered tail, repeated over the store, with the granule mask rotated over ``STORE_GRANS``;
+  the count, head and position updates are small adders; outputs from registers.
 * F68 receive: the cut reads the window words through an ``RX_WORDS``:1 select per window word
   and a granule shifter into the cut register; the CRC-16 check is two stages; the decision at
   the check output is a few compares that set the registered cut pointer.
@@ -509,9 +515,11 @@ forty action signals, and ``proc`` gives every ``if`` of it a multiplexer for ev
 its branches assigns, so the wide values assigned inside the branches (64-bit message data, two
 32-bit error contexts, the 8-bit message code) were multiplied by the nesting depth, and the phase
 case compared the phase code once per branch and signal. The rework: the phase is decoded once into
-a one-hot vector for a parallel ``unique case``; the branches select the message data, the error
-context and the message code by small codes (4, 3 and 4 bits), widened once after the block. No
-feature changed: the reworked LSM was proved equivalent to the one before with Yosys
+a one-hot vector for a parallel ``unique case`` (a phase code outside the encoding, possible only
+from a random state before reset, takes the LINKERROR branch); the branches select the message
+data, the error context and the message code by small codes (4, 3 and 4 bits), widened once after
+the block. No feature changed: the reworked LSM, with the later change of the wake timeout undone
+(row L1_WAKE, L2_WAKE above), was proved equivalent to the one before with Yosys
 (``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq 5``: 2,329 of 2,329 equivalence points
 proven; the same check reports unproven points for a one-line change of a sent message code). The
 optimizer removed almost all of those multiplexers anyway, so the mapped size hardly changes: the
@@ -549,13 +557,19 @@ Differences from the specification
 Verification
 ------------
 
-There is no unit test folder for this unit (``dv/tests/`` has none for ``lsm``), and no bound
-checker of its own. The retry engine's unit test (``dv/tests/retry/f256_lossy``) does not include
-the files of this unit. The unit is part of ``dnb_d2d_top`` and so runs inside the top-level tests
-``dv/tests/top/bringup_bbdfe``, ``bringup_rfctl``, ``wr_4k_throughput`` and ``wr_random_both``,
-where ``dnb_fdi_checker`` checks the FDI of each die and ``dnb_retry_engine_sva`` the retry
-engine. ``bringup_rfctl`` runs F68 between two RF-control dies (equal RDI widths). The results
-of those tests are not reported here. No test seen sets ``LINK_CTRL.PM_REQ`` or ``LINK_CMD``,
-pairs dies of different RDI widths or drops sideband messages, so L1 and L2, the retrain and
-link-error commands, the F68 gearboxes with G larger than the local word, the ring-overflow path
-and the stale and implied-response rows are not exercised by any test seen.
+There is no unit test of the LSM; it runs inside every top-level test. Its bound checker
+``dnb_lsm_pm_sva`` (``dv/assertions``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
+with the retry buffer empty and every received flit acknowledged, that the RDI state request is
+L1 or L2 only with the retry buffer empty and that PM_DRAIN and PM_REMOTE hold the FDI transmit
+side; it counts the cycles a PM entry waited for the drain (plusarg ``+PM_EXPECT_DRAIN_WAIT``
+fails a run in which no entry waited), and covers the PM phases and their transitions (cover
+properties and a covergroup of the phase crossed with the phase before). The power-management
+tests between two RF-control dies (``python3 scripts/run_tests.py dv/tests/top/pm_``, seeds 1 to
+3, all passed on this branch): ``pm_l1`` and ``pm_l2`` enter L1 and L2 asked by either die, leave
+them by ``PM_REQ`` = 0 and by traffic from the die that asked and from its partner, with random
+writes before and after that the scoreboard checks, the LSM and LTSM states, the PM interrupts and
+the front-end power; ``pm_unacked`` asks for L1 while writes are unacknowledged over a 48-cycle
+channel and requires the wait for the drain. The register-block tests (``dv/tests/top/regs_*``,
+``rra_mailbox``) run L1 entries and exits beside remote register accesses, a commanded retrain
+and near-end loopback. Not exercised by any test: dies of different RDI widths in PM, sideband
+messages dropped during a PM handshake, ``LM_PARAM_REQ`` in L2.WAKE, and the PM timeouts.
