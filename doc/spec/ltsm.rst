@@ -294,8 +294,8 @@ Programmable (registers, chapter "Register map"; *test* values apply while
 A timeout that expires is ``ERR_TRAIN_TIMEOUT`` (context ``[4:0]`` state, ``[15:8]`` attempt) unless
 the state names another code. Fixed times (``dnb_phy_pkg``, not registers, the same in both timer
 settings): ``MAP_SETTLE_CYCLES`` 8, ``CAL_WAIT_CYCLES`` 128, ``PLL_LOCK_BLANK_CYCLES`` 32,
-``TRAINERROR_HOLD_CYCLES`` 256, ``SB_SETTLE_CYCLES`` 256, and the pattern counts
-``ALIGN_TX_PERIODS`` 4 and ``ALIGN_RX_PERIODS`` 4.
+``TRAINERROR_HOLD_CYCLES`` 256, ``SB_SETTLE_CYCLES`` 256, and the pattern count
+``ALIGN_TX_PERIODS`` 4.
 
 Pattern substates
 ~~~~~~~~~~~~~~~~~
@@ -306,8 +306,9 @@ REPAIRCLK, REPAIRVAL, REVERSAL, REPAIRMB and DATATRAIN share one sequence, with 
 1. At entry: ``tx_pattern = P``. When ``tx_pattern_cur = P`` (and, after a map change,
    ``MAP_SETTLE_CYCLES`` later) send ``START_REQ``.
 2. On the partner's ``START_REQ``: ``cmp_start`` with ``cmp_mode = C``, ``cmp_length =
-   TMR_COMPARE_LENGTH``, ``cmp_err_limit = TRAIN_CFG.LANE_ERR_LIMIT``; send ``START_RSP``. The
-   partner's transmitter is already sending ``P`` (step 1), so the compare sees only ``P``.
+   TMR_COMPARE_LENGTH``, ``cmp_err_limit = TRAIN_CFG.LANE_ERR_LIMIT`` (both read at this
+   ``cmp_start``); send ``START_RSP``. The partner's transmitter is already sending ``P``
+   (step 1), so the compare sees only ``P``.
 3. On ``cmp_done``: form the result; send ``RESULT_REQ`` (per module where H5 applies).
 4. On the partner's ``RESULT_REQ``: record it; send ``RESULT_RSP``.
 5. The transmitter keeps ``P`` until the state exits, since the partner may still be comparing.
@@ -610,7 +611,10 @@ with more failed lanes than spares makes every active module go to half width (t
 keep their own spare repair in their chosen half); below that the rate steps down (SPEEDDEGRADE),
 at which point the failures seen only at speed are forgotten; at 2 GT/s with no repair left the
 link fails. A mixed pair of a 64-lane and a 16-lane module runs quarter width on the 64-lane side
-from the start (base width), and has no narrower width below it.
+from the start (base width), and has no narrower width below it. A pair of equal configurations
+degrades to half width and no further (rule 4 needs the base width): the requirements name
+half-width degrade only, and a failure beyond the spares of the chosen half steps the rate down
+instead.
 
 The maps follow from the records: a direction's mask is the set of lanes in its records' ``lane[]``;
 ``half_upper`` is the record's; the width is common. The receiver applies its own records

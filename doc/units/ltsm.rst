@@ -387,7 +387,8 @@ most 8). The partner's fields are presented as ``status.phy.partner``.
 
 Results (``dnb_ltsm_results``): ``cmp_start`` is registered from the partner's first
 ``START_REQ``, with ``cmp_length`` = ``TMR_COMPARE_LENGTH`` and ``cmp_err_limit`` =
-``LANE_ERR_LIMIT`` sampled at MBINIT.PARAM. On ``cmp_done``: REPAIRCLK's result is the
+``LANE_ERR_LIMIT``, both sampled at the compare start (so a value written in ACTIVE applies
+from the next retrain). On ``cmp_done``: REPAIRCLK's result is the
 ``cmp_track_fail`` mask at once; otherwise one ``dnb_ltsm_lane_scan`` per module walks the
 physical lanes, one per cycle, counting the failed lanes of F (in ``[0, Lb + Sc)``) overall, in
 the current region and in the lower and upper regions, listing the first 8 failed lanes overall

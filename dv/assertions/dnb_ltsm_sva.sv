@@ -76,7 +76,7 @@ module dnb_ltsm_sva #(
   localparam logic [2:0] KIND_NOTIFY = 3'd7;
   localparam logic [1:0] RATE_RSVD = 2'd3;
   localparam logic [1:0] RATE_GT2 = 2'd0;
-  localparam int LOCK_BLANK = 32;
+  localparam logic [31:0] LOCK_BLANK = 32'd32;
 
   // Transitions of chapter "Link training state machine" (state details), TRAINERROR from every
   // state but RESET.

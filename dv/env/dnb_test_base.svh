@@ -27,8 +27,8 @@ virtual class dnb_test_base;
 
   pure virtual function string name();
 
-  function void setup(dnb_tb_cfg cfg, dnb_die die_a, dnb_die die_b);
-    this.cfg = cfg;
+  function void setup(dnb_tb_cfg tb_cfg, dnb_die die_a, dnb_die die_b);
+    cfg = tb_cfg;
     die[DIE_A] = die_a;
     die[DIE_B] = die_b;
     env = new(cfg, die_a, die_b);
@@ -54,15 +54,15 @@ virtual class dnb_test_base;
     if (data != VERSION_VALUE) begin
       fail($sformatf("die %s: VERSION 0x%08h, expected 0x%08h", d.name, data, VERSION_VALUE));
     end
-    d.apb.write(REG_LINK_CTRL, 32'(1) << LINK_CTRL_TEST_TIMERS);
-    d.apb.write(REG_IRQ_STATUS, (32'(1) << IRQ_CAUSES) - 1);
-    d.apb.write(REG_FERR_STATUS, 32'(1) << FERR_STATUS_VALID);
+    d.apb.write(REG_LINK_CTRL, 32'd1 << LINK_CTRL_TEST_TIMERS);
+    d.apb.write(REG_IRQ_STATUS, (32'd1 << IRQ_CAUSES) - 1);
+    d.apb.write(REG_FERR_STATUS, 32'd1 << FERR_STATUS_VALID);
     d.apb.write(REG_IRQ_ENABLE,
-                (32'(1) << IRQ_LINK_UP) | (32'(1) << IRQ_LINK_DOWN) | (32'(1) << IRQ_TRAIN_ERROR));
+                (32'd1 << IRQ_LINK_UP) | (32'd1 << IRQ_LINK_DOWN) | (32'd1 << IRQ_TRAIN_ERROR));
   endtask
 
   virtual task enable_link(dnb_die d);
-    d.apb.write(REG_LINK_CTRL, (32'(1) << LINK_CTRL_TEST_TIMERS) | (32'(1) << LINK_CTRL_LINK_EN));
+    d.apb.write(REG_LINK_CTRL, (32'd1 << LINK_CTRL_TEST_TIMERS) | (32'd1 << LINK_CTRL_LINK_EN));
   endtask
 
   // Runs per-die steps in parallel. Components' threads are children of the same process, so
@@ -137,7 +137,7 @@ virtual class dnb_test_base;
     reg_data_t status;
     longint deadline;
     bit up;
-    deadline = die[DIE_A].cycles() + cfg.link_up_timeout;
+    deadline = die[DIE_A].cycles() + longint'(cfg.link_up_timeout);
     up = 1'b0;
     fork
       begin
@@ -204,7 +204,7 @@ virtual class dnb_test_base;
   task read_field(dnb_die d, reg_addr_t addr, int lsb, int width, output int value);
     reg_data_t data;
     d.apb.read(addr, data);
-    value = int'((data >> lsb) & ((32'(1) << width) - 1));
+    value = int'((data >> lsb) & ((32'd1 << width) - 32'd1));
   endtask
 
   // Read a register field and fail unless it has the expected value.
@@ -294,8 +294,8 @@ virtual class dnb_test_base;
       random_skew(rx, limit_ui);
       lanes = rx.lane_count();
       // One lane at each end of the range, so the skew spread is the full range.
-      rx.skew_ui[$urandom_range(lanes-1, 0)] = limit_ui;
-      rx.skew_ui[$urandom_range(lanes-1, 0)] = 0;
+      rx.skew_ui[$urandom_range(unsigned'(lanes - 1), 0)] = limit_ui;
+      rx.skew_ui[$urandom_range(unsigned'(lanes - 1), 0)] = 0;
       if (rx.num_modules > 1) rx.module_delay_cycles[1] = 1;
       max_skew_ui[i] = 0;
       for (int x = 0; x < lanes; x++) begin
@@ -314,7 +314,7 @@ virtual class dnb_test_base;
   // Random per-lane skew on every lane of one direction (data, spare, valid, track), each lane
   // at most max_ui bits late.
   function void random_skew(afe_vif_t vif, int max_ui);
-    for (int x = 0; x < vif.lane_count(); x++) vif.skew_ui[x] = $urandom_range(max_ui, 0);
+    for (int x = 0; x < vif.lane_count(); x++) vif.skew_ui[x] = int'($urandom_range(unsigned'(max_ui), 0));
   endfunction
 
 endclass

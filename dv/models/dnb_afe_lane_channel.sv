@@ -200,9 +200,9 @@ module dnb_afe_lane_channel #(
           ppm = knobs.fast_err_ppm[x];
         end
         if (module_eq_bad[lane_module(x)] && knobs.eq_bad_ppm > ppm) ppm = knobs.eq_bad_ppm;
-        if (ppm != 0 && ($urandom % 1000000) < ppm) begin
+        if (ppm != 0 && int'($urandom % 1000000) < ppm) begin
           int bit_idx;
-          bit_idx = $urandom % W;
+          bit_idx = int'($urandom % unsigned'(W));
           pre[x][bit_idx] = ~pre[x][bit_idx];
           knobs.bit_errors++;
         end
@@ -254,7 +254,7 @@ module dnb_afe_lane_channel #(
     for (int m = 0; m < RX_NM; m++) begin
       delay = latency + ((knobs.module_delay_cycles[m] > MAX_MODULE_DELAY) ? MAX_MODULE_DELAY :
                          knobs.module_delay_cycles[m]);
-      slot = int'((tx_count + LINE * 2 - delay) % LINE);
+      slot = int'((tx_count + longint'(LINE * 2 - delay)) % LINE);
       if (line_fwd[slot][m]) begin
         if (lock_count[m] < knobs.fwd_lock_cycles) lock_count[m]++;
       end else begin

@@ -402,7 +402,6 @@ module dnb_ltsm #(
       .rst_n          (rst_n),
       .state          (state),
       .state_change   (state_change),
-      .sample_cfg     (neg_sample),
       .lane_err_limit (ltsm_ctrl.lane_err_limit),
       .compare_length (ltsm_ctrl.compare_length),
       .start_compare  (start_compare),

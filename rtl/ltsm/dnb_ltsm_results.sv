@@ -20,8 +20,7 @@ module dnb_ltsm_results #(
     // State
     input dnb_phy_pkg::ltsm_state_e state,
     input logic state_change,
-    // Training configuration
-    input logic sample_cfg,
+    // Training configuration, sampled at every compare start
     input logic [dnb_reg_pkg::LANE_ERR_W-1:0] lane_err_limit,
     input logic [dnb_reg_pkg::TIMER_W-1:0] compare_length,
     // Compare with the logical PHY receive side
@@ -148,7 +147,9 @@ module dnb_ltsm_results #(
       cmp_start_q  <= start_compare && !state_change;
       scan_start_q <= compare_end && (state != LTSM_MBINIT_REPAIRCLK);
       if (start_compare && !state_change) cmp_length_q <= compare_length;
-      if (sample_cfg) cmp_err_limit_q <= lane_err_limit;
+      // TRAIN_CFG.LANE_ERR_LIMIT at each compare start, as TMR_COMPARE_LENGTH: a value written in
+      // ACTIVE applies from the next retrain, which does not pass MBINIT.PARAM.
+      if (start_compare && !state_change) cmp_err_limit_q <= lane_err_limit;
       if (state_change) begin
         cmp_running_q <= 1'b0;
         scanning_q    <= 1'b0;

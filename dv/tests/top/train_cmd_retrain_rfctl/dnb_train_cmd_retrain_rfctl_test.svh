@@ -23,7 +23,7 @@ class dnb_train_cmd_retrain_rfctl_test extends dnb_train_test_base;
     int n;
     longint deadline;
     die[DIE_A].wait_lclk(600);
-    die[DIE_B].apb.write(REG_LINK_CMD, 32'(1) << LINK_CMD_RETRAIN);
+    die[DIE_B].apb.write(REG_LINK_CMD, 32'd1 << LINK_CMD_RETRAIN);
     info("LINK_CMD.RETRAIN written on die B", 0);
     deadline = die[DIE_A].cycles() + 40_000;
     n = 0;

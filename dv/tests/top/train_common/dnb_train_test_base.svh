@@ -32,7 +32,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
   int exp_width[NUM_DIES];
   int exp_reversed[NUM_DIES] = '{default: 0};
   int exp_repair_n[NUM_DIES][4] = '{default: '{default: 0}};
-  int exp_repair_lane[NUM_DIES][4][MAX_REPAIR] = '{default: '{default: '{default: 0}}};
+  int exp_repair_lane[NUM_DIES][4][MAX_REPAIR] = '{default: 0};
   int exp_relocks_min[NUM_DIES] = '{default: -1};  // -1: 1 if exp_rate is above 2 GT/s
 
   // Timers: with test_timers 0, LINK_CTRL.TEST_TIMERS stays 0 and every timer register is
@@ -118,7 +118,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
   virtual task program_die(dnb_die d);
     super.program_die(d);
     if (test_timers) return;
-    d.apb.write(REG_LINK_CTRL, 32'(0));
+    d.apb.write(REG_LINK_CTRL, 32'd0);
     for (int a = 16'h0100; a <= 16'h0180; a += 4) begin
       int v;
       v = test_timer(reg_addr_t'(a));
@@ -129,7 +129,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
 
   virtual task enable_link(dnb_die d);
     d.apb.write(REG_LINK_CTRL,
-                (32'(test_timers) << LINK_CTRL_TEST_TIMERS) | (32'(1) << LINK_CTRL_LINK_EN));
+                (32'(test_timers) << LINK_CTRL_TEST_TIMERS) | (32'd1 << LINK_CTRL_LINK_EN));
   endtask
 
   // Record a lane of module m that the receiving die rx repairs with a spare (ascending order).
@@ -158,7 +158,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
     longint deadline;
     bit seen;
     bit matched;
-    deadline = die[DIE_A].cycles() + error_timeout;
+    deadline = die[DIE_A].cycles() + longint'(error_timeout);
     seen = 1'b0;
     while (!seen) begin
       foreach (die[i]) begin
@@ -231,7 +231,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
     reg_data_t map;
     string errors[$];
     width = exp_width[d.idx];
-    lanes = d.cfg.lanes >> width;
+    lanes = d.cfg.lanes >>> width;
     check_field(d, REG_LINK_STATUS, LINK_STATUS_LINK_UP, 1, 1, "LINK_STATUS.LINK_UP", errors);
     check_field(d, REG_LINK_STATUS, LINK_STATUS_LTSM_LSB, 5, LTSM_ACTIVE, "LINK_STATUS.LTSM_STATE",
                 errors);
@@ -280,7 +280,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
         end
       end
     end
-    if (d.afe_tx.pll_rate != 2'(exp_rate) || !d.afe_tx.pll_locked) begin
+    if (int'(d.afe_tx.pll_rate) != exp_rate || !d.afe_tx.pll_locked) begin
       errors.push_back($sformatf(
                        "die %s: transmit PLL at rate %0d, locked %0d; expected rate %0d",
                        d.name,
@@ -322,7 +322,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
       for (int i = 0; i < n; i++) begin
         dnb_axi_txn t;
         t = new();
-        t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h4_0000, 16,
+        t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(unsigned'(d + 1)), 64'h4_0000, 16,
                           dnb_axi_txn::ALLOW_INCR | dnb_axi_txn::ALLOW_WRAP, 30, ($urandom_range(
                           1, 0) == 0) ? 7 : -1, 25);
         mst[d].put(t);
