@@ -276,8 +276,8 @@ module dnb_ltsm_sva #(
         $display("[%0t] %m: state %0d -> %0d attempt %0d", $time, state_q, state, attempt);
       end
       if (tx_valid && tx_ready) begin
-        $display("[%0t] %m: sent state %0d kind %0d attempt %0d bits[31:24] 0x%02h data %s",
-                 $time, tx_msg.hdr[11:7], tx_msg.hdr[6:4], tx_msg.hdr[19:12], tx_msg.hdr[31:24],
+        $display("[%0t] %m: sent state %0d kind %0d attempt %0d bits[31:24] 0x%02h data %s", $time,
+                 tx_msg.hdr[11:7], tx_msg.hdr[6:4], tx_msg.hdr[19:12], tx_msg.hdr[31:24],
                  tx_msg.has_data ? $sformatf("0x%016h", tx_msg.data) : "none");
       end
       if (act || notify) begin

@@ -294,8 +294,8 @@ virtual class dnb_test_base;
       random_skew(rx, limit_ui);
       lanes = rx.lane_count();
       // One lane at each end of the range, so the skew spread is the full range.
-      rx.skew_ui[$urandom_range(unsigned'(lanes - 1), 0)] = limit_ui;
-      rx.skew_ui[$urandom_range(unsigned'(lanes - 1), 0)] = 0;
+      rx.skew_ui[$urandom_range(unsigned'(lanes-1), 0)] = limit_ui;
+      rx.skew_ui[$urandom_range(unsigned'(lanes-1), 0)] = 0;
       if (rx.num_modules > 1) rx.module_delay_cycles[1] = 1;
       max_skew_ui[i] = 0;
       for (int x = 0; x < lanes; x++) begin
@@ -314,7 +314,8 @@ virtual class dnb_test_base;
   // Random per-lane skew on every lane of one direction (data, spare, valid, track), each lane
   // at most max_ui bits late.
   function void random_skew(afe_vif_t vif, int max_ui);
-    for (int x = 0; x < vif.lane_count(); x++) vif.skew_ui[x] = int'($urandom_range(unsigned'(max_ui), 0));
+    for (int x = 0; x < vif.lane_count(); x++)
+    vif.skew_ui[x] = int'($urandom_range(unsigned'(max_ui), 0));
   endfunction
 
 endclass

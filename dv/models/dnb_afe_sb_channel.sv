@@ -50,7 +50,7 @@ module dnb_afe_sb_channel #(
     for (int m = 0; m < RX_NM; m++) begin
       logic [SBW-1:0] word;
       word = (m < TX_NM && !knobs.sb_cut[m]) ? afe_sb_tx_data[m*SBW+:SBW] : '0;
-      for (int i = 0; i < SBW; i++) bits[m][int'((wr_bit[m] + longint'(i)) % BUF_BITS)] = word[i];
+      for (int i = 0; i < SBW; i++) bits[m][int'((wr_bit[m]+longint'(i))%BUF_BITS)] = word[i];
       wr_bit[m] = wr_bit[m] + SBW;
     end
   end
@@ -75,7 +75,7 @@ module dnb_afe_sb_channel #(
           knobs.sb_slips++;
           primed[m] = 1'b0;
         end else begin
-          for (int i = 0; i < SBW; i++) word[i] = bits[m][int'((rd_bit[m] + longint'(i)) % BUF_BITS)];
+          for (int i = 0; i < SBW; i++) word[i] = bits[m][int'((rd_bit[m]+longint'(i))%BUF_BITS)];
           rd_bit[m] = rd_bit[m] + SBW;
         end
       end

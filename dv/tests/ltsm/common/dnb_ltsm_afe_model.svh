@@ -31,7 +31,7 @@ class dnb_ltsm_afe_model;
       drop_t = now + 2;
       lock_t = (scn.pll_relock_cycles < 0) ? -1 : now + scn.pll_relock_cycles;
       rx_low_from = now + 2;
-      rx_low_until = (scn.pll_relock_cycles < 0) ? 64'h7fff_ffff_ffff :
+      rx_low_until = (scn.pll_relock_cycles < 0) ? 64'sh7fff_ffff_ffff :
           now + scn.pll_relock_cycles + scn.rx_clk_extra_cycles;
     end
     if (relocking && now >= drop_t) locked = 0;

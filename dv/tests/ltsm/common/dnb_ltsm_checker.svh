@@ -36,7 +36,6 @@ class dnb_ltsm_checker;
 
   ltsm_state_e st;
   ltsm_state_e prev_st;
-  logic [7:0] prev_att;
   longint st_since;
   bit first;
   bit flush_active;
@@ -119,7 +118,7 @@ class dnb_ltsm_checker;
   endfunction
 
   function logic [3:0] mask_m();
-    return 4'((1 << neg.m) - 1);
+    return 4'((32'd1 << neg.m) - 32'd1);
   endfunction
 
   function int count_tx(logic [7:0] code);
@@ -305,8 +304,9 @@ class dnb_ltsm_checker;
       ));
       // MBINIT.CAL runs at 2 GT/s: a die that kept another rate through RESET has relocked by
       // now (every rate change comes with a relock request, checked in step()).
-      void'(dnb_ltsm_log::check(o.afe_rate == RATE_GT2,
-                                $sformatf("CAL_DONE_REQ with afe_rate %0d", o.afe_rate)));
+      void'(dnb_ltsm_log::check(
+          o.afe_rate == RATE_GT2, $sformatf("CAL_DONE_REQ with afe_rate %0d", o.afe_rate)
+      ));
       if (!cal_locked_at_entry) begin
         void'(dnb_ltsm_log::check(
             relocks.size() > 0 && relocks[$].cycle >= st_since - 1,
@@ -415,7 +415,7 @@ class dnb_ltsm_checker;
       e = (mb_on && m < neg.m) ? MB_ON : MB_OFF;
       if (st inside {LTSM_RESET, LTSM_SBINIT, LTSM_MBINIT_PARAM, LTSM_TRAINERROR} || mb_on) begin
         void'(dnb_ltsm_log::check(
-            o.afe_mb_power[2*m+:2] == e,
+            mb_power_e'(o.afe_mb_power[2*m+:2]) == e,
             $sformatf(
                 "afe_mb_power[%0d] %0d in state %0d, expected %0d",
                 m,
@@ -485,7 +485,7 @@ class dnb_ltsm_checker;
     ));
     void'(dnb_ltsm_log::check(
         o.rate == neg.rate && o.width == neg.width && o.module_active == NM'(mask_m()) &&
-            o.blk_words_log2 == 2'(neg.blk) && o.afe_rate == neg.rate,
+            o.blk_words_log2 == 2'(unsigned'(neg.blk)) && o.afe_rate == neg.rate,
         $sformatf(
             "PHY in ACTIVE: rate %0d width %0d mods 0x%h blk %0d afe %0d, exp %0d %0d 0x%h %0d",
             o.rate,

@@ -85,7 +85,7 @@ class dnb_ltsm_partner;
                      int module_idx = -1);
     sb_msg_t m;
     logic [1:0] mod;
-    mod = (module_idx >= 0) ? 2'(module_idx) : dnb_ltsm_sb_model::lowest(up_mask);
+    mod = (module_idx >= 0) ? 2'(unsigned'(module_idx)) : dnb_ltsm_sb_model::lowest(up_mask);
     m   = dnb_ltsm_ref::make_msg(code, pa, mod, info, data);
     dnb_ltsm_log::info($sformatf("partner (state %0d) sends %s", ps, dnb_ltsm_ref::msg_str(m)), 2);
     sb.partner_send(m, mod, now);
@@ -97,7 +97,7 @@ class dnb_ltsm_partner;
     reached_t[s] = now;
     entry_t = now;
     entry_delay = scn.partner_min_delay +
-        $urandom_range(scn.partner_max_delay - scn.partner_min_delay);
+        int'($urandom_range(unsigned'(scn.partner_max_delay - scn.partner_min_delay)));
     // An eager partner skips its own waits too (it runs ahead of the unit).
     if (s == LTSM_MBTRAIN_SPEEDCHANGE && !scn.eager.exists(s))
       entry_delay += 50 + int'($urandom_range(250));
@@ -116,7 +116,7 @@ class dnb_ltsm_partner;
         sb_msg_t m;
         m = dnb_ltsm_ref::make_msg(
             scn.injects[k].code,
-            8'(int'(pa) + scn.injects[k].attempt_delta),
+            8'(unsigned'(int'(pa) + scn.injects[k].attempt_delta)),
             dnb_ltsm_sb_model::lowest(
                 up_mask
             ),
@@ -159,16 +159,17 @@ class dnb_ltsm_partner;
       end
       SB_SPEEDCHANGE_DONE_REQ: begin
         void'(dnb_ltsm_log::check(
-            m.hdr[25:24] == neg.rate,
+            rate_e'(m.hdr[25:24]) == neg.rate,
             $sformatf(
                 "unit SPEEDCHANGE_DONE_REQ rate %0d, negotiated %0d", m.hdr[25:24], neg.rate)
         ));
       end
       SB_LINKINIT_REQ: begin
         logic [3:0] mask;
-        mask = 4'((1 << neg.m) - 1);
+        mask = 4'((32'd1 << neg.m) - 32'd1);
         void'(dnb_ltsm_log::check(
-            m.hdr[25:24] == neg.rate && m.hdr[27:26] == neg.width && m.hdr[31:28] == mask,
+            rate_e'(m.hdr[25:24]) == neg.rate && width_e'(m.hdr[27:26]) == neg.width &&
+                m.hdr[31:28] == mask,
             $sformatf(
                 "unit LINKINIT_REQ rate %0d width %0d mask 0x%h, expected %0d %0d 0x%h",
                 m.hdr[25:24],
@@ -241,7 +242,7 @@ class dnb_ltsm_partner;
       TK_RESULT_REQ: begin
         peer_res[mod] = 1;
         if (!silent(SIL_NO_RSP) && !silent(SIL_ALL) && !(silent(SIL_RES_MOD1) && mod == 1)) begin
-          send({ps, TK_RESULT_RSP}, 40'(mod), 64'd0, now);
+          send({ps, TK_RESULT_RSP}, 40'(unsigned'(mod)), 64'd0, now);
         end
       end
       TK_RESULT_RSP: res_ans[mod] = 1;
@@ -282,7 +283,7 @@ class dnb_ltsm_partner;
           return;
         end
         default: begin
-          if (ps != LTSM_SBINIT && (own_sent && !own_ans || res_sent)) begin
+          if (ps != LTSM_SBINIT && ((own_sent && !own_ans) || res_sent)) begin
             implied_count++;
             own_ans = own_sent;
             for (int k = 0; k < NM; k++) res_ans[k] = res_ans[k] | res_sent;
@@ -342,7 +343,7 @@ class dnb_ltsm_partner;
     if (pattern_state(ps) && cmp_started && !res_sent && now >= cmp_due && !silent(SIL_ALL)) begin
       for (int k = 0; k < nres(); k++) begin
         if (per_module(ps)) begin
-          send({ps, TK_RESULT_REQ}, 40'(k), 64'(dnb_ltsm_ref::pass_record()), now);
+          send({ps, TK_RESULT_REQ}, 40'(unsigned'(k)), 64'(dnb_ltsm_ref::pass_record()), now);
         end else begin
           send({ps, TK_RESULT_REQ}, 40'd0, 64'd0, now);
         end

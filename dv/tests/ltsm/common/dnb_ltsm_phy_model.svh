@@ -65,7 +65,8 @@ class dnb_ltsm_phy_model;
           align_done = 0;
           scr_sync = 0;
           sync_t = now + 100 + longint'($urandom_range(100));
-          done_t = sync_t + longint'(o.cmp_length) + 2 * per + longint'($urandom_range(10));
+          done_t = sync_t + longint'(o.cmp_length) + longint'(2 * per) +
+              longint'($urandom_range(10));
         end
         default: done_t = now + longint'(o.cmp_length) + 4 + longint'($urandom_range(16));
       endcase

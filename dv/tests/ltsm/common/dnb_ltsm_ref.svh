@@ -55,7 +55,7 @@ class dnb_ltsm_ref;
     p = '0;
     p.max_rate = lc.max_rate;
     p.modules = lc.max_modules;
-    p.lanes = 7'(NL >> lc.max_width);
+    p.lanes = 7'(unsigned'(NL) >> lc.max_width);
     p.spares = 3'(NS);
     p.pkg_style = CFG.pkg_style;
     p.axi_data_w = 11'(CFG.axi_data_w);

@@ -62,7 +62,7 @@ class dnb_ltsm_sb_model;
   endfunction
 
   static function logic [1:0] lowest(logic [NM-1:0] mask);
-    for (int m = 0; m < NM; m++) if (mask[m]) return 2'(m);
+    for (int m = 0; m < NM; m++) if (mask[m]) return 2'(unsigned'(m));
     return 2'd0;
   endfunction
 
@@ -134,7 +134,7 @@ class dnb_ltsm_sb_model;
     end
     nxt.sb_rx_valid = (rxq.size() > 0);
     nxt.sb_rx_msg   = (rxq.size() > 0) ? rxq[0] : '0;
-    nxt.sb_tx_ready = ($urandom_range(99) < scn.tx_ready_pct);
+    nxt.sb_tx_ready = (int'($urandom_range(99)) < scn.tx_ready_pct);
     for (int k = 0; k < NM; k++) begin
       nxt.sb_rx_locked[k] = dut_locked(k, now);
       nxt.sb_tx_align_done[k] = dut_tail_done(k, now);

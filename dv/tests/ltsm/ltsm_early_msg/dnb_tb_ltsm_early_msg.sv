@@ -145,7 +145,7 @@ module dnb_tb_ltsm_early_msg;
   function automatic void check_stale(string name, logic [7:0] code, int attempt_delta);
     int n;
     logic [7:0] att;
-    att = 8'(int'(env.partner.pa) + attempt_delta);
+    att = 8'(unsigned'(int'(env.partner.pa) + attempt_delta));
     n   = 0;
     foreach (env.chk.poplog[k]) begin
       if (env.chk.poplog[k].msg.hdr[11:4] == code && env.chk.poplog[k].msg.hdr[19:12] == att &&

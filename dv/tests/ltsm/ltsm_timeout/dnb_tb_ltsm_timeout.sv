@@ -143,7 +143,8 @@ module dnb_tb_ltsm_timeout;
       ));
       if (ctx_state) begin
         void'(dnb_ltsm_log::check(
-            e[0].rep.err_context[4:0] == fail_state && e[0].rep.err_context[15:8] == env.partner.pa,
+            ltsm_state_e'(e[0].rep.err_context[4:0]) == fail_state &&
+                e[0].rep.err_context[15:8] == env.partner.pa,
             $sformatf(
                 "%s: error context 0x%08h, expected state %0d attempt %0d",
                 s.name,
@@ -172,7 +173,7 @@ module dnb_tb_ltsm_timeout;
     foreach (env.chk.txlog[k]) begin
       if (env.chk.txlog[k].msg.hdr[11:4] == SB_TRAINERROR_NOTIFY) begin
         void'(dnb_ltsm_log::check(
-            env.chk.txlog[k].msg.hdr[31:24] == exp_code,
+            err_code_e'(env.chk.txlog[k].msg.hdr[31:24]) == exp_code,
             $sformatf(
                 "%s: TRAINERROR_NOTIFY code 0x%02h, expected 0x%02h",
                 s.name,
@@ -185,7 +186,7 @@ module dnb_tb_ltsm_timeout;
         env.partner.got_notify, $sformatf("%s: the partner got no TRAINERROR_NOTIFY", s.name)
     ));
     void'(dnb_ltsm_log::check(
-        dout.phy_status.trainerror_state == fail_state,
+        ltsm_state_e'(dout.phy_status.trainerror_state) == fail_state,
         $sformatf(
             "%s: TRAINERROR_STATE %0d, expected %0d",
             s.name,
@@ -346,7 +347,7 @@ module dnb_tb_ltsm_timeout;
       foreach (env.chk.errs[k]) begin
         if (env.chk.errs[k].rep.code == ERR_PLL_LOCK) begin
           void'(dnb_ltsm_log::check(
-              env.chk.errs[k].rep.err_context[17:16] == env.neg.rate,
+              rate_e'(env.chk.errs[k].rep.err_context[17:16]) == env.neg.rate,
               $sformatf(
                   "%s: ERR_PLL_LOCK context 0x%08h, rate %0d",
                   s.name,

@@ -16,7 +16,7 @@ class dnb_train_half_degrade_rfctl_test extends dnb_train_test_base;
 
   virtual task inject();
     int stuck_lanes[3] = '{1, 4, 6};
-    int fast_lanes[3] = '{9, 12, 15};
+    int fast_lanes [3] = '{9, 12, 15};
     need_pair(dnb_pkg::CFG_RF_CONTROL, dnb_pkg::CFG_RF_CONTROL, "two RF-control dies");
     foreach (stuck_lanes[i]) begin
       die[DIE_B].afe_rx.stuck[die[DIE_B].afe_rx.data_lane(0, stuck_lanes[i])] =

@@ -17,8 +17,8 @@ class dnb_train_mixed_degrade_test extends dnb_train_test_base;
     int lanes[3] = '{2, 7, 11};
     need_pair(dnb_pkg::CFG_BASEBAND_DFE, dnb_pkg::CFG_RF_CONTROL,
               "a Baseband-DFE die A and an RF-control die B");
-    if (exp_rate != RATE_GT4 || exp_width[DIE_A] != WIDTH_QUARTER || exp_width[DIE_B] != WIDTH_FULL)
-    begin
+    if (exp_rate != RATE_GT4 || exp_width[DIE_A] != WIDTH_QUARTER ||
+        exp_width[DIE_B] != WIDTH_FULL) begin
       fail("the negotiation rules of the test disagree with the requirements' mixed pair");
     end
     foreach (lanes[i]) begin
