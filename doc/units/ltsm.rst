@@ -474,7 +474,12 @@ inside the top-level tests (``dv/tests/top/*``), two dies training over a channe
 What was run
 ------------
 
-One run of the unit tests on the current working tree (Verilator, assertions on, random initial
-values), ``make test BUILD=<scratch folder> TESTS="ltsm phy" JOBS=2``: ``ltsm_bringup``,
-``ltsm_early_msg`` and ``ltsm_timeout`` passed with seeds 1, 2 and 3 each (9 of 9). The top-level
-tests were not run for this chapter.
+On the tree of this chapter (Verilator 5.052, assertions on, random initial values),
+``python3 scripts/run_tests.py --build <folder> -j 3 <tests>``: the unit tests ``ltsm_bringup``,
+``ltsm_early_msg`` and ``ltsm_timeout`` passed with seeds 1, 2 and 3 each (9 of 9; the attempt
+numbers 128 apart occur in about one scenario in four). The RF-control top-level training tests
+``dv/tests/top/train_*_rfctl`` passed with seeds 1 and 2 (the LTSM checker ``dnb_ltsm_sva`` bound
+in both dies), except ``train_sb_stale_rfctl`` (known failure, DATATRAIN alignment after a retrain
+with a delayed sideband). The retrain that repairs one lane (``train_retrain_repair_rfctl``)
+returned to ACTIVE in 3,143 cycles against the 4,000 of the requirement. The Baseband-DFE and
+mixed-pair training tests (``train_*_bbdfe``, ``train_mixed*``) were not run for this chapter.
