@@ -198,10 +198,13 @@ foreach src $dnb_clock_names {
 # be one the source has held. Every async FIFO of the block has lclk on one side (chapter
 # "Clocks, resets and crossings", X1 to X6, X13, X14), and lclk has the shortest period, so the
 # shortest period of the four clocks is the smaller of the two periods of every FIFO.
+# The patterns match the flop names of a flat netlist (u_top.u_tx_bridge.u_aw_cdc.wr_gray_q[0]...)
+# and of one that kept the hierarchy, where kept boundaries are written with "/"
+# (u_top.u_tx_bridge/u_aw_cdc/wr_gray_q[0]...); these names occur only in dnb_fifo_async.
 set dnb_gray_max_delay [tcl::mathfunc::min {*}[dict values $dnb_all_clock_periods]]
 foreach {from_pattern to_pattern} {
-  *.wr_gray_q* *.u_wr_ptr_sync.*
-  *.rd_gray_q* *.u_rd_ptr_sync.*
+  *wr_gray_q* *u_wr_ptr_sync.*
+  *rd_gray_q* *u_rd_ptr_sync.*
 } {
   set from_cells [get_cells -quiet $from_pattern]
   set to_cells [get_cells -quiet $to_pattern]
