@@ -1,8 +1,8 @@
 # Synthesis of one shipped configuration with the OpenROAD flow scripts (ORFS), included by the
 # top-level Makefile.
 #   make synth CONFIG=rfctl          the whole configuration, flattened
-#   make synth CONFIG=rfctl HIER=1   the whole configuration, the units, their submodules and
-#                                    other large modules kept: cells and area per unit
+#   make synth CONFIG=rfctl HIER=1   the whole configuration, the units and other large
+#                                    modules kept: cells and area per unit
 #   make synth CONFIG=bbdfe          unit by unit (syn/synth_units.sh): each unit of the
 #                                    configuration synthesized and timed as its own top
 # SYNTH_FLOW=whole or units overrides the configuration's default (rfctl whole, bbdfe units).
@@ -14,15 +14,16 @@
 
 CONFIG ?= rfctl
 SYNTH_CONFIGS := rfctl bbdfe
-# HIER=1: keep the units and their submodules (KEEP_DEPTH levels below u_top, syn/keep_units.tcl)
-# and every other module of at least SYNTH_KEEP_SIZE NAND2 equivalents as modules of the netlist
+# HIER=1: keep the units (KEEP_DEPTH=1; 2 keeps their submodules too, syn/keep_units.tcl) and
+# every other module of at least SYNTH_KEEP_SIZE NAND2 equivalents as modules of the netlist
 # (ORFS SYNTH_HIERARCHICAL), so that synth_stat.txt gives cells and area per unit and submodule;
-# the same mapping as the flat run otherwise, but no optimization across the kept boundaries.
-# Its own work folder. The size rule alone kept none of the units of RF-control (it kept the
-# adapter LSM, the CRC checkers, the crossing FIFOs and the macro tiles and flattened the rest).
+# the same mapping as the flat run otherwise, but no optimization across the kept boundaries (a
+# constant fed into a kept module is not folded: with KEEP_DEPTH=2 the register read mux keeps
+# its whole read map). Its own work folder. The size rule alone kept none of the units of
+# RF-control (it kept the adapter LSM, the CRC checkers, the crossing FIFOs and the macro tiles).
 HIER ?= 0
 SYNTH_KEEP_SIZE ?= 1000
-KEEP_DEPTH ?= 2
+KEEP_DEPTH ?= 1
 SYNTH_WORK = $(abspath $(BUILD))/synth/$(CONFIG)$(if $(filter 1,$(HIER)),_hier)
 SYNTH_HIER_ARGS = $(if $(filter 1,$(HIER)),SYNTH_HIERARCHICAL=1 \
   SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_KEEP_SIZE) \
