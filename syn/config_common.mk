@@ -46,6 +46,11 @@ export SDC_FILE = $(DNB_SYN_DIR)/dnb_d2d.sdc
 # 4,096 bits; DNB_ASAP7_CELLS makes the clock-gate wrapper use the ASAP7 clock-gating cell.
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES = -D DNB_ASAP7_CELLS
+# slang stops elaboration after 4,000 iterations of the loops of one constant evaluation or
+# procedural block by default; the PHY's lane-select prefix network (procedural loops over the
+# levels, the 136 lanes and the thermometer additions of Baseband-DFE) takes more. The limit only
+# bounds elaboration work; it does not change the design.
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
 # Coarse synthesis without its own ABC pass: the flow maps the logic with ABC once, after the
 # flip-flops are mapped; a second ABC run inside "synth" only adds run time.
 export SYNTH_ARGS = -noabc
