@@ -29,8 +29,12 @@ from pathlib import Path
 VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-x-assign", "unique",
                    "-x-initial", "unique", "-Wno-fatal", "--verilate-jobs", "1"]
 # Generated C++ split into files of at most this many statements, and model functions split
-# likewise, so that the compile runs in parallel and no single function is huge (doc/flow.rst).
+# likewise, so that no single function is huge; the files are then concatenated into
+# GROUPS_PER_JOB groups per job (--output-groups), so that the compile runs in parallel but each
+# compiler run, which loads the model's large precompiled header, covers many files
+# (doc/flow.rst).
 SPLIT_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "5000"]
+GROUPS_PER_JOB = 2
 # C++ optimization of the generated model (make variables of Verilator's makefile): the
 # per-cycle code (OPT_FAST), the initialization code (OPT_SLOW) and the Verilator runtime
 # (OPT_GLOBAL). Measured against the default (-Os, none, -Os) in doc/flow.rst.
@@ -212,6 +216,25 @@ class Slots:
         return env
 
 
+def compile_units(classes_mk):
+    """The generated C++ files that make compiles (one object each), from the class lists of
+    Verilator's V<top>_classes.mk."""
+    units, listing = [], False
+    try:
+        lines = classes_mk.read_text().splitlines()
+    except OSError:
+        return units
+    for line in lines:
+        if line.startswith("VM_"):
+            listing = line.split()[0] in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST",
+                                          "VM_SUPPORT_SLOW", "VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")
+        elif not line.strip() or line.startswith("#"):
+            listing = False
+        elif listing and line.strip() != "\\":
+            units.append(line.strip().rstrip("\\").strip())
+    return units
+
+
 class Build:
     """One Verilator build and the tests that share it."""
 
@@ -248,7 +271,7 @@ class Runner:
         self.done = threading.Condition(self.lock)
         self.build_usage = Usage()
         self.sim_usage = Usage()
-        self.compiling = set()  # object folders of the C++ compiles running
+        self.compiling = {}  # object folder of each C++ compile running -> its compile units
         self.gate = threading.Lock()  # simulations pass it one at a time
         self.demand = (0.0, 0)  # (time, C++ units left) of the last look at those folders
 
@@ -259,21 +282,21 @@ class Runner:
         self.tasks.put((priority, next(self.order), function, args))
 
     def units_left(self):
-        """C++ files of the running compiles that have no object file yet (at most once a second
-        from the folders), and 2 for a compile whose precompiled headers are not written yet."""
+        """Compile units of the running compiles that have no object file yet (at most once a
+        second from the folders), and 2 for a compile whose precompiled headers are not written
+        yet."""
         with self.lock:
             when, left = self.demand
-            folders = list(self.compiling)
+            folders = dict(self.compiling)
         if time.time() - when < 1.0:
             return left
         left = 0
-        for folder in folders:
+        for folder, units in folders.items():
             names = set(os.listdir(folder))
             if sum(name.endswith(".gch") for name in names) < 2:
                 left += 2
-                continue
-            left += sum(1 for name in names
-                        if name.endswith(".cpp") and name[:-4] + ".o" not in names)
+            else:
+                left += sum(1 for unit in units if unit + ".o" not in names)
         with self.lock:
             self.demand = (time.time(), left)
         return left
@@ -359,7 +382,8 @@ class Runner:
         work = self.work(build)
         work.mkdir(parents=True, exist_ok=True)
         log = work / "build.log"
-        cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, "--top-module", cfg["TOP"],
+        groups = ["--output-groups", str(max(2, GROUPS_PER_JOB * self.jobs))]
+        cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, *groups, "--top-module", cfg["TOP"],
                "-Mdir", str(work / "obj"), "-o", "sim", *cfg.get("VFLAGS", "").split()]
         for item in cfg["FILES"].split():
             cmd += ["-f", item] if item.endswith(".f") else [item]
@@ -381,8 +405,9 @@ class Runner:
         log = work / "build.log"
         prefix = "V" + build.cfg["TOP"]
         cmd = ["make", "-C", str(work / "obj"), "-f", f"{prefix}.mk", *MAKE_OPT]
+        units = compile_units(work / "obj" / f"{prefix}_classes.mk")
         with self.lock:
-            self.compiling.add(work / "obj")
+            self.compiling[work / "obj"] = units
         try:
             rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT,
                                            env=self.slots.make_env(),
@@ -393,7 +418,7 @@ class Runner:
             return
         finally:
             with self.lock:
-                self.compiling.discard(work / "obj")
+                self.compiling.pop(work / "obj", None)
         total = build.usage + usage
         with self.lock:
             self.build_usage = self.build_usage + total
