@@ -67,16 +67,22 @@ which choose their test class with a ``+TEST=`` plusarg, are built once per test
 build has two steps, run from the repository root::
 
     verilator --cc --exe --main --timing --assert -x-assign unique -x-initial unique -Wno-fatal \
-      --verilate-jobs 1 --output-split 5000 --output-split-cfuncs 5000 \
+      --verilate-jobs 1 --output-split 5000 --output-split-cfuncs 5000 --output-groups 2*JOBS \
       --top-module TOP -Mdir OBJ -o sim VFLAGS FILES
     make -C OBJ -f VTOP.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 ``--output-split`` and ``--output-split-cfuncs`` cut the generated C++ into files and functions
-of at most 5000 statements, so that the C++ compile runs in parallel and no single function is
-too large for the compiler. The C++ is compiled with ``-O1`` for the per-cycle code, ``-O0`` for
-the code that runs once (construction, initial values) and ``-O1`` for the Verilator runtime,
-instead of Verilator's default ``-Os``; the measured build and simulation times of both
-choices are in the README.
+of at most 5000 statements, so that no single function is too large for the compiler;
+``--output-groups`` then concatenates the files into two compile units per job (at least two),
+so that the compile runs in parallel while each compiler run, which loads the model's large
+precompiled header, covers many files. Measured on the RF-control two-die testbench (three jobs,
+a loaded machine): 449 compile units took about 690 s of compiler CPU time, 12 groups 174 s.
+The C++ is compiled with ``-O1`` for the per-cycle code, ``-O0`` for the code that runs once
+(construction, initial values) and ``-O1`` for the Verilator runtime, instead of Verilator's
+default ``-Os``: on the same testbench the compile took 174 s of CPU time against 227 s at
+``-Os``, and two tests ran in the same CPU time within the measurement's spread (7.6 to 10.7 s
+and 24.4 to 25.0 s per seed). A verilation runs single-threaded (``--verilate-jobs 3`` saved
+5% of its time).
 
 Each seed runs in its own folder below the build folder with
 ``+verilator+rand+reset+2 +verilator+seed+SEED ARGS``, so every run starts from a random initial
@@ -88,7 +94,7 @@ of a C++ compile receives the slots as a GNU make jobserver and takes further sl
 parallel compiles, so that no more than ``JOBS`` processes run at once. The builds start in this
 order: the top-level builds first, then the builds whose seeds may take longest (sum of
 ``TIMEOUT`` over the seeds). A finished verilation's compile comes before any simulation, and a
-simulation does not start while the running compiles have as many C++ files left as there are
+simulation does not start while the running compiles have as many compile units left as there are
 free slots, so that the largest builds are not slowed by the seeds of the smaller ones. Of the
 seeds of one build, those with the longest ``TIMEOUT`` start first.
 
