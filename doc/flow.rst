@@ -15,7 +15,8 @@ Make targets
 ``make test``
   Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
   (``scripts/run_tests.py``). ``make test TESTS=fifo`` runs the tests whose folder path contains
-  ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob.
+  ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob. ``scripts/run_tests.py --build-only``
+  builds the selected tests and runs no seed.
 
 ``make elab``
   Yosys reads every design target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS``

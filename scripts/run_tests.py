@@ -257,8 +257,9 @@ class Build:
 
 
 class Runner:
-    def __init__(self, root, build, known, jobs):
+    def __init__(self, root, build, known, jobs, build_only=False):
         self.root = root
+        self.build_only = build_only
         self.build = build
         self.known = known
         self.jobs = jobs
@@ -432,6 +433,8 @@ class Runner:
         for test, _ in build.tests[1:]:
             say(f"BUILT {test}: shares the build of {build.first}")
         build.binary = work / "obj" / "sim"
+        if self.build_only:
+            return
         seeds = [(test, cfg, seed) for test, cfg in build.tests for seed in cfg["SEEDS"]]
         # The seeds allowed the longest time start first.
         seeds.sort(key=lambda item: -item[1]["TIMEOUT"])
@@ -495,6 +498,8 @@ def main():
                         help="processes at a time: verilations, C++ compiles, simulations "
                              "(default: %(default)s)")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the selected tests, run no seed")
     args = parser.parse_args()
     root = args.root.resolve()
     build = (args.build or root / "build").resolve()
@@ -520,7 +525,7 @@ def main():
 
     for error in errors:
         say(f"ERROR {error}")
-    runner = Runner(root, build, known, jobs)
+    runner = Runner(root, build, known, jobs, args.build_only)
     builds = {}
     for test, (cfg, error) in tests.items():
         if error:
@@ -539,13 +544,18 @@ def main():
     for rank, item in enumerate(ordered):
         item.rank = rank
     runner.run_all(ordered)
-    # A seed without a result (a fault of the runner) fails.
+    # A seed without a result (a fault of the runner) fails; with --build-only, a build without
+    # its executable does.
     seen = {(test, seed) for test, seed, _ in runner.results}
     for item in ordered:
         for test, cfg in item.tests:
             for seed in cfg["SEEDS"]:
-                if (test, seed) not in seen:
+                if (test, seed) in seen:
+                    continue
+                if not args.build_only:
                     runner.record(test, seed, False, "no result (runner fault)", build)
+                elif item.binary is None:
+                    runner.record(test, seed, False, "not built (runner fault)", build)
 
     statuses = [status for _, _, status in runner.results]
     passed = statuses.count("PASS")
@@ -578,6 +588,9 @@ def main():
         f"(runner {own.ru_utime + own.ru_stime:.0f} s), {jobs} jobs at a time")
     say(f"{known_fail} known-fail")
     say(f"{passed} passed, {failed} failed")
+    if args.build_only:
+        say(f"{len(builds)} builds, {failed} failed seeds")
+        return 1 if failed or not builds else 0
     return 1 if failed or not statuses else 0
 
 
