@@ -83,7 +83,10 @@ The C++ is compiled with ``-O1`` for the per-cycle code, ``-O0`` for the code th
 default ``-Os``: on the same testbench the compile took 174 s of CPU time against 227 s at
 ``-Os``, and two tests ran in the same CPU time within the measurement's spread (7.6 to 10.7 s
 and 24.4 to 25.0 s per seed). A verilation runs single-threaded (``--verilate-jobs 3`` saved
-5% of its time).
+5% of its time). Where ``ccache`` is installed (``.ci/run`` installs it), make runs the compiler
+through it (``OBJCACHE=ccache``, cache in ``BUILD/ccache``): the Verilator runtime, the same C++
+with the same flags in every build, is then compiled once per build folder instead of once per
+build, which took a unit-test build from about 12 s to 2 to 4 s of CPU time.
 
 Each seed runs in its own folder below the build folder with
 ``+verilator+rand+reset+2 +verilator+seed+SEED ARGS``, so every run starts from a random initial

@@ -17,6 +17,7 @@ import os
 import queue
 import resource
 import select
+import shutil
 import signal
 import subprocess
 import sys
@@ -406,12 +407,17 @@ class Runner:
         log = work / "build.log"
         prefix = "V" + build.cfg["TOP"]
         cmd = ["make", "-C", str(work / "obj"), "-f", f"{prefix}.mk", *MAKE_OPT]
+        env = self.slots.make_env()
+        # The Verilator runtime (verilated.cpp and the like) is the same C++ with the same flags in
+        # every build: ccache, where it is installed, compiles it once per build folder.
+        if shutil.which("ccache"):
+            cmd.append("OBJCACHE=ccache")
+            env["CCACHE_DIR"] = str(self.build / "ccache")
         units = compile_units(work / "obj" / f"{prefix}_classes.mk")
         with self.lock:
             self.compiling[work / "obj"] = units
         try:
-            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT,
-                                           env=self.slots.make_env(),
+            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT, env=env,
                                            pass_fds=(self.slots.read_fd, self.slots.write_fd),
                                            append=True)
         except OSError as err:
