@@ -22,6 +22,15 @@
 // tiling (EXPECT_MACRO_ID, EXPECT_COLS, EXPECT_ROWS) from their bench in every build and read it
 // only in the macro build (DNB_RAM_MACROS defined: dv/tests/common/ram_1p_macro, ram_1r1w_macro).
 -Wno-unused-parameter
+// Casts to a width parameter (AXI_ID_W'(t.id), AXI_ADDR_W'(page + offset), ...) are no-ops in the
+// configurations where the two widths agree and needed in those where they do not; the testbench
+// is compiled for both shipped configurations and the mixed pair, so a cast that slang finds
+// useless in one of them stays.
+-Wno-useless-cast
+// Constructor and setup arguments are named like the property they set (this.name = name), the
+// usual idiom of SystemVerilog classes; slang reports each such argument as shadowing the
+// property.
+-Wno-shadow-value
 // The testbench file lists also name the C sources of the register driver and its DPI binding,
 // which Verilator compiles into the simulation; slang reads SystemVerilog only.
 --exclude-ext c

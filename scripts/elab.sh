@@ -28,10 +28,12 @@ script() {
   local name=$1 top=$2 flist=$3 mode=$4 rpt="$out/$1.$4" keep=""
   [ "$mode" = hier ] && keep="--keep-hierarchy"
   # read_slang drives undriven bits with x through $buf cells, which setundef turns into
-  # $anyseq cells so that they can be selected and listed.
+  # $anyseq cells so that they can be selected and listed. The unroll limit: the PHY's per-lane
+  # loops (lanes x prefix levels x thermometer bits in the lane select) take more than
+  # read_slang's default of 4000 loop iterations in Baseband-DFE.
   cat >"$out/$name.$mode.ys" <<EOF
 read_liberty -lib ${macros[*]}
-read_slang -D SYNTHESIS $keep --top $top -f $flist
+read_slang -D SYNTHESIS --unroll-limit=100000 $keep --top $top -f $flist
 hierarchy -check -top $top
 proc
 select -set latches t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u
