@@ -429,7 +429,9 @@ it. Over a channel of 6 cycles for every lane the round trip would be about 45 c
 twice 12; not run), within the budget; the pools are sized for the skewed channel. With RTT = 69,
 WREQ_DATA = 128 covers 1 beat per cycle with margin, and RSP_DATA and STRM_DATA are 96 beats so
 that R and stream beats at 1 beat per cycle each (the rate of ``s_axi`` R and of ``s_axis``) are
-not credit-limited (64 would hold them near 0.93). The header pools carry one
+not credit-limited (64 would hold them near 0.93; in ``perf_stream``, seed 1, the stream share
+rose from 0.875 to 0.905 beats per cycle with 96, the payload from 88.8 to 90.0 %). The header
+pools carry one
 message per burst and are never the limit at these rates. RF-control runs at most 16 bytes per
 cycle (one 32-byte RDI word every second cycle at 4 GT/s), i.e. at most 0.4 beats per cycle of
 256 bits; its round trip is longer (gearbox), about 70 cycles, or 28 beats, under 32.

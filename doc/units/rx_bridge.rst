@@ -451,8 +451,11 @@ Top-level runs of the direct start of a read burst (first beat bypassing the buf
 ``rd_random_both`` and ``mixed_both`` (seeds 1 to 3, the memories answering out of order and
 interleaving R beats across tags, R backpressure), RF-control ``rd_random_both_rfctl``,
 ``mixed_both_rfctl``, ``retrain_traffic_rfctl`` and ``linkdrop_rd_rfctl``: all passed, with the
-scoreboard checking per-ID order, data and the per-burst interleaving of rule R6a. The pools of 96
-R and stream beats (Baseband-DFE) were not yet run in a Baseband-DFE pair.
+scoreboard checking per-ID order, data and the per-burst interleaving of rule R6a. With the pools of
+96 R and stream beats (Baseband-DFE), seed 1 of ``rd_random_both``, ``mixed_both``,
+``strm_tdest``, ``linkdrop_rd``, ``linkdrop_wr``, ``aclk_reset_traffic`` and ``wr_4k_throughput``
+(0.958 and 0.994 beats per cycle) passed, and ``perf_stream`` reached a payload of 90.0 % (W 0.895,
+stream 0.905 beats per cycle; 88.8 % with 64) while failing its two latency targets.
 
 Known limitations
 -----------------
