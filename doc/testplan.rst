@@ -703,6 +703,10 @@ exception); the retrain and stream-target tests as they were then:
        that way. The payload target is met and enforced (``+ENFORCE=payload``); the latency
        targets are reported.
 
+``mixed_width`` (mixed pair, ``-f dv/tb/tb_mixed.f``) compiles in every top-level build but has
+not been run: no build of the mixed-pair testbench with it was made. It is listed in
+``dv/tests/known_failing.txt`` until it has run.
+
 Coverage of the protocol covergroups, from one ``--coverage-user`` build of the RF-control pair
 and seed 1 of ``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``,
 ``linkdrop_rd_rfctl`` and ``retrain_traffic_rfctl``, merged with ``verilator_coverage``: credit
