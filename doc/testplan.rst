@@ -698,10 +698,10 @@ exception); the retrain and stream-target tests as they were then:
        0.873; seed 2 88.6 % and 88.7 % at 0.899 W and 0.874 to 0.875 stream beats per cycle;
        ``LATENCY stream fdi_to_fdi idle cycles=26 target=14 MISSED`` and ``LATENCY stream
        axi_to_axi idle cycles=37.12 target=32 MISSED`` (seed 2: 26 and 37.06); under load 26
-       cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the latest lane's delay to every flit, about 11 cycles
-       here; the test now runs without skew (the 6-cycle channel of the targets), not run yet
-       that way. The payload target is met and enforced (``+ENFORCE=payload``); the latency
-       targets are reported.
+       cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the
+       latest lane's delay to every flit, about 11 cycles here; the test now runs without skew (the
+       6-cycle channel of the targets), not run yet that way. The payload target is met and enforced
+       (``+ENFORCE=payload``); the latency targets are reported.
 
 ``mixed_width`` (mixed pair, ``-f dv/tb/tb_mixed.f``) compiles in every top-level build but has
 not been run: no build of the mixed-pair testbench with it was made. It is listed in
