@@ -614,7 +614,8 @@ runner's own seed code, so with its pass rule), on a machine with a load average
 8 cores; times are wall seconds per seed.
 
 RF-control pair, on the tree merged with the other units' work at 05:00 UTC (``-f
-dv/tb/tb_rfctl.f``): every seed passed.
+dv/tb/tb_rfctl.f``): every seed passed. Run again on the tree of the 05:45 merge, with the
+retrain test as it is now: every seed passed again, 7 to 13 s per seed at a lower machine load.
 
 .. list-table::
    :header-rows: 1
