@@ -701,8 +701,33 @@ exception); the retrain and stream-target tests as they were then:
        axi_to_axi idle cycles=37.12 target=32 MISSED`` (seed 2: 26 and 37.06); under load 26
        cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the
        latest lane's delay to every flit, about 11 cycles here; the test now runs without skew (the
-       6-cycle channel of the targets), not run yet that way. The payload target is met and enforced
-       (``+ENFORCE=payload``); the latency targets are reported.
+       6-cycle channel of the targets), see below.
+
+Baseband-DFE pair on the tree of the 05:45 merge (``perf_stream`` without lane skew):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``perf_stream``
+     - 1 2
+     - pass, 71 s and 81 s. ``LATENCY stream fdi_to_fdi idle cycles=16 target=14 MISSED`` (both
+       seeds); ``LATENCY stream axi_to_axi idle cycles=27.32 target=32 MET`` (seed 2: 27.10);
+       ``THROUGHPUT dir=A->B payload_pct=90.0 target=85.0 w_beats_per_cycle=0.893
+       stream_beats_per_cycle=0.908 MET`` and B to A 90.0 % at 0.893 and 0.906 (seed 2: 90.0 %
+       and 89.9 % at 0.897 to 0.904 W and 0.896 to 0.901 stream beats per cycle); under load 16
+       cycles FDI to FDI on every flit, AXI to AXI mean 31.8 to 32.3 and max 35.3 to 36.2. The
+       payload and AXI-to-AXI targets are met and enforced (``+ENFORCE=axi,payload``); the
+       FDI-to-FDI target is missed by 2 cycles and reported.
+   * - ``retrain_traffic``
+     - 1 2
+     - pass, 32 s and 28 s
+   * - ``aclk_reset_traffic``
+     - 1 2
+     - pass, 27 s and 29 s
 
 ``mixed_width`` (mixed pair, ``-f dv/tb/tb_mixed.f``) compiles in every top-level build but has
 not been run: no build of the mixed-pair testbench with it was made. It is listed in
