@@ -728,6 +728,11 @@ Baseband-DFE pair on the tree of the 05:45 merge (``perf_stream`` without lane s
    * - ``aclk_reset_traffic``
      - 1 2
      - pass, 27 s and 29 s
+   * - ``wr_random_both``, ``wr_4k_throughput``, ``rd_random_both``, ``mixed_both``,
+       ``strm_tdest``, ``linkdrop_wr``, ``linkdrop_rd``
+     - 1 2
+     - pass, 14 s to 54 s per seed (the link-drop tests longest); ``wr_4k_throughput`` A to B
+       0.958 and B to A 0.994 W beats per aclk cycle on both seeds, target 0.9 met
 
 ``mixed_width`` (mixed pair, ``-f dv/tb/tb_mixed.f``) compiles in every top-level build but has
 not been run: no build of the mixed-pair testbench with it was made. It is listed in
