@@ -255,10 +255,11 @@ receiver's decision, the ack window arithmetic, the RAM address and the 128-inpu
 measurable: each cycle of replay-start latency wastes at most one flit slot of the link per
 corrupted flit (the flit sent in that cycle is dropped by the receiver in NAK_SENT and sent
 again), so 3 cycles at one corrupted flit in 10,000 are at most 3 slots in 10,000, 0.03 % of the
-link even when it is saturated, one hundredth of the 3 % target; and ``err_cost_f256`` measures the
+link even when it is saturated, one hundredth of the 3 % target. ``err_cost_f256`` measures the
 whole cost of one corrupted flit in 10,000 (detection, nak round trip, these 5 cycles and the
-replay) on 4 KB writes both ways against the clean rate of the same run (see the test plan and
-the README for the figure).
+replay) on 4 KB writes both ways against the clean rate of the same run and fails above 3 %; it
+has not been run with this version of the engine (no Baseband-DFE two-die build was available),
+so the bound above is the argument and no throughput figure is claimed here.
 
 The replay timer counts while ``out > 0`` and ``link_active``; it restarts at every progress and
 every replay start and stops at ``out = 0`` (TR7). When ``link_active`` falls (retrain, PM, link
