@@ -245,9 +245,12 @@ repositioning cycle and the first read follows one cycle later.
 Replay start latency. The latency section of the chapter "Die-to-die adapter" budgets 2 cycles
 from the nak decision to the first replayed flit; the engine takes 5 (table above), measured by
 the bound checker's LATENCY line "nak decision to first replayed flit": 5 cycles in every
-replay without a stall, at most 7 with gearbox stalls (unit test ``retry/f256_lossy`` seed 1:
-minimum 5, maximum 7, mean 5.1 over 54 replays; ``err_directed_f68`` and ``err_ack_f68`` at the
-top level: 5). Two cycles cannot hold the work: the transmit pipeline alone takes 2 cycles from a
+replay without a stall, more when the gearbox stalls (unit test ``retry/f256_lossy`` seed 1:
+minimum 5, maximum 7, mean 5.1 over 54 replays; RF-control pair in F68, seed 1:
+``err_directed_f68``, ``err_escalate_f68``, ``err_linkerror_f68`` 5 in every replay,
+``err_random_f68`` 5 to 9, mean 6.1 and 7.1 for the two dies). A replay restarted by a nak
+during a replay can show less (``err_ack_f68``: minimum 2), because the checker then takes the
+first flit of the abandoned replay, still in the pipeline, for the new one. Two cycles cannot hold the work: the transmit pipeline alone takes 2 cycles from a
 flit entering CRC stage 1 to ``tx_flit_valid`` (the same 2 cycles as a new FDI beat), so the
 read would have to be issued, and its result framed, in the cycle of the decision, which puts the
 receiver's decision, the ack window arithmetic, the RAM address and the 128-input CRC trees in one
