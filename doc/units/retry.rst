@@ -127,8 +127,8 @@ Ports
      - out
      - ``dnb_reg_pkg::err_report_t``: the lowest-code error of the cycle (below)
 
-Ports beyond the fixed list of the unit interface: ``tx_flit_replay_start``,
-``rx_flit_crc_bad``, ``escalate_linkerror``, ``local_stack_id`` and ``err_report``; the three timer inputs are 24 bits
+Ports beyond the fixed list of the unit interface: ``tx_flit_replay_start``, ``rx_flit_crc_bad``,
+``escalate_linkerror``, ``local_stack_id`` and ``err_report``; the three timer inputs are 24 bits
 wide, the width of the timer registers, instead of 16.
 
 Transmit
@@ -242,26 +242,26 @@ repositioning cycle and the first read follows one cycle later.
    * - t+5
      - ``tx_flit_valid`` of the first replayed flit; then one flit per cycle
 
-Replay start latency. The latency section of the chapter "Die-to-die adapter" budgets 2 cycles
-from the nak decision to the first replayed flit; the engine takes 5 (table above), measured by
-the bound checker's LATENCY line "nak decision to first replayed flit": 5 cycles in every
-replay without a stall, more when the gearbox stalls (unit test ``retry/f256_lossy`` seed 1:
-minimum 5, maximum 7, mean 5.1 over 54 replays; RF-control pair in F68, seed 1:
-``err_directed_f68``, ``err_escalate_f68``, ``err_linkerror_f68`` 5 in every replay,
-``err_random_f68`` 5 to 9, mean 6.1 and 7.1 for the two dies). A replay restarted by a nak
-during a replay can show less (``err_ack_f68``: minimum 2), because the checker then takes the
-first flit of the abandoned replay, still in the pipeline, for the new one. Two cycles cannot hold the work: the transmit pipeline alone takes 2 cycles from a
-flit entering CRC stage 1 to ``tx_flit_valid`` (the same 2 cycles as a new FDI beat), so the
-read would have to be issued, and its result framed, in the cycle of the decision, which puts the
-receiver's decision, the ack window arithmetic, the RAM address and the 128-input CRC trees in one
-2 ns cycle. The engine keeps the 5 cycles because the 3 cycles above the budget cost nothing
-measurable: each cycle of replay-start latency wastes at most one flit slot of the link per
-corrupted flit (the flit sent in that cycle is dropped by the receiver in NAK_SENT and sent
-again), so 3 cycles at one corrupted flit in 10,000 are at most 3 slots in 10,000, 0.03 % of the
-link even when it is saturated, one hundredth of the 3 % target. ``err_cost_f256`` measures the
-whole cost of one corrupted flit in 10,000 (detection, nak round trip, these 5 cycles and the
-replay) on 4 KB writes both ways against the clean rate of the same run and fails above 3 %; it
-has not been run with this version of the engine (no Baseband-DFE two-die build was available),
+Replay start latency. The latency section of the chapter "Die-to-die adapter" budgets 2 cycles from
+the nak decision to the first replayed flit; the engine takes 5 (table above), measured by the bound
+checker's LATENCY line "nak decision to first replayed flit": 5 cycles in every replay without a
+stall, more when the gearbox stalls (unit test ``retry/f256_lossy`` seed 1: minimum 5, maximum 7,
+mean 5.1 over 54 replays; RF-control pair in F68, seed 1: ``err_directed_f68``,
+``err_escalate_f68``, ``err_linkerror_f68`` 5 in every replay, ``err_random_f68`` 5 to 9, mean 6.1
+and 7.1 for the two dies). A replay restarted by a nak during a replay can show less
+(``err_ack_f68``: minimum 2), because the checker then takes the first flit of the abandoned replay,
+still in the pipeline, for the new one. Two cycles cannot hold the work: the transmit pipeline alone
+takes 2 cycles from a flit entering CRC stage 1 to ``tx_flit_valid`` (the same 2 cycles as a new FDI
+beat), so the read would have to be issued, and its result framed, in the cycle of the decision,
+which puts the receiver's decision, the ack window arithmetic, the RAM address and the 128-input CRC
+trees in one 2 ns cycle. The engine keeps the 5 cycles because the cost of the 3 cycles above the
+budget is bounded far below the target: each cycle of replay-start latency wastes at most one flit
+slot of the link per corrupted flit (the flit sent in that cycle is dropped by the receiver in
+NAK_SENT and sent again), so 3 cycles at one corrupted flit in 10,000 are at most 3 slots in 10,000,
+0.03 % of the link even when it is saturated, one hundredth of the 3 % target. ``err_cost_f256``
+measures the whole cost of one corrupted flit in 10,000 (detection, nak round trip, these 5 cycles
+and the replay) on 4 KB writes both ways against the clean rate of the same run and fails above 3 %;
+it has not been run with this version of the engine (no Baseband-DFE two-die build was available),
 so the bound above is the argument and no throughput figure is claimed here.
 
 The replay timer counts while ``out > 0`` and ``link_active``; it restarts at every progress and

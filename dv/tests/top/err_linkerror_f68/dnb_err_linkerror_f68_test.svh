@@ -1,16 +1,17 @@
-// err_linkerror_f68: escalation past the limit to LINKERROR, RF-control pair, F68 (err_linkerror_f256
-// runs it in F256 on Baseband-DFE). While both dies' retry engines are ACTIVE (link_active, taken
-// from the retry engine's bound checker each cycle) every word toward die B is corrupted (one
-// random bit of data lane 0 per strobe); during a retrain the channel is clean, so training
-// passes and the link returns to ACTIVE, where the corruption starts again. Die A then issues as
-// many short writes as it has write tags. None of A's flits gets through, so A's replays make no
-// ack progress: by the chapter "Die-to-die adapter" (TR7) the first escalation of that cause asks
-// for a retrain, which keeps the retry state and replays from una, and the ESCALATION_LIMIT-th
-// (dnb_pkg::ESCALATION_LIMIT) takes the link to LINKERROR and down. Checks: A requested at least
-// one retrain escalation and exactly one link-error escalation; the link went down; every one of
-// the outstanding writes gets exactly one B with BRESP = SLVERR (chapter "Protocol layer", E3) and
-// A's CNT_LINKDOWN_SLVERR counts each of them once; the link trains again on the clean channel and
-// random writes in both directions then complete as the model predicts (scoreboard).
+// err_linkerror_f68: escalation past the limit to LINKERROR, RF-control pair, F68
+// (err_linkerror_f256 runs it in F256 on Baseband-DFE). While both dies' retry engines are ACTIVE
+// (link_active, taken from the retry engine's bound checker each cycle) every word toward die B is
+// corrupted (one random bit of data lane 0 per strobe); during a retrain the channel is clean, so
+// training passes and the link returns to ACTIVE, where the corruption starts again. Die A then
+// issues as many short writes as it has write tags. None of A's flits gets through, so A's replays
+// make no ack progress: by the chapter "Die-to-die adapter" (TR7) the first escalation of that
+// cause asks for a retrain, which keeps the retry state and replays from una, and the
+// ESCALATION_LIMIT-th (dnb_pkg::ESCALATION_LIMIT) takes the link to LINKERROR and down. Checks: A
+// requested at least one retrain escalation and exactly one link-error escalation; the link went
+// down; every one of the outstanding writes gets exactly one B with BRESP = SLVERR (chapter
+// "Protocol layer", E3) and A's CNT_LINKDOWN_SLVERR counts each of them once; the link trains again
+// on the clean channel and random writes in both directions then complete as the model predicts
+// (scoreboard).
 class dnb_err_linkerror_f68_test extends dnb_f68_wr_rfctl_test;
 
   localparam int LINKDOWN_TIMEOUT = 400_000;
