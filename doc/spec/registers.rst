@@ -440,7 +440,7 @@ Baseband-DFE / RF-control.
      - ``CAP_POOLS1``
      - 7:0, 15:8
      - ``RSP_DATA``, ``STRM_DATA``
-     - 64, 64 / 32, 32
+     - 96, 96 / 32, 32
      - implemented
    * - ``0x024``
      - ``CAP_BEATS``

@@ -107,7 +107,7 @@ class dnb_regs_model;
         )) : (put(64, 0) | put(16, 8) | put(8, 16) | put(8, 24)), 0);
     add("CAP_POOLS0", 'h01C, ACC_RO, rf ? (put(8, 0) | put(32, 8) | put(8, 16) | put(8, 24)) : (put(
         32, 0) | put(128, 8) | put(32, 16) | put(64, 24)), 0);
-    add("CAP_POOLS1", 'h020, ACC_RO, rf ? (put(32, 0) | put(32, 8)) : (put(64, 0) | put(64, 8)), 0);
+    add("CAP_POOLS1", 'h020, ACC_RO, rf ? (put(32, 0) | put(32, 8)) : (put(96, 0) | put(96, 8)), 0);
     add("CAP_BEATS", 'h024, ACC_RO, rf ? (put(64, 0) | put(64, 16)) : (put(128, 0) | put(128, 16)),
         0);
     // Control
