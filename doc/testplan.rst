@@ -109,6 +109,10 @@ Coverage (``dv/coverage``)
   (covergroup, coverpoint or cross and bin name in the line's key); ``verilator_coverage
   --write-info`` or a ``grep`` of the bin names reads it, and runs of several tests are merged with
   ``verilator_coverage --write merged.dat a.dat b.dat``. No coverage run is part of ``make test``.
+  The crosses are plain (Verilator 5.052), so they hold bins that the specification makes
+  unreachable: FIXED above 16 beats, WRAP of one beat or above 16, sizes above
+  the bus width of the configuration; a missing bin is judged against that list, never counted as
+  a hole by itself.
 
 FDI probes (``dnb_fdi_probe``)
   Bound into every DUT top: they record each transmit FDI handshake (``lp_valid`` and
@@ -211,7 +215,8 @@ Top level
    * - ``retrain_traffic``, ``retrain_traffic_rfctl``
      - Writes, reads and stream both ways; three ``LINK_CMD.RETRAIN`` requests on random dies at
        random times while traffic is pending. Seeds 1 2.
-     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again; ``LINK_UP`` never
+     - Each retrain counted in ``CNT_RETRAIN`` and the adapter ACTIVE again, with at least 32
+       requests and 32 transfers kept queued per die until the last one; ``LINK_UP`` never
        0; nothing lost, duplicated, reordered or answered with an error (the model keeps the
        link usable).
    * - ``aclk_reset_traffic``, ``aclk_reset_traffic_rfctl``
@@ -223,7 +228,8 @@ Top level
        reordered; the link comes back without software; the traffic after it as the model
        predicts.
    * - ``perf_stream``
-     - Baseband-DFE pair, F256, 6-cycle channel. Idle link, one direction at a time: 32 single
+     - Baseband-DFE pair, F256, 6-cycle channel without lane skew (skew would add the latest
+       lane's delay to every flit). Idle link, one direction at a time: 32 single
        full stream beats 300 cycles apart from each die. Then 4 KB writes (as
        ``wr_4k_throughput``) and saturated ``s_axis`` (full beats, TREADY high) in both
        directions; a 10,000-cycle window after 3,000 cycles of warm-up. Seeds 1 2.
@@ -489,8 +495,8 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``bringup_bbdfe``, ``bringup_rfctl`` (a relock on the way to the top rate is required)
      - covered with the default relock delay; a test with a long relock delay is not built
    * - A nak arriving during replay, or a corrupted flit that carried an ack
-     - ``retry/f256_lossy`` (unit)
-     - unit test only; top-level test with channel errors not built
+     - ``retry/f256_lossy`` (unit); ``err_ack_f68``, ``err_ack_f256`` (top level)
+     - covered (the nak during a replay is counted by the retry engine checker and required)
    * - A PM request while flits are still unacknowledged
      - ``retry/f256_lossy`` (power-management drain, unit); ``top/pm_unacked`` (RF-control pair,
        48-cycle channel, ``dnb_lsm_pm_sva`` with ``+PM_EXPECT_DRAIN_WAIT``)
@@ -599,3 +605,170 @@ runner's 1,800 s build limit), and once more from a separate build with the same
 
 Simulation speed of the Baseband-DFE pair on that machine: about 400 to 500 lclk cycles per second
 (a seed of ``wr_4k_throughput``, about 19,000 cycles, took 34 to 71 s).
+
+Protocol tests
+~~~~~~~~~~~~~~
+
+Run by hand from a separate build folder (Verilator with the runner's flags, the test run by the
+runner's own seed code, so with its pass rule), on a machine with a load average of about 25 on
+8 cores; times are wall seconds per seed.
+
+RF-control pair, on the tree merged with the other units' work at 05:00 UTC (``-f
+dv/tb/tb_rfctl.f``): every seed passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``rd_random_both_rfctl``
+     - 1 2
+     - pass, 12 s and 16 s; 300 reads per direction, 60 to 72 SLVERR beats per direction passed
+       back unchanged
+   * - ``mixed_both_rfctl``
+     - 1 2
+     - pass, 15 s and 17 s
+   * - ``strm_tdest_rfctl``
+     - 1 2
+     - pass, 14 s and 20 s; 1,500 transfers per direction on 255 and 256 TDEST values
+   * - ``linkdrop_wr_rfctl``
+     - 1 2
+     - pass, 38 s and 43 s; 8 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +8 each time
+   * - ``linkdrop_rd_rfctl``
+     - 1 2
+     - pass, 27 s and 24 s; 8 reads failed per drop, all beats SLVERR, counted once each
+   * - ``retrain_traffic_rfctl``
+     - 1 2
+     - pass, 19 s and 21 s; three retrains, each back in ACTIVE after 1,850 to 1,950 cycles
+   * - ``aclk_reset_traffic_rfctl``
+     - 1 2
+     - pass, 30 s and 19 s (before the merge both seeds stopped on the packer checker's input-hold
+       rule at the reset; the TX bridge and that checker were changed since)
+
+Baseband-DFE pair (``-f dv/tb/tb_bbdfe.f``), on the tree before that merge (the same protocol
+RTL apart from the TX bridge's crossing-reset change, and the packer checker before its link-down
+exception); the retrain and stream-target tests as they were then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Test
+     - Seeds
+     - Result, time per seed
+   * - ``wr_random_both``
+     - 1 2
+     - pass, 27 s and 20 s
+   * - ``wr_4k_throughput``
+     - 1 2
+     - pass, 55 s and 77 s; A to B 0.958, B to A 0.994 W beats per aclk cycle of the sender on
+       both seeds (0.967 to 0.968 per lclk cycle at the receiving manager ports), target 0.9 met
+   * - ``rd_random_both``
+     - 1 2
+     - pass, 41 s and 37 s
+   * - ``mixed_both``
+     - 1 2
+     - pass, 35 s and 32 s
+   * - ``strm_tdest``
+     - 1 2
+     - pass, 47 s and 37 s; 1,500 transfers per direction on all 256 TDEST values
+   * - ``linkdrop_wr``
+     - 1 2
+     - pass, 90 s and 102 s; 64 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
+   * - ``linkdrop_rd``
+     - 1 2
+     - pass, 91 s and 65 s; 64 reads failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
+   * - ``retrain_traffic``
+     - 1
+     - failed: the 400 requests per direction had completed before the second retrain (the
+       test's own check "traffic ended before retrain"); the test now keeps requests and
+       transfers queued until the last retrain is back in ACTIVE (passes on RF-control, seeds 1
+       2, 12 s and 11 s); not run again on Baseband-DFE
+   * - ``aclk_reset_traffic``
+     - 1
+     - failed on the packer checker's input-hold rule at the reset, like the RF-control version
+       before the merge; not run again on Baseband-DFE
+   * - ``perf_stream``
+     - 1 2
+     - with the lane skew of the traffic tests (159 UI plus one cycle between the modules), 172 s
+       and 89 s: seed 1 ``THROUGHPUT dir=A->B payload_pct=88.8 target=85.0
+       w_beats_per_cycle=0.901 stream_beats_per_cycle=0.875 MET``, B to A 88.8 % at 0.903 and
+       0.873; seed 2 88.6 % and 88.7 % at 0.899 W and 0.874 to 0.875 stream beats per cycle;
+       ``LATENCY stream fdi_to_fdi idle cycles=26 target=14 MISSED`` and ``LATENCY stream
+       axi_to_axi idle cycles=37.12 target=32 MISSED`` (seed 2: 26 and 37.06); under load 26
+       cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the latest lane's delay to every flit, about 11 cycles
+       here; the test now runs without skew (the 6-cycle channel of the targets), not run yet
+       that way. The payload target is met and enforced (``+ENFORCE=payload``); the latency
+       targets are reported.
+
+Coverage of the protocol covergroups, from one ``--coverage-user`` build of the RF-control pair
+and seed 1 of ``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``,
+``linkdrop_rd_rfctl`` and ``retrain_traffic_rfctl``, merged with ``verilator_coverage``: credit
+levels 24 of 24 bins (every pool empty, low, high and full); response codes 8 of 8 (B and R
+times OKAY, EXOKAY, SLVERR, DECERR); burst type 3 of 3, length 6 of 7 (no burst above 64 beats),
+size 6 of 8 (sizes 6 and 7 exceed the 256-bit bus), burst x length x size 87 of 168 (the rest
+are the unreachable bins listed under "Coverage" and sizes above the bus); keep pattern 3 of 4
+(no contiguous low-byte TKEEP), keep x strobe 5 of 8; reorder depth 4 of 7 (8 tags: no depth of
+8 or more), direction x depth 6 of 14.
+
+Adapter formats and errors at the top level
+-------------------------------------------
+
+The tests ``dv/tests/top/f68_*``, ``raw_*`` and ``err_*`` run the retry engine, the CRC units, the
+gearboxes and the adapter LSM at the top level under random AXI4 writes in both directions
+(``dnb_f68_wr_rfctl_test`` and its derived classes); the scoreboard checks every write once, in
+order, with its response, and the adapter's bound checker checks the order of the beats across
+the link in every test. Corruptions come from the channel model (random bit errors per lane,
+windows of corrupted words, directed word errors at a strobe number); the expected counter
+changes come from the rules of the chapter "Die-to-die adapter".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and checks
+   * - ``f68_wr_rfctl``, ``f68_wr_bbdfe``, ``raw_wr_rfctl``
+     - F68 on RF-control; F256 falling back to F68 on Baseband-DFE (die B offers Raw and F68);
+       Raw on RF-control. LINK_PARAMS.FORMAT, scoreboard, and on the clean link no CRC error,
+       nak, replay, escalation, retrain, credit error or ID drop, and flits received equal to the
+       partner's flits sent.
+   * - ``err_random_f68``, ``err_random_f256``
+     - Random bit errors under full traffic; CRC error, nak and replay counters against the
+       corruptions the channel model reports.
+   * - ``err_cost_f256``
+     - 4 KB writes both ways on Baseband-DFE in F256, a clean phase and a phase with one corrupted
+       strobe in 10,000; THROUGHPUT line per direction with the cost beside the 3 % target, fails
+       when the cost is above it.
+   * - ``err_directed_f68``, ``err_directed_f256``
+     - The flit carrying a nak lost (the replay timer fires); the first replayed flit lost (the
+       nak timer asks again).
+   * - ``err_ack_f68``, ``err_ack_f256``
+     - A flit carrying an ack lost (no replay of the acknowledged flits); a nak arriving during a
+       replay (nak timer shorter than the round trip; at least one replay restarted while running,
+       from the retry engine checker's record).
+   * - ``err_final_ack_f68``
+     - The final ack lost on a quiet link: the replay and the duplicate make the ack be sent again;
+       no escalation, nothing more sent afterwards.
+   * - ``err_escalate_f68``
+     - Consecutive corruptions up to escalation, retrain and return to ACTIVE with nothing lost.
+   * - ``err_linkerror_f68``, ``err_linkerror_f256``
+     - Corruption toward one die whenever both retry engines are ACTIVE: escalation to retrain,
+       then to LINKERROR; every outstanding write answered SLVERR and counted in
+       CNT_LINKDOWN_SLVERR; traffic after the new link up.
+   * - ``err_id_drop_f68``
+     - Beats with protocol ID 1, 2, 3 and with a foreign stack ID put on each die's FDI by the
+       test helper ``dnb_adapter_sva_inject``; CNT_ID_DROP of the partner +4, then clean traffic.
+   * - ``retry/f68_tx_zero_word``, ``retry/f68_tx_bbdfe``
+     - Unit tests of the F68 transmit gearbox against a PHY model: a 32-byte word against a
+       256-byte G with the zero words the PHY inserts (counted in the stream position), and the
+       256-byte Baseband-DFE word; flits after a PDS start at a multiple of G, a receiver model
+       gets every flit in order.
+
+Coverage of the retry engine (``dnb_retry_engine_sva``): covergroups of the transmitted flit
+format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a running replay, the
+ack distance and the retry buffer occupancy; read with ``--coverage-user`` only (not collected in
+the runs above). The checker also prints a LATENCY line with the cycles from a nak decision to the
+first replayed flit.

@@ -17,6 +17,7 @@ import os
 import queue
 import resource
 import select
+import shutil
 import signal
 import subprocess
 import sys
@@ -29,8 +30,12 @@ from pathlib import Path
 VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-x-assign", "unique",
                    "-x-initial", "unique", "-Wno-fatal", "--verilate-jobs", "1"]
 # Generated C++ split into files of at most this many statements, and model functions split
-# likewise, so that the compile runs in parallel and no single function is huge (doc/flow.rst).
+# likewise, so that no single function is huge; the files are then concatenated into
+# GROUPS_PER_JOB groups per job (--output-groups), so that the compile runs in parallel but each
+# compiler run, which loads the model's large precompiled header, covers many files
+# (doc/flow.rst).
 SPLIT_FLAGS = ["--output-split", "5000", "--output-split-cfuncs", "5000"]
+GROUPS_PER_JOB = 2
 # C++ optimization of the generated model (make variables of Verilator's makefile): the
 # per-cycle code (OPT_FAST), the initialization code (OPT_SLOW) and the Verilator runtime
 # (OPT_GLOBAL). Measured against the default (-Os, none, -Os) in doc/flow.rst.
@@ -212,6 +217,25 @@ class Slots:
         return env
 
 
+def compile_units(classes_mk):
+    """The generated C++ files that make compiles (one object each), from the class lists of
+    Verilator's V<top>_classes.mk."""
+    units, listing = [], False
+    try:
+        lines = classes_mk.read_text().splitlines()
+    except OSError:
+        return units
+    for line in lines:
+        if line.startswith("VM_"):
+            listing = line.split()[0] in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST",
+                                          "VM_SUPPORT_SLOW", "VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")
+        elif not line.strip() or line.startswith("#"):
+            listing = False
+        elif listing and line.strip() != "\\":
+            units.append(line.strip().rstrip("\\").strip())
+    return units
+
+
 class Build:
     """One Verilator build and the tests that share it."""
 
@@ -234,8 +258,9 @@ class Build:
 
 
 class Runner:
-    def __init__(self, root, build, known, jobs):
+    def __init__(self, root, build, known, jobs, build_only=False):
         self.root = root
+        self.build_only = build_only
         self.build = build
         self.known = known
         self.jobs = jobs
@@ -248,7 +273,7 @@ class Runner:
         self.done = threading.Condition(self.lock)
         self.build_usage = Usage()
         self.sim_usage = Usage()
-        self.compiling = set()  # object folders of the C++ compiles running
+        self.compiling = {}  # object folder of each C++ compile running -> its compile units
         self.gate = threading.Lock()  # simulations pass it one at a time
         self.demand = (0.0, 0)  # (time, C++ units left) of the last look at those folders
 
@@ -259,21 +284,21 @@ class Runner:
         self.tasks.put((priority, next(self.order), function, args))
 
     def units_left(self):
-        """C++ files of the running compiles that have no object file yet (at most once a second
-        from the folders), and 2 for a compile whose precompiled headers are not written yet."""
+        """Compile units of the running compiles that have no object file yet (at most once a
+        second from the folders), and 2 for a compile whose precompiled headers are not written
+        yet."""
         with self.lock:
             when, left = self.demand
-            folders = list(self.compiling)
+            folders = dict(self.compiling)
         if time.time() - when < 1.0:
             return left
         left = 0
-        for folder in folders:
+        for folder, units in folders.items():
             names = set(os.listdir(folder))
             if sum(name.endswith(".gch") for name in names) < 2:
                 left += 2
-                continue
-            left += sum(1 for name in names
-                        if name.endswith(".cpp") and name[:-4] + ".o" not in names)
+            else:
+                left += sum(1 for unit in units if unit + ".o" not in names)
         with self.lock:
             self.demand = (time.time(), left)
         return left
@@ -359,7 +384,8 @@ class Runner:
         work = self.work(build)
         work.mkdir(parents=True, exist_ok=True)
         log = work / "build.log"
-        cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, "--top-module", cfg["TOP"],
+        groups = ["--output-groups", str(max(2, GROUPS_PER_JOB * self.jobs))]
+        cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, *groups, "--top-module", cfg["TOP"],
                "-Mdir", str(work / "obj"), "-o", "sim", *cfg.get("VFLAGS", "").split()]
         for item in cfg["FILES"].split():
             cmd += ["-f", item] if item.endswith(".f") else [item]
@@ -381,11 +407,17 @@ class Runner:
         log = work / "build.log"
         prefix = "V" + build.cfg["TOP"]
         cmd = ["make", "-C", str(work / "obj"), "-f", f"{prefix}.mk", *MAKE_OPT]
+        env = self.slots.make_env()
+        # The Verilator runtime (verilated.cpp and the like) is the same C++ with the same flags in
+        # every build: ccache, where it is installed, compiles it once per build folder.
+        if shutil.which("ccache"):
+            cmd.append("OBJCACHE=ccache")
+            env["CCACHE_DIR"] = str(self.build / "ccache")
+        units = compile_units(work / "obj" / f"{prefix}_classes.mk")
         with self.lock:
-            self.compiling.add(work / "obj")
+            self.compiling[work / "obj"] = units
         try:
-            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT,
-                                           env=self.slots.make_env(),
+            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT, env=env,
                                            pass_fds=(self.slots.read_fd, self.slots.write_fd),
                                            append=True)
         except OSError as err:
@@ -393,7 +425,7 @@ class Runner:
             return
         finally:
             with self.lock:
-                self.compiling.discard(work / "obj")
+                self.compiling.pop(work / "obj", None)
         total = build.usage + usage
         with self.lock:
             self.build_usage = self.build_usage + total
@@ -407,6 +439,8 @@ class Runner:
         for test, _ in build.tests[1:]:
             say(f"BUILT {test}: shares the build of {build.first}")
         build.binary = work / "obj" / "sim"
+        if self.build_only:
+            return
         seeds = [(test, cfg, seed) for test, cfg in build.tests for seed in cfg["SEEDS"]]
         # The seeds allowed the longest time start first.
         seeds.sort(key=lambda item: -item[1]["TIMEOUT"])
@@ -470,6 +504,8 @@ def main():
                         help="processes at a time: verilations, C++ compiles, simulations "
                              "(default: %(default)s)")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the selected tests, run no seed")
     args = parser.parse_args()
     root = args.root.resolve()
     build = (args.build or root / "build").resolve()
@@ -495,7 +531,7 @@ def main():
 
     for error in errors:
         say(f"ERROR {error}")
-    runner = Runner(root, build, known, jobs)
+    runner = Runner(root, build, known, jobs, args.build_only)
     builds = {}
     for test, (cfg, error) in tests.items():
         if error:
@@ -514,13 +550,18 @@ def main():
     for rank, item in enumerate(ordered):
         item.rank = rank
     runner.run_all(ordered)
-    # A seed without a result (a fault of the runner) fails.
+    # A seed without a result (a fault of the runner) fails; with --build-only, a build without
+    # its executable does.
     seen = {(test, seed) for test, seed, _ in runner.results}
     for item in ordered:
         for test, cfg in item.tests:
             for seed in cfg["SEEDS"]:
-                if (test, seed) not in seen:
+                if (test, seed) in seen:
+                    continue
+                if not args.build_only:
                     runner.record(test, seed, False, "no result (runner fault)", build)
+                elif item.binary is None:
+                    runner.record(test, seed, False, "not built (runner fault)", build)
 
     statuses = [status for _, _, status in runner.results]
     passed = statuses.count("PASS")
@@ -553,6 +594,9 @@ def main():
         f"(runner {own.ru_utime + own.ru_stime:.0f} s), {jobs} jobs at a time")
     say(f"{known_fail} known-fail")
     say(f"{passed} passed, {failed} failed")
+    if args.build_only:
+        say(f"{len(builds)} builds, {failed} failed seeds")
+        return 1 if failed or not builds else 0
     return 1 if failed or not statuses else 0
 
 

@@ -295,11 +295,14 @@ Unit tests: ``dv/tests/phy/phy_pair_skew`` (Baseband-DFE) and ``dv/tests/phy/phy
 (the same test with ``RF=1``, RF-control), three seeds each. They connect ``dnb_phy_tx`` through a
 lane channel model with per-lane skew up to the deskew limit to ``dnb_phy_rx`` and play both
 dies' LTSMs: QUIET, REPAIRCLK, REPAIRVAL, REVERSAL with bit errors on one lane, REPAIRMB with bit
-errors on two lanes, DATATRAIN, LINKINIT, ACTIVE with random RDI words, then a retrain through
+errors on two lanes, a DATATRAIN with a dead lane that is not in ``rx_fail`` (it alone may fail;
+the deskew arms on its time bound and must align the other lanes within the 4 ALIGN periods that
+follow the compare start), DATATRAIN, LINKINIT, ACTIVE with random RDI words, then a retrain through
 DATATRAIN, LINKINIT and ACTIVE, with scrambling off on the first pass and on on the second. A
 port monitor (``dnb_phy_tx_port_mon``) checks the transmit lane words (patterns, striping,
 scrambler, valid framing, the PRBS sequences of REPAIRMB under ``scr_init`` and of DATATRAIN after
-ALIGN from the lane LFSRs' seeds) against a reference package written for the test. The channel has a
+ALIGN from the lane LFSRs' seeds) against a reference package written for the test. The channel
+has a
 random reversed wiring per module; after REPAIRMB one failed lane is repaired by the lane map on
 both sides and the reversal is applied to the transmitter. The test runs full width, all modules
 and one-word blocks: narrower widths, the upper region, other module counts and blocks of more
@@ -348,7 +351,8 @@ started compare, and the compare results change only at ``cmp_done`` or after ``
 What was run
 ------------
 
-The results of one run of ``phy_pair_skew`` and ``phy_pair_skew_rfctl`` are in the chapter
-"Logical PHY receive", section "What was run": 3 of 6 seeds passed; every failing seed fails first
-in the receive alignment compare, and no failure of the transmit port monitor was reported (0
-port errors in every seed).
+The results of ``phy_pair_skew``, ``phy_pair_skew_rfctl`` and ``phy_align_phase_rfctl`` are in the
+chapter "Logical PHY receive", section "What was run": every seed passed, with no transmit port
+error. The checker's new properties were each driven into a violation by a scratch testbench of
+the checker alone (not committed) and fired; a scratch copy of the transmit unit with every lane
+enabled in ``PAT_DATA`` failed the pair test on ``a_tx_lane_en`` and in the port monitor.
