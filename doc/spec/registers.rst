@@ -594,9 +594,10 @@ Control
      - ``VALUE``: no function; for bus and remote-access checks.
      - implemented
 
-``LINK_CFG`` and ``TRAIN_CFG`` are sampled at the start of each training (MBINIT.PARAM) and
-parameter exchange; a change takes effect at the next training or retrain. The register block
-applies the clipping rules above before the values reach the units (``ctrl_t.link``).
+``LINK_CFG`` is sampled at the start of each training (MBINIT.PARAM) and parameter exchange, and
+``TRAIN_CFG.LANE_ERR_LIMIT`` at the start of each training compare (chapter "Link training state
+machine", "Pattern substates"); a change takes effect at the next training or retrain. The register
+block applies the clipping rules above before the values reach the units (``ctrl_t.link``).
 
 Timers
 ------
