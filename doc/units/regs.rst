@@ -393,9 +393,9 @@ each with seeds 1 to 3 (``python3 scripts/run_tests.py dv/tests/regs dv/tests/to
 dv/tests/top/rra_``). On this branch after the last merge every seed passed except ``regs_top``
 seed 3, which ends with the lane repaired after the commanded retrain (listed in
 ``dv/tests/known_failing.txt``). The unit test ``regs_apb`` built by hand with the runner's
-Verilator options and ``--coverage-user`` (seed 1) hit all 12 interrupt-cause bins and 6 of the 8 mailbox crosses
-(not read with no sideband, not read with a remote error, which ``rra_mailbox`` makes); no coverage
-build of the top-level tests was run.
+Verilator options and ``--coverage-user`` (seed 1) hit all 12 interrupt-cause bins and 6 of the 8
+mailbox crosses (not read with no sideband, not read with a remote error, which ``rra_mailbox``
+makes); no coverage build of the top-level tests was run.
 
 Known limitations
 -----------------
