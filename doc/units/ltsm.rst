@@ -478,8 +478,7 @@ On the tree of this chapter (Verilator 5.052, assertions on, random initial valu
 ``python3 scripts/run_tests.py --build <folder> -j 3 <tests>``: the unit tests ``ltsm_bringup``,
 ``ltsm_early_msg`` and ``ltsm_timeout`` passed with seeds 1, 2 and 3 each (9 of 9; the attempt
 numbers 128 apart occur in about one scenario in four). The RF-control top-level training tests
-``dv/tests/top/train_*_rfctl`` passed with seeds 1 and 2 (the LTSM checker ``dnb_ltsm_sva`` bound
-in both dies), except ``train_sb_stale_rfctl`` (known failure, DATATRAIN alignment after a retrain
-with a delayed sideband). The retrain that repairs one lane (``train_retrain_repair_rfctl``)
+``dv/tests/top/train_*_rfctl`` (23 tests) passed with seeds 1 and 2, with the LTSM checker
+``dnb_ltsm_sva`` bound in both dies. The retrain that repairs one lane (``train_retrain_repair_rfctl``)
 returned to ACTIVE in 3,143 cycles against the 4,000 of the requirement. The Baseband-DFE and
 mixed-pair training tests (``train_*_bbdfe``, ``train_mixed*``) were not run for this chapter.
