@@ -123,12 +123,12 @@ functions of ``dnb_pkg`` (``rdi_bytes``, ``fdi_units``, ``data_units``, ``strb_u
      - 1..255
    * - ``pool_rsp_hdr, pool_rsp_data``
      - receive pools: B headers, R beats
-     - 64, 64
+     - 64, 96
      - 8, 32
      - 1..255
    * - ``pool_strm_data``
      - receive pool: stream beats
-     - 64
+     - 96
      - 32
      - 1..255
    * - ``wdb_beats``

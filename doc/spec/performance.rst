@@ -89,9 +89,11 @@ must meet for it:
 
 * Packer: work-conserving, two messages per cycle, never a partly filled flit while messages wait;
   credit returns at most one per flit.
-* Credits: a WREQ_DATA pool of 128 beats and a STRM_DATA pool of 64 against a credit round trip
-  budgeted at about 47 cycles (42 beats at 0.9 per cycle) and measured at about 76 for writes
-  (chapter "Protocol layer", round-trip check); ``TMR_CREDIT_THRESHOLD`` 8 (its reset value).
+* Credits: a WREQ_DATA pool of 128 beats and RSP_DATA and STRM_DATA pools of 96 against a credit
+  round trip budgeted at about 47 cycles (42 beats at 0.9 per cycle). With the bring-up channel's
+  lane skew (up to 159 UI, one module a cycle late), which adds about 12 cycles to every FDI-to-FDI
+  crossing, the round trip measured by the TX bridge checker is 66 to 72 cycles per pool (chapter
+  "Protocol layer", round-trip check); ``TMR_CREDIT_THRESHOLD`` 8 (its reset value).
 * Retry: a 64-flit retry buffer against an ack round trip of about 40 cycles (FDI to FDI 14, ack
   placed in the next flit, 14 back, decode 2, plus up to ``TMR_ACK_INTERVAL`` when the reverse
   direction is idle): the buffer never fills in error-free operation, so ``pl_trdy`` stays high.
