@@ -269,7 +269,9 @@ Top level
        standby power; exit and traffic; every write once (scoreboard).
    * - ``regs_top``
      - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
-       ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B. Seeds 1 2 3.
+       ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B that spare
+       its ALIGN marker words (``TRAIN_CFG.LANE_ERR_LIMIT`` covers the PRBS compare only; a lane
+       that cannot bit-lock fails the ALIGN part whatever the limit). Seeds 1 2 3.
      - Capability registers against the RF-control column; flit, CRC, nak and replay counters
        against each other and the traffic (the F68 resynchronisation bound); first-error capture
        (``ERR_CRC``, state, ``MORE``, ``FERR_MORE_COUNT``, re-arm); ``IRQ_SET``, ``IRQ_ENABLE``,

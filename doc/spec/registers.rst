@@ -562,7 +562,10 @@ Control
      - RW
      - 0
      - ``LANE_ERR_LIMIT``: a lane passes a training compare (MBINIT.REPAIRMB, MBTRAIN.DATATRAIN)
-       when it shows at most this many error words in the compare window.
+       when it shows at most this many error words in the compare window. The limit covers the
+       PRBS error words only: in MBTRAIN.DATATRAIN a lane that does not bit-lock or deskew in the
+       ALIGN part fails whatever the limit (chapter "Logical PHY", "Deskew FIFOs and module
+       alignment").
      - implemented
    * - ``0x050``
      - ``CRC_ERR_THRESHOLD``

@@ -391,11 +391,14 @@ accesses before the sideband is up, during training, after link up from both die
 responses, beside traffic and L1, with the sideband cut each way, and with the partner in reset),
 each with seeds 1 to 3 (``python3 scripts/run_tests.py dv/tests/regs dv/tests/top/regs_
 dv/tests/top/rra_``). On this branch after the last merge every seed passed except ``regs_top``
-seed 3, which ends with the lane repaired after the commanded retrain (listed in
-``dv/tests/known_failing.txt``). The unit test ``regs_apb`` built by hand with the runner's
-Verilator options and ``--coverage-user`` (seed 1) hit all 12 interrupt-cause bins and 6 of the 8
-mailbox crosses (not read with no sideband, not read with a remote error, which ``rra_mailbox``
-makes); no coverage build of the top-level tests was run.
+seed 3, which ended with the lane repaired after the commanded retrain: the lane did not bit-lock
+in the ALIGN part of MBTRAIN.DATATRAIN (errors on its ALIGN marker words), a failure that
+``LANE_ERR_LIMIT`` does not cover (chapter "Logical PHY", "Deskew FIFOs and module alignment").
+The test's random errors now spare the marker words, and ``regs_top`` passes seeds 1 to 3. The
+unit test ``regs_apb`` built by hand with the runner's Verilator options and ``--coverage-user``
+(seed 1) hit all 12 interrupt-cause bins and 6 of the 8 mailbox crosses (not read with no
+sideband, not read with a remote error, which ``rra_mailbox`` makes); no coverage build of the
+top-level tests was run.
 
 Known limitations
 -----------------

@@ -58,6 +58,11 @@ interface dnb_tb_afe_if (
   // Random bit errors: probability per word, in parts per million, that one random bit of the
   // lane's word is flipped.
   int err_ppm[MAX_LANES] = '{default: 0};
+  // err_keep_marker[x] = 1: the random errors (err_ppm and the rate, speed and equalization
+  // errors below) skip the words of receive lane x that leave the transmitter as ALIGN_MARK or
+  // ALIGN_SPACE, so that the lane still bit-locks and deskews and only the compares that count
+  // error words judge it.
+  bit err_keep_marker[MAX_LANES] = '{default: 1'b0};
   // Directed errors: word_err_mask[k] is XORed into the word of receive lane word_err_lane[k]
   // that the transmitter took at strobe number word_err_index[k] (see tx_words), then the entry
   // disarms itself. Use add_word_error().

@@ -5,10 +5,11 @@
 // (afe_tx_lane_en 0, or its module not powered on) sends 0. Wiring (per module reversal, then
 // crossed pairs) gives each receive lane its source; then, per receive lane: random bit errors
 // (err_ppm, rate_err_ppm at the transmit PLL's rate, fast_err_ppm per lane at fast_err_rate and
-// above, eq_bad_ppm while an equalization preset is wrong for the rate), directed bit errors,
-// bit-level skew (the lane's bit stream delayed by skew_ui bits, through a 64-word history),
-// stuck-at. The result enters a delay line of latency_cycles link-clock cycles (plus
-// module_delay_cycles per module) and is presented in the receiving die's link clock with the
+// above, eq_bad_ppm while an equalization preset is wrong for the rate; none on the ALIGN marker
+// words of a lane with err_keep_marker), directed bit errors, bit-level skew (the lane's bit
+// stream delayed by skew_ui bits, through a 64-word history), stuck-at. The result enters a
+// delay line of latency_cycles link-clock cycles (plus module_delay_cycles per module) and is
+// presented in the receiving die's link clock with the
 // strobe afe_rx_strobe[m], while the forwarded clock of module m is locked. afe_rx_clk_lock[m]
 // rises fwd_lock_cycles after the forwarded clock arrives (transmit PLL locked and the module
 // powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations connect
@@ -200,6 +201,10 @@ module dnb_afe_lane_channel #(
           ppm = knobs.fast_err_ppm[x];
         end
         if (module_eq_bad[lane_module(x)] && knobs.eq_bad_ppm > ppm) ppm = knobs.eq_bad_ppm;
+        if (knobs.err_keep_marker[x] &&
+            (pre[x] == dnb_phy_pkg::ALIGN_MARK || pre[x] == dnb_phy_pkg::ALIGN_SPACE)) begin
+          ppm = 0;
+        end
         if (ppm != 0 && int'($urandom % 1000000) < ppm) begin
           int bit_idx;
           bit_idx = int'($urandom % unsigned'(W));

@@ -19,7 +19,15 @@
 //      retrain (CNT_RETRAIN, IRQ_STATUS.RETRAIN), the link stays up, and B's per-lane error
 //      counter of that physical lane holds at least one and at most the errors the channel model
 //      injected while every other lane reads 0. Traffic before and after; the scoreboard checks
-//      every write.
+//      every write. The errors spare the lane's ALIGN marker words (err_keep_marker): the limit
+//      covers only the error words of the PRBS compare, while chapter "Logical PHY" fails a lane
+//      in the ALIGN part of MBTRAIN.DATATRAIN whatever the limit: "the lane is bit-locked at
+//      offset o when the aligned word at o is ALIGN_MARK followed by ALIGN_SPACE, and the same
+//      holds at the same offset again ALIGN_PERIOD (64) words later", and "Lanes not bit-locked
+//      or without a position-1 word in the window are reported in cmp_lane_fail". With 4 %
+//      errors on the markers too the lane can miss its lock within ALIGN_HUNT_STROBES and is
+//      then rightly repaired (chapter "Link training state machine", MBTRAIN.DATATRAIN: "Failing
+//      lanes are added to F[m]"), which is not what this step checks.
 class dnb_regs_top_test extends dnb_regs_top_test_base;
 
   localparam reg_data_t ERR_CRC = 32'h10;
@@ -241,6 +249,7 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     end
     lane = die[DIE_A].afe_rx.data_lane(0, ERR_LANE);
     errs0 = die[DIE_A].afe_tx.bit_errors;
+    die[DIE_A].afe_tx.err_keep_marker[lane] = 1'b1;
     die[DIE_A].afe_tx.err_ppm[lane] = 40_000;
     die[DIE_A].apb.write(REG_LINK_CMD, 32'(1) << LINK_CMD_RETRAIN);
     do begin
@@ -248,6 +257,7 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     end while (rb == ra[DIE_B]);
     wait_both_lsm(LSM_ACTIVE, 60_000, "return from the retrain");
     die[DIE_A].afe_tx.err_ppm[lane] = 0;
+    die[DIE_A].afe_tx.err_keep_marker[lane] = 1'b0;
     injected = die[DIE_A].afe_tx.bit_errors - errs0;
     info($sformatf("%0d bit errors injected on lane %0d toward B", injected, ERR_LANE), 0);
     foreach (die[d]) begin
