@@ -43,11 +43,11 @@ module dnb_fifo_sync_sva #(
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (count == $past(
       count
-  ) + $past(
+  ) + COUNT_W'($past(
       wr_fire
-  ) - $past(
+  )) - COUNT_W'($past(
       rd_fire
-  )));
+  ))));
 
   a_rd_held :
   assert property (

@@ -119,13 +119,13 @@ class dnb_cov_collector extends dnb_component;
     int idx;
     idx = -1;
     if (rd) begin
-      foreach (rd_ids[d][i]) begin
+      for (int i = 0; i < $size(rd_ids[d]); i++) begin
         if (idx < 0 && rd_ids[d][i] == id) idx = i;
       end
       if (idx < 0) return;
       rd_ids[d].delete(idx);
     end else begin
-      foreach (wr_ids[d][i]) begin
+      for (int i = 0; i < $size(wr_ids[d]); i++) begin
         if (idx < 0 && wr_ids[d][i] == id) idx = i;
       end
       if (idx < 0) return;

@@ -74,7 +74,7 @@ class dnb_sb_reads;
 
   function void link_lost();
     foreach (pend[d]) begin
-      foreach (pend[d][i]) begin
+      for (int i = 0; i < $size(pend[d]); i++) begin
         pend[d][i].at_risk = 1'b1;
         if (pend[d][i].rd != null) pend[d][i].rd.at_risk = 1'b1;
       end
@@ -84,7 +84,7 @@ class dnb_sb_reads;
   // Die d's aclk domain was reset: its outstanding reads get no response.
   function void port_reset(int d);
     port_was_reset[d] = 1'b1;
-    foreach (pend[d][i]) begin
+    for (int i = 0; i < $size(pend[d]); i++) begin
       if (pend[d][i].rd != null && !pend[d][i].rd.ar_seen) drop_expected(pend[d][i].rd);
     end
     pend[d].delete();
@@ -98,7 +98,7 @@ class dnb_sb_reads;
     int idx;
     responses[d]++;
     idx = -1;
-    foreach (pend[d][i]) begin
+    for (int i = 0; i < $size(pend[d]); i++) begin
       if (idx < 0 && pend[d][i].id == int'(t.id)) idx = i;
     end
     if (idx < 0) begin
@@ -179,7 +179,7 @@ class dnb_sb_reads;
 
   // A read at risk answered before its AR was seen need not be issued; it may, once.
   protected function void drop_expected(dnb_ref_exp_read e);
-    foreach (exp_ar[e.dst_die][i]) begin
+    for (int i = 0; i < $size(exp_ar[e.dst_die]); i++) begin
       if (exp_ar[e.dst_die][i] == e) begin
         exp_ar[e.dst_die].delete(i);
         late_ok[e.dst_die].push_back(e);
@@ -251,7 +251,7 @@ class dnb_sb_reads;
       up = (vif.rst_n === 1'b1) ? up + 1 : 0;
       // A reset of the port forgets every read issued on it.
       if (up == 0) begin
-        foreach (issued_any[d][k]) begin
+        for (int k = 0; k < $size(issued_any[d]); k++) begin
           issued_any[d][k] = 1'b0;
           issued[d][k] = null;
         end
@@ -332,7 +332,7 @@ class dnb_sb_reads;
       end
       void'(exp_ar[d].pop_front());
     end
-    foreach (late_ok[d][i]) begin
+    for (int i = 0; i < $size(late_ok[d]); i++) begin
       if (late_ok[d][i].ar_diff(
               vif.mon_cb.araddr,
               vif.mon_cb.arlen,
@@ -378,7 +378,7 @@ class dnb_sb_reads;
 
   function void list_pending();
     foreach (die[d]) begin
-      foreach (pend[d][i]) begin
+      for (int i = 0; i < $size(pend[d]); i++) begin
         if (i < MAX_LISTED) $display("%s: no R burst yet: %s", name, pend[d][i].text());
       end
     end
@@ -428,7 +428,7 @@ class dnb_sb_reads;
         fail($sformatf(
              "die %s: %0d AR and %0d R beats with RLAST on m_axi", dn[d], m_ar[d], m_rlast[d]));
       end
-      foreach (exp_ar[d][i]) begin
+      for (int i = 0; i < $size(exp_ar[d]); i++) begin
         if (!exp_ar[d][i].at_risk) begin
           fail($sformatf(
                "die %s: forwarded read never issued on m_axi: %s", dn[d], exp_ar[d][i].text()));

@@ -35,7 +35,7 @@ class dnb_sb_stream;
     die[DIE_B] = die_b;
     this.lclk_ps = lclk_ps;
     foreach (per_dest[d]) begin
-      foreach (per_dest[d][k]) per_dest[d][k] = 0;
+      for (int k = 0; k < $size(per_dest[d]); k++) per_dest[d][k] = 0;
     end
   endfunction
 
@@ -54,7 +54,7 @@ class dnb_sb_stream;
 
   function void link_lost();
     foreach (exp_q[d]) begin
-      foreach (exp_q[d][i]) exp_q[d][i].at_risk = 1'b1;
+      for (int i = 0; i < $size(exp_q[d]); i++) exp_q[d][i].at_risk = 1'b1;
     end
   endfunction
 
@@ -104,7 +104,7 @@ class dnb_sb_stream;
   // Transfers still expected that must arrive (not at risk).
   function bit busy();
     foreach (exp_q[d]) begin
-      foreach (exp_q[d][i]) begin
+      for (int i = 0; i < $size(exp_q[d]); i++) begin
         if (!exp_q[d][i].at_risk) return 1'b1;
       end
     end
@@ -120,7 +120,7 @@ class dnb_sb_stream;
 
   function void list_pending();
     foreach (exp_q[d]) begin
-      foreach (exp_q[d][i]) begin
+      for (int i = 0; i < $size(exp_q[d]); i++) begin
         if (i < MAX_LISTED) $display("%s: not arrived yet: %s", name, exp_q[d][i].text());
       end
     end
@@ -132,7 +132,7 @@ class dnb_sb_stream;
       int dests;
       o = (d == DIE_A) ? DIE_B : DIE_A;
       dests = 0;
-      foreach (per_dest[d][k]) begin
+      for (int k = 0; k < $size(per_dest[d]); k++) begin
         if (per_dest[d][k] != 0) dests++;
       end
       info($sformatf(

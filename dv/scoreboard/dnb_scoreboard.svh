@@ -97,7 +97,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // what the partner may still replay of them is at risk. The caller also reports the link loss.
   function void port_reset(int d);
     port_was_reset[d] = 1'b1;
-    foreach (pend[d][i]) begin
+    for (int i = 0; i < $size(pend[d]); i++) begin
       if (pend[d][i].wr != null) drop_expected(pend[d][i].wr);
     end
     pend[d].delete();
@@ -108,7 +108,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     reads.link_lost();
     stream.link_lost();
     foreach (pend[d]) begin
-      foreach (pend[d][i]) begin
+      for (int i = 0; i < $size(pend[d]); i++) begin
         pend[d][i].at_risk = 1'b1;
         if (pend[d][i].wr != null) pend[d][i].wr.at_risk = 1'b1;
       end
@@ -125,7 +125,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     writes_seen[d]++;
     found = -1;
     cand  = -1;
-    foreach (exp_wr[d][i]) begin
+    for (int i = 0; i < $size(exp_wr[d]); i++) begin
       if (found < 0 && write_diff(exp_wr[d][i], t) == "") found = i;
       if (cand < 0 && exp_wr[d][i].addr === t.addr && exp_wr[d][i].len === t.len) cand = i;
     end
@@ -135,7 +135,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
       exp_wr[d].delete(found);
       return;
     end
-    foreach (late_ok[d][i]) begin
+    for (int i = 0; i < $size(late_ok[d]); i++) begin
       if (found < 0 && write_diff(late_ok[d][i], t) == "") found = i;
     end
     if (found >= 0) begin
@@ -197,7 +197,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     end
     responses[d]++;
     idx = -1;
-    foreach (pend[d][i]) begin
+    for (int i = 0; i < $size(pend[d]); i++) begin
       if (idx < 0 && pend[d][i].id == int'(t.id)) idx = i;
     end
     if (idx < 0) begin
@@ -249,14 +249,14 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
 
   // A write at risk answered before its replay was seen need not arrive; it may, once.
   protected function void drop_expected(dnb_ref_exp_write w);
-    foreach (exp_wr[w.dst_die][i]) begin
+    for (int i = 0; i < $size(exp_wr[w.dst_die]); i++) begin
       if (exp_wr[w.dst_die][i] == w) begin
         exp_wr[w.dst_die].delete(i);
         late_ok[w.dst_die].push_back(w);
         break;
       end
     end
-    foreach (exp_aw[w.dst_die][i]) begin
+    for (int i = 0; i < $size(exp_aw[w.dst_die]); i++) begin
       if (exp_aw[w.dst_die][i] == w) begin
         exp_aw[w.dst_die].delete(i);
         break;
@@ -309,7 +309,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
       up = (vif.rst_n === 1'b1) ? up + 1 : 0;
       // A reset of the port forgets every write issued on it.
       if (up == 0) begin
-        foreach (issued_any[d][k]) begin
+        for (int k = 0; k < $size(issued_any[d]); k++) begin
           issued_any[d][k] = 1'b0;
           issued[d][k] = null;
         end
@@ -388,7 +388,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
       void'(exp_aw[d].pop_front());
     end
     // A write at risk answered before its replay may still be issued.
-    foreach (late_ok[d][i]) begin
+    for (int i = 0; i < $size(late_ok[d]); i++) begin
       if (late_ok[d][i].aw_diff(
               vif.mon_cb.awaddr,
               vif.mon_cb.awlen,
@@ -445,10 +445,10 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     reads.list_pending();
     stream.list_pending();
     foreach (die[d]) begin
-      foreach (pend[d][i]) begin
+      for (int i = 0; i < $size(pend[d]); i++) begin
         if (i < MAX_LISTED) $display("%s: no response yet: %s", name, pend[d][i].text());
       end
-      foreach (exp_wr[d][i]) begin
+      for (int i = 0; i < $size(exp_wr[d]); i++) begin
         if (i < MAX_LISTED) $display("%s: not arrived yet: %s", name, exp_wr[d][i].text());
       end
     end

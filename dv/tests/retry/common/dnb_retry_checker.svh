@@ -110,6 +110,7 @@ class dnb_retry_checker;
   // Counts: expected (model) and observed (engine events)
   int unsigned x_flit_rx;
   int unsigned x_crc_error;
+  int unsigned x_rsvd_type;
   int unsigned x_frame_error;
   int unsigned x_rsvd;
   int unsigned x_seq_error;
@@ -788,8 +789,6 @@ class dnb_retry_checker;
            ));
     end
   endfunction
-
-  int unsigned x_rsvd_type;
 
   function string summary();
     return $sformatf(

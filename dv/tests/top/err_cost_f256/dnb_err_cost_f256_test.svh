@@ -176,7 +176,7 @@ class dnb_err_cost_f256_test extends dnb_traffic_test_base;
       real noisy;
       real cost;
       o = (d == DIE_A) ? DIE_B : DIE_A;
-      foreach (m_w_time[o][ph]) begin
+      for (int ph = 0; ph < $size(m_w_time[o]); ph++) begin
         if (ph != 0 && m_w_time[o][ph].size() != num_writes * BEATS) begin
           fail($sformatf(
                "phase %0d: %0d W beats at die %s m_axi, expected %0d",

@@ -52,8 +52,15 @@ class dnb_err_escalate_f68_test extends dnb_f68_wr_rfctl_test;
 
   virtual task check_counters();
     reg_data_t status;
-    if (delta(DIE_A, C_ESCALATION) + delta(DIE_B, C_ESCALATION) < 1 ||
-        delta(DIE_A, C_ESCALATION) > 1 || delta(DIE_B, C_ESCALATION) > 1) begin
+    if (delta(
+            DIE_A, C_ESCALATION
+        ) + delta(
+            DIE_B, C_ESCALATION
+        ) < 1 || delta(
+            DIE_A, C_ESCALATION
+        ) > 1 || delta(
+            DIE_B, C_ESCALATION
+        ) > 1) begin
       fail($sformatf(
            "%0d escalations on A and %0d on B, expected at most one each and at least one",
            delta(
