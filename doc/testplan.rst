@@ -544,199 +544,72 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
        ``wr_random_both``, ``rd_random_both`` and ``mixed_both``
    * - 0.9 AXI data beats per cycle, 4 KB writes both ways
      - ``wr_4k_throughput``
-     - measured: met with the W-beat pool of 128 (about 0.97 per lclk cycle); missed with the
-       earlier pool of 64 (about 0.84), see "What was run"
+     - met and enforced (fails below 0.9), see "What was run"
    * - 85 % of raw lane bandwidth with the stream port saturated
      - ``perf_stream``
-     - measured, see "What was run"
+     - met and enforced, see "What was run"
    * - 14 cycles FDI to FDI, 32 AXI to AXI
      - ``perf_stream``
-     - measured, see "What was run"
+     - AXI to AXI met and enforced; FDI to FDI missed (16) and printed, see "What was run"
    * - 3 % throughput cost at one corrupted flit in 10,000
-     - none
-     - not built
+     - ``err_cost_f256``
+     - met and enforced, see "What was run"
    * - A retrain that repairs one lane within 4,000 cycles
-     - none
-     - not built
+     - ``train_retrain_repair_bbdfe``, ``train_retrain_repair_rfctl``
+     - met and enforced, see "What was run"
 
 Not built yet
 -------------
 
 * AXI rule violations answered locally: the model predicts them (rule number, SLVERR), but no
   test drives a request that breaks a rule.
-* Channel impairments under traffic: bit errors and replay, lane failure and repair, width
-  degrade, speed change under traffic, retrain.
-* Covergroups of training states, formats, replay and credit levels; the coverage target.
+* The coverage target (``make coverage``): the covergroups exist and are read from a
+  ``--coverage-user`` build, but no run collects them over the suite.
 
 What was run
 ------------
 
-Top-level tests, with ``make test BUILD=<folder> TESTS=top JOBS=2`` (all 12 seeds passed; the
-Baseband-DFE build took 1,647 s with one compile job on a loaded 8-core machine, close to the
-runner's 1,800 s build limit), and once more from a separate build with the same flags (``-j 2``,
-17 minutes) with every seed run as the runner runs it; both gave the results below.
+The whole suite, ``make test`` (``scripts/run_tests.py`` over every folder of ``dv/tests``, fixed
+seeds from each ``test.cfg``), on the tree this document describes, Verilator 5.052, assertions
+on, random initial values: 245 test seeds passed, the seeds of the two tests in
+``dv/tests/known_failing.txt`` failed as listed there (``regs_top`` seed 3, ``err_directed_f256``
+seed 1). Figures printed by the tests, Baseband-DFE, F256 unless noted:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 30 22 48
 
-   * - Test
-     - Seeds
-     - Result
-   * - ``bringup_bbdfe``
-     - 1 2 3
-     - pass; link up about 6,700 lclk cycles after LINK_EN
-   * - ``bringup_rfctl``
-     - 1 2 3
-     - pass; link up about 6,530 lclk cycles after LINK_EN
-   * - ``wr_random_both``
-     - 1 2 3
-     - pass; 300 writes each way per seed, every write and response checked (10 to 18 non-OKAY
-       responses per direction passed back unchanged)
-   * - ``wr_4k_throughput``
-     - 1 2 3
-     - pass (scoreboard clean, 10,240 beats each way). With the Baseband-DFE W-beat credit pool of
-       64 the target was missed on every seed: A to B 0.829 to 0.834 beats per aclk cycle of die A
-       (1.96 ns), B to A 0.863 to 0.867 per aclk cycle of die B (2.04 ns), 0.839 to 0.843 beats per
-       lclk cycle at the receiving manager ports; the manager agents offered a beat in every cycle
-       of the window and the DUT held WREADY low in 1,550 to 2,080 of about 12,000 cycles. With
-       the pool of 128: A to B 0.957 to 0.959, B to A 0.996 to 0.997, 0.967 to 0.969 per lclk
-       cycle at the manager ports, target met.
+   * - Figure (target)
+     - Test, seeds
+     - Measured
+   * - W beats per aclk cycle, 4 KB writes both ways (0.9)
+     - ``wr_4k_throughput``, 1 2
+     - A to B 0.958, B to A 0.994 (die A's aclk is 1.96 ns, die B's 2.04 ns; per link-clock
+       cycle both about 0.97)
+   * - Payload of raw lane bandwidth, 4 KB writes and saturated stream both ways (85 %)
+     - ``perf_stream``, 1 2
+     - 89.9 to 90.0 % per direction; W 0.893 to 0.904 and stream 0.896 to 0.908 beats per cycle
+   * - Stream beat FDI to FDI, idle (14 cycles)
+     - ``perf_stream``, 1 2
+     - 16 on every flit, idle and under load: missed (see the README's known issues)
+   * - Stream beat ``s_axis`` to ``m_axis``, idle (32 cycles)
+     - ``perf_stream``, 1 2
+     - 27.10 to 27.32; under load mean 31.8 to 32.3, maximum 35.3 to 36.2
+   * - Throughput cost of one corrupted flit in 10,000 (3 %)
+     - ``err_cost_f256``, 1 2
+     - at most 0.31 % (the cost against the clean phase of the same run is -0.09 % to 0.31 %)
+   * - Retrain that repairs one lane, RETRAIN to ACTIVE with test-length timers (4,000 cycles)
+     - ``train_retrain_repair_bbdfe``, 1; ``train_retrain_repair_rfctl``, 1 2
+     - 3,026 cycles (Baseband-DFE); 3,143 cycles (RF-control)
+   * - Credit round trip per pool, lclk cycles (budget 47)
+     - ``perf_stream`` (6-cycle channel, no lane skew); ``wr_4k_throughput`` (bring-up skew)
+     - 47 to 48 mean for WREQ_DATA, RSP_HDR and STRM_DATA without skew; 66 to 69 with the
+       bring-up channel's lane skew of up to 159 UI and one module a cycle late
 
-Simulation speed of the Baseband-DFE pair on that machine: about 400 to 500 lclk cycles per second
-(a seed of ``wr_4k_throughput``, about 19,000 cycles, took 34 to 71 s).
-
-Protocol tests
-~~~~~~~~~~~~~~
-
-Run by hand from a separate build folder (Verilator with the runner's flags, the test run by the
-runner's own seed code, so with its pass rule), on a machine with a load average of about 25 on
-8 cores; times are wall seconds per seed.
-
-RF-control pair, on the tree merged with the other units' work at 05:00 UTC (``-f
-dv/tb/tb_rfctl.f``): every seed passed. Run again on the tree of the 05:45 merge, with the
-retrain test as it is now: every seed passed again, 7 to 13 s per seed at a lower machine load.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Test
-     - Seeds
-     - Result, time per seed
-   * - ``rd_random_both_rfctl``
-     - 1 2
-     - pass, 12 s and 16 s; 300 reads per direction, 60 to 72 SLVERR beats per direction passed
-       back unchanged
-   * - ``mixed_both_rfctl``
-     - 1 2
-     - pass, 15 s and 17 s
-   * - ``strm_tdest_rfctl``
-     - 1 2
-     - pass, 14 s and 20 s; 1,500 transfers per direction on 255 and 256 TDEST values
-   * - ``linkdrop_wr_rfctl``
-     - 1 2
-     - pass, 38 s and 43 s; 8 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +8 each time
-   * - ``linkdrop_rd_rfctl``
-     - 1 2
-     - pass, 27 s and 24 s; 8 reads failed per drop, all beats SLVERR, counted once each
-   * - ``retrain_traffic_rfctl``
-     - 1 2
-     - pass, 19 s and 21 s; three retrains, each back in ACTIVE after 1,850 to 1,950 cycles
-   * - ``aclk_reset_traffic_rfctl``
-     - 1 2
-     - pass, 30 s and 19 s (before the merge both seeds stopped on the packer checker's input-hold
-       rule at the reset; the TX bridge and that checker were changed since)
-
-Baseband-DFE pair (``-f dv/tb/tb_bbdfe.f``), on the tree before that merge (the same protocol
-RTL apart from the TX bridge's crossing-reset change, and the packer checker before its link-down
-exception); the retrain and stream-target tests as they were then:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Test
-     - Seeds
-     - Result, time per seed
-   * - ``wr_random_both``
-     - 1 2
-     - pass, 27 s and 20 s
-   * - ``wr_4k_throughput``
-     - 1 2
-     - pass, 55 s and 77 s; A to B 0.958, B to A 0.994 W beats per aclk cycle of the sender on
-       both seeds (0.967 to 0.968 per lclk cycle at the receiving manager ports), target 0.9 met
-   * - ``rd_random_both``
-     - 1 2
-     - pass, 41 s and 37 s
-   * - ``mixed_both``
-     - 1 2
-     - pass, 35 s and 32 s
-   * - ``strm_tdest``
-     - 1 2
-     - pass, 47 s and 37 s; 1,500 transfers per direction on all 256 TDEST values
-   * - ``linkdrop_wr``
-     - 1 2
-     - pass, 90 s and 102 s; 64 writes failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
-   * - ``linkdrop_rd``
-     - 1 2
-     - pass, 91 s and 65 s; 64 reads failed per drop, ``CNT_LINKDOWN_SLVERR`` +64 each time
-   * - ``retrain_traffic``
-     - 1
-     - failed: the 400 requests per direction had completed before the second retrain (the
-       test's own check "traffic ended before retrain"); the test now keeps requests and
-       transfers queued until the last retrain is back in ACTIVE (passes on RF-control, seeds 1
-       2, 12 s and 11 s); not run again on Baseband-DFE
-   * - ``aclk_reset_traffic``
-     - 1
-     - failed on the packer checker's input-hold rule at the reset, like the RF-control version
-       before the merge; not run again on Baseband-DFE
-   * - ``perf_stream``
-     - 1 2
-     - with the lane skew of the traffic tests (159 UI plus one cycle between the modules), 172 s
-       and 89 s: seed 1 ``THROUGHPUT dir=A->B payload_pct=88.8 target=85.0
-       w_beats_per_cycle=0.901 stream_beats_per_cycle=0.875 MET``, B to A 88.8 % at 0.903 and
-       0.873; seed 2 88.6 % and 88.7 % at 0.899 W and 0.874 to 0.875 stream beats per cycle;
-       ``LATENCY stream fdi_to_fdi idle cycles=26 target=14 MISSED`` and ``LATENCY stream
-       axi_to_axi idle cycles=37.12 target=32 MISSED`` (seed 2: 26 and 37.06); under load 26
-       cycles FDI to FDI on every flit, AXI to AXI mean 42 and max 47 to 49. The skew adds the
-       latest lane's delay to every flit, about 11 cycles here; the test now runs without skew (the
-       6-cycle channel of the targets), see below.
-
-Baseband-DFE pair on the tree of the 05:45 merge (``perf_stream`` without lane skew):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 54
-
-   * - Test
-     - Seeds
-     - Result, time per seed
-   * - ``perf_stream``
-     - 1 2
-     - pass, 71 s and 81 s. ``LATENCY stream fdi_to_fdi idle cycles=16 target=14 MISSED`` (both
-       seeds); ``LATENCY stream axi_to_axi idle cycles=27.32 target=32 MET`` (seed 2: 27.10);
-       ``THROUGHPUT dir=A->B payload_pct=90.0 target=85.0 w_beats_per_cycle=0.893
-       stream_beats_per_cycle=0.908 MET`` and B to A 90.0 % at 0.893 and 0.906 (seed 2: 90.0 %
-       and 89.9 % at 0.897 to 0.904 W and 0.896 to 0.901 stream beats per cycle); under load 16
-       cycles FDI to FDI on every flit, AXI to AXI mean 31.8 to 32.3 and max 35.3 to 36.2. The
-       payload and AXI-to-AXI targets are met and enforced (``+ENFORCE=axi,payload``); the
-       FDI-to-FDI target is missed by 2 cycles and reported.
-   * - ``retrain_traffic``
-     - 1 2
-     - pass, 32 s and 28 s
-   * - ``aclk_reset_traffic``
-     - 1 2
-     - pass, 27 s and 29 s
-   * - ``wr_random_both``, ``wr_4k_throughput``, ``rd_random_both``, ``mixed_both``,
-       ``strm_tdest``, ``linkdrop_wr``, ``linkdrop_rd``
-     - 1 2
-     - pass, 14 s to 54 s per seed (the link-drop tests longest); ``wr_4k_throughput`` A to B
-       0.958 and B to A 0.994 W beats per aclk cycle on both seeds, target 0.9 met
-
-``mixed_width`` (mixed pair, ``-f dv/tb/tb_mixed.f``) compiles in every top-level build but has
-not been run: no build of the mixed-pair testbench with it was made. It is listed in
-``dv/tests/known_failing.txt`` until it has run.
+The latency and round-trip figures of ``perf_stream`` are taken over a channel of 6 link-clock
+cycles on every lane with no added lane skew, the condition of the targets; the other traffic
+tests use the bring-up channel (lane skew up to 159 UI, module 1 one cycle late), which adds about
+12 cycles to every FDI-to-FDI crossing.
 
 Coverage of the protocol covergroups, from one ``--coverage-user`` build of the RF-control pair
 and seed 1 of ``rd_random_both_rfctl``, ``mixed_both_rfctl``, ``strm_tdest_rfctl``,

@@ -565,7 +565,7 @@ side; it counts the cycles a PM entry waited for the drain (plusarg ``+PM_EXPECT
 fails a run in which no entry waited), and covers the PM phases and their transitions (cover
 properties and a covergroup of the phase crossed with the phase before). The power-management
 tests between two RF-control dies (``python3 scripts/run_tests.py dv/tests/top/pm_``, seeds 1 to
-3, all passed on this branch): ``pm_l1`` and ``pm_l2`` enter L1 and L2 asked by either die, leave
+3, all passed): ``pm_l1`` and ``pm_l2`` enter L1 and L2 asked by either die, leave
 them by ``PM_REQ`` = 0 and by traffic from the die that asked and from its partner, with random
 writes before and after that the scoreboard checks, the LSM and LTSM states, the PM interrupts and
 the front-end power; ``pm_unacked`` asks for L1 while writes are unacknowledged over a 48-cycle

@@ -480,5 +480,7 @@ On the tree of this chapter (Verilator 5.052, assertions on, random initial valu
 numbers 128 apart occur in about one scenario in four). The RF-control top-level training tests
 ``dv/tests/top/train_*_rfctl`` (23 tests) passed with seeds 1 and 2, with the LTSM checker
 ``dnb_ltsm_sva`` bound in both dies. The retrain that repairs one lane (``train_retrain_repair_rfctl``)
-returned to ACTIVE in 3,143 cycles against the 4,000 of the requirement. The Baseband-DFE and
-mixed-pair training tests (``train_*_bbdfe``, ``train_mixed*``) were not run for this chapter.
+returned to ACTIVE in 3,143 cycles against the 4,000 of the requirement. In the full ``make test``
+run the Baseband-DFE training tests (``train_*_bbdfe``, seed 1) and the mixed-pair tests
+(``train_mixed``, ``train_mixed_repair``, ``train_mixed_degrade``, seed 1) passed as well; the
+Baseband-DFE retrain that repairs one lane returned to ACTIVE in 3,026 cycles.

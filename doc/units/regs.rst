@@ -390,7 +390,7 @@ bring-up, probe, status, interrupt service, counters, remote access and its erro
 accesses before the sideband is up, during training, after link up from both dies, with the error
 responses, beside traffic and L1, with the sideband cut each way, and with the partner in reset),
 each with seeds 1 to 3 (``python3 scripts/run_tests.py dv/tests/regs dv/tests/top/regs_
-dv/tests/top/rra_``). On this branch after the last merge every seed passed except ``regs_top``
+dv/tests/top/rra_``). In the full ``make test`` run every seed passed except ``regs_top``
 seed 3, which ends with the lane repaired after the commanded retrain (listed in
 ``dv/tests/known_failing.txt``). The unit test ``regs_apb`` built by hand with the runner's
 Verilator options and ``--coverage-user`` (seed 1) hit all 12 interrupt-cause bins and 6 of the 8
