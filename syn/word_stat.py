@@ -6,9 +6,10 @@ Reads the JSON of Yosys "stat -width -json" taken after the coarse part of synth
 (u_top.u_<unit>) and per module, the bits of each class of word-level cell: multiplexers
 ($mux, $pmux, $bmux, $shiftx, $demux), compares ($eq, $ne, $lt, $le, $gt, $ge), XOR
 ($xor, $xnor, $reduce_xor, $reduce_xnor), arithmetic ($add, $sub, $alu, $mul, $macc, $neg),
-shifts ($shl, $shr, $sshl, $sshr, $shift), flip-flop bits ($dff and its variants) and memories
-($mem_v2, counted once per memory). A cell's bits are its annotated width ($mux_64: 64 bits).
-Usage: syn/word_stat.py STAT_JSON [ROWS]
+shifts ($shl, $shr, $sshl, $sshr, $shift), flip-flop bits ($dff and its variants) and memory bits
+($mem_v2 width x size, from STAT_JSON.mem; a memory still here is flop storage or a macro's
+behavioural array, whatever synthesis maps it to). A cell's bits are its annotated width
+($mux_64: 64 bits). Usage: syn/word_stat.py STAT_JSON [ROWS]
 """
 import json
 import re
@@ -28,7 +29,7 @@ DFF_RE = re.compile(r"^\$(a|s|al|dl)?dff|^\$(s|a)?dffe|^\$dffsr|^\$aldff|^\$sdff
 
 def classify(kind):
     if kind.startswith("$mem"):
-        return "mem", 1
+        return "memcell", 1
     m = re.match(r"^(\$[a-z_0-9]+?)_(\d+)$", kind)
     base, width = (m.group(1), int(m.group(2))) if m else (kind, 1)
     if DFF_RE.match(base):
@@ -46,6 +47,12 @@ def main():
     with open(sys.argv[1]) as f:
         text = f.read()
     data = json.loads(text[text.index("{"):])
+    mem_bits = {}
+    with open(sys.argv[1] + ".mem") as f:
+        for line in f:
+            module, width, size = line.split()
+            mem_bits[module.lstrip("\\")] = mem_bits.get(module.lstrip("\\"), 0) + \
+                int(width) * int(size)
     cols = ["mux", "compare", "xor", "arith", "shift", "logic", "dff", "mem"]
     units = {}
     mods = []
@@ -59,6 +66,7 @@ def main():
             cls, width = classify(kind)
             if cls in bits:
                 bits[cls] += count * width
+        bits["mem"] = mem_bits.get(name, 0)
         mods.append((path, bits))
         acc = units.setdefault(unit, dict.fromkeys(cols, 0))
         for c in cols:
