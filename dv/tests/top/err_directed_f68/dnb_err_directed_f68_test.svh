@@ -24,6 +24,8 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
   localparam reg_addr_t REG_TMR_REPLAY = 16'h0148;
   localparam int QUIET_CYCLES = 3000;
   localparam int ALL_WORDS_PPM = 1_000_000;
+  localparam int MAX_ATTEMPTS = 20;  // attempts of a directed word error before the case fails
+  localparam int RETRY_DELAY_MAX = 64;  // link-clock cycles
 
   longint cnt_before[NUM_DIES][NUM_CNT];
   longint cnt_after [NUM_DIES][NUM_CNT];
@@ -134,9 +136,11 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
   task case_nak_lost();
     string c;
     bit on_data;
+    int attempts;
     c = "nak lost";
     set_timers(100_000, 400);
     die[DIE_A].wait_lclk(500);
+    attempts = 0;
     do begin
       snapshot_before();
       fork
@@ -144,6 +148,14 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
         corrupt_window(DIE_A, 150);
       join
       snapshot_after(c);
+      attempts++;
+      if (!on_data && attempts >= MAX_ATTEMPTS) begin
+        fail($sformatf("%s: %0d word errors toward die B all met strobes without data", c,
+                       attempts));
+      end
+      // Every attempt lasts the same number of cycles, so attempts at a fixed period can meet
+      // the same phase of a periodic traffic pattern each time: a random delay breaks it.
+      if (!on_data) die[DIE_A].wait_lclk($urandom_range(RETRY_DELAY_MAX, 1));
     end while (!on_data);
     expect_chg(c, DIE_B, C_CRC_ERR, 1, 1, "CNT_CRC_ERR");
     expect_chg(c, DIE_B, C_NAK_TX, 1, 1, "CNT_NAK_TX");
@@ -160,6 +172,8 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
     c = "first replayed flit lost";
     set_timers(600, 100_000);
     die[DIE_A].wait_lclk(500);
+    // The window only tests the replay when flits cross toward die B while it is open.
+    if (mst[DIE_A].pending() == 0) fail($sformatf("%s: no writes left toward die B", c));
     snapshot_before();
     corrupt_window(DIE_B, 250);
     snapshot_after(c);
