@@ -150,8 +150,7 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
       snapshot_after(c);
       attempts++;
       if (!on_data && attempts >= MAX_ATTEMPTS) begin
-        fail($sformatf("%s: %0d word errors toward die B all met strobes without data", c,
-                       attempts));
+        fail($sformatf("%s: %0d word errors toward B met no data strobe", c, attempts));
       end
       // Every attempt lasts the same number of cycles, so attempts at a fixed period can meet
       // the same phase of a periodic traffic pattern each time: a random delay breaks it.
