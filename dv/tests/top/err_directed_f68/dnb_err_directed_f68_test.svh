@@ -154,7 +154,7 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
       end
       // Every attempt lasts the same number of cycles, so attempts at a fixed period can meet
       // the same phase of a periodic traffic pattern each time: a random delay breaks it.
-      if (!on_data) die[DIE_A].wait_lclk($urandom_range(RETRY_DELAY_MAX, 1));
+      if (!on_data) die[DIE_A].wait_lclk(int'($urandom_range(RETRY_DELAY_MAX, 1)));
     end while (!on_data);
     expect_chg(c, DIE_B, C_CRC_ERR, 1, 1, "CNT_CRC_ERR");
     expect_chg(c, DIE_B, C_NAK_TX, 1, 1, "CNT_NAK_TX");
