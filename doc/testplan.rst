@@ -573,10 +573,8 @@ What was run
 
 The whole suite, ``make test`` (``scripts/run_tests.py`` over every folder of ``dv/tests``, fixed
 seeds from each ``test.cfg``), on the tree this document describes, Verilator 5.052, assertions
-on, random initial values: 245 test seeds passed, the seeds of the two tests in
-``dv/tests/known_failing.txt`` failed as listed there (``regs_top`` seed 3, ``err_directed_f256``
-seed 1). ``regs_top`` then passed seeds 1 to 3 once its retrain's random errors spared the ALIGN
-marker words (``python3 scripts/run_tests.py dv/tests/top/regs_top``) and left the list. Figures
+on, random initial values, run by ``.ci/run``: 248 test seeds passed, none failed, and
+``dv/tests/known_failing.txt`` lists no test. Figures
 printed by the tests, Baseband-DFE, F256 unless noted:
 
 .. list-table::
