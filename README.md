@@ -15,55 +15,83 @@ It links only to another copy of itself and claims no conformance to any open st
                   registers, interrupts, error log (lclk) <==CDC== APB4 (pclk)
 ```
 
+
 ## Status
 
 Every unit of the architecture is in RTL and wired into `dnb_d2d_top`; both shipped
-configurations lint and elaborate clean. What has been shown to work, each by the test named:
-
-- Two Baseband-DFE dies train from reset to ACTIVE at full width (two modules of 64 lanes,
-  8 GT/s, F256) over the channel model with lane skew (`dv/tests/top/bringup_bbdfe`); two
-  RF-control dies train to ACTIVE (`dv/tests/top/bringup_rfctl`).
-- AXI4 writes end to end in both directions at once between two Baseband-DFE dies, with random
-  IDs, INCR, WRAP and FIXED bursts, narrow and partial-strobe beats and backpressure on both
-  manager ports; the end-to-end scoreboard fed by the reference model checks that every write
-  arrives once with its data and strobes and that every write gets one response in per-ID order
-  (`dv/tests/top/wr_random_both`, `dv/tests/top/wr_4k_throughput`).
-- Unit tests written from the specification: flit packer and unpacker with a model of the packing
-  rules (F256, F68 on the RF-control datapath, Raw); retry engine with framing against a partner
-  model over a lossy channel (F256); CRC generator and checker against a bit-serial reference;
-  logical PHY transmit and receive pair with lane skew; LTSM against a partner model (bring-up,
-  early and stale sideband messages, timeouts); register block over APB against an independent
-  register model; the common cells.
-
-Built in RTL but not yet exercised by any test: AXI reads and the read reorder buffer, the
-AXI4-Stream path, link loss with writes outstanding at the top level, retrain, power management
-(L1, L2), lane repair, reversal and width or speed degrade at the top level, remote register
-access over the sideband, and F68 or Raw traffic at the top level. They are listed under known
-issues until a test shows them working.
+configurations lint and elaborate clean, and every feature below runs between two dies at the top
+level, through the front-end and channel models, with the end-to-end scoreboard fed by the
+reference model and the bound checkers on. `make test` runs 105 test folders (73 top-level tests
+on Baseband-DFE, RF-control and mixed pairs, and the unit tests), each on fixed seeds, and every
+seed passes. Targets missed and not built yet (the `coverage`, `formal`, `mutants` and `pnr`
+targets) are listed under known issues.
 
 ## Features
 
-Each item is shown working by the test or check named in "Status" above; features that are built
-but not yet tested are listed under known issues, not here.
+Each item names the tests (`dv/tests/top/` unless a path is given) that show it working.
 
-- AXI4 subordinate (outbound) and manager (inbound) ports with the full signal set; AXI IDs
-  remapped to link tags (64 write tags in Baseband-DFE), write responses returned per original ID
-  in acceptance order; writes in both directions at once.
-- Per-class credits with separate request and response pools, credit return on count threshold
-  and timer.
-- Flit packer with weighted round-robin arbitration of request, response, stream and credit-return
-  classes, messages straddling flits, at most 4 headers per flit, partial-flit timeout, and no
-  partly filled flit while a message that fits waits (unit test in F256, F68 and Raw).
-- F256 flits with CRC-32C; retry buffer with coalesced acks, nak, go-back-N replay, replay timer
-  and escalation to retrain (unit test over a lossy channel); CRC-16 of F68 (unit test).
-- Logical PHY: byte-to-lane striping across modules, valid framing, per-lane scrambling,
-  training patterns, deskew FIFOs and multi-module alignment, lane reversal mirror, pattern compare
-  with per-lane error counters (unit test with lane skew up to the deskew depth).
-- Sideband-driven link training from reset to ACTIVE with a capability exchange and the rate
-  ladder with PLL relock wait, programmable timers with test-length values; early and stale
-  training messages handled as specified (unit test); sideband packets with CRC.
-- APB4 register file: capabilities, control, status, counters, first-error capture, interrupts,
-  remote-access mailbox registers (unit test over APB); C header and driver in `sw/`.
+- **AXI4 both ways.** Subordinate (outbound) and manager (inbound) ports with the full signal set;
+  IDs remapped to link tags (64 write and 64 read tags in Baseband-DFE, 8 + 8 in RF-control);
+  INCR, WRAP and FIXED bursts, narrow and partial-strobe beats, RRESP and BRESP per beat passed
+  through, RUSER; responses per original ID in order; reads of different IDs interleave on
+  R per burst, never per beat; the first beat of a read at the head of its ID bypasses the
+  reorder buffer; ARREADY depends on no AR input (`wr_random_both`, `rd_random_both`,
+  `mixed_both` and their `_rfctl` twins).
+- **AXI4-Stream** from `s_axis` to the partner's `m_axis` by TDEST with TID, TUSER, TLAST and
+  sparse TKEEP/TSTRB, `m_axis` backpressure held back by the stream credits (`strm_tdest`,
+  `strm_tdest_rfctl`, `perf_stream`).
+- **Link loss.** Every outstanding read and write answered SLVERR once, in per-ID order (a failed
+  read returns ARLEN+1 beats), partly sent writes completed on the partner with zero-strobe
+  beats, old-epoch responses dropped, tags reused after link-up, with 64 writes or 64 reads
+  outstanding in each direction (`linkdrop_wr`, `linkdrop_rd`, `_rfctl` twins); a retrain and a
+  reset of one die's aclk domain under traffic (`retrain_traffic`, `aclk_reset_traffic`).
+- **Mixed data widths.** A Baseband-DFE die against an RF-control die trains to 4 GT/s, the
+  64-lane module at quarter width against 16 lanes, and the best common format
+  (`train_mixed`, `train_mixed_repair`, `train_mixed_degrade`); every AXI request is answered
+  SLVERR, stream transfers are dropped and counted, and `ERR_WIDTH_MISMATCH` is captured
+  (`mixed_width`).
+- **Credits** per class with separate request and response pools; return on count threshold and
+  timer; the round trip per pool printed by the TX bridge checker in every top-level test.
+- **Flit packer** with weighted round-robin arbitration of request, response, stream and
+  credit-return classes, messages straddling flits, partial-flit timeout (24 bits), no partly
+  filled flit while a message that fits waits (`dv/tests/packer/*`).
+- **Formats.** F256 with CRC-32C, F68 with CRC-16 checked once per flit, Raw with CRC and retry
+  bypassed; F256 falling back to F68 when the partner lacks F256; the F68 gearbox over the
+  256-byte Baseband-DFE word with the pause-of-data-stream and idle flits (`f68_wr_rfctl`,
+  `f68_wr_bbdfe`, `raw_wr_rfctl`, `dv/tests/retry/f68_tx_bbdfe`, `f68_tx_zero_word`).
+- **Replay.** Retry buffer with coalesced acks, nak, go-back-N replay, replay timer, lost final
+  ack sent again, escalation to retrain and to LINKERROR with SLVERR for every outstanding
+  request; random and directed corruptions (the flit carrying an ack or a nak, a nak during a
+  replay, the first replayed flit), with the CRC error, nak and replay counters checked against
+  the corruptions the channel model reports (`err_*`, `dv/tests/retry/f256_lossy`); flits with an
+  unsupported protocol or stack ID dropped and counted (`err_id_drop_f68`).
+- **Logical PHY:** striping across modules, valid framing, per-lane scrambling, PRBS and training
+  patterns from one LFSR bank, one lane-select module for transmit and receive, deskew FIFOs and
+  multi-module alignment, lane reversal mirror, pattern compare with per-lane error counters
+  (`dv/tests/phy/*`).
+- **Training.** Sideband-driven training from reset to ACTIVE with the capability exchange and the
+  rate ladder; lane repair of stuck and noisy data lanes in either module, as many failures as
+  spares, half-width degrade and then a rate step, clock, track and valid lane repair; reversed
+  wiring and crossed lanes, a lane failing right after reversal detect; speed change waiting on a
+  slow PLL relock, a relock that never comes (TRAINERROR), speed degrade; RETRAIN with
+  MBTRAIN.REPAIR onto a spare from ACTIVE with nothing lost; sideband messages ahead of the
+  partner's state held, those of an earlier attempt discarded; equalization presets per module
+  (`bringup_*`, `train_*`, `dv/tests/ltsm/*`).
+- **Power management.** L1 and L2 entered and left from either die, with traffic before and
+  after; entry waits until the retry buffer is empty and every flit acknowledged; wake by traffic
+  from either side; front-end power controls (`pm_l1`, `pm_l2`, `pm_unacked`).
+- **Registers** over APB4: capabilities, control, status, per-lane and per-flit counters,
+  first-error capture with a sticky further-errors count, interrupts on `irq`, near-end loopback,
+  remote register access over the sideband mailbox with error response and timeout
+  (`regs_top`, `regs_loopback`, `rra_mailbox`, `dv/tests/regs/*`). The C driver in `sw/` runs in
+  these tests through DPI-C (`regs_sw` and the others of `dv/tests/top/regs_*`).
+- **Checkers** bound in every top-level test: AXI and FDI protocol, TX and RX bridge, packer,
+  unpacker, retry engine, adapter (no flit lost, duplicated or reordered across a replay, retry
+  buffer never overwritten, PM entry only with the buffer empty), PM, logical PHY (lane map a
+  permutation, no unused lane driven), LTSM (legal states and transitions), sideband and register
+  block; covergroups of credit levels, bursts, responses, keep patterns, reorder depth, flit
+  formats, replay causes, LTSM states and transitions, repair outcomes, PM states, mailbox
+  outcomes and interrupt causes (read with `--coverage-user`; no coverage target yet).
 
 ## Configurations
 
@@ -74,6 +102,7 @@ but not yet tested are listed under known issues, not here.
 | Flit datapath, formats | 256 B; Raw, F68, F256 | 64 B; Raw, F68 |
 | AXI4 / AXI4-Stream data | 1024 bits | 256 bits |
 | Outstanding, retry buffer | 64 + 64; 64 flits | 8 + 8; 16 flits |
+| Receive pools (W / R / stream beats) | 128 / 96 / 96 | 32 / 32 / 32 |
 | Deskew FIFO | 16 words | 8 words |
 
 File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the repository root). See
@@ -85,7 +114,7 @@ File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the reposito
   (common cells and their ASAP7 mapping), `rtl/top/` (top level and configuration wrappers).
 - `dv/`: `agents/`, `model/` (reference model), `scoreboard/`, `env/`, `tb/` (two-die
   testbench), `models/` (front-end and channel models), `assertions/` (bound checkers),
-  `tests/` (unit and top-level tests).
+  `coverage/`, `sw/` (DPI-C host of the C driver), `tests/` (unit and top-level tests).
 - `doc/`: specification, unit microarchitecture chapters, integration, test plan, build flow
   (reStructuredText).
 - `lint/` (waivers, each with its reason), `scripts/`, `sw/`, `syn/`.
@@ -97,97 +126,110 @@ make lint test elab
 ```
 
 `make test` prints one line per test and seed and closes with `N passed, N failed`; the
-throughput test prints its figure against the target. Tools: Verilator 5.052, slang, Verible,
-Yosys with read_slang, SymbiYosys, Icarus Verilog and the ASAP7 platform of the OpenROAD flow
-scripts (`$FLOW_HOME`); see `doc/flow.rst`. `.ci/run` runs the command above.
+throughput and latency tests print their figures against the targets. Tools: Verilator 5.052,
+slang, Verible, Yosys with read_slang, SymbiYosys, Icarus Verilog and the ASAP7 platform of the
+OpenROAD flow scripts (`$FLOW_HOME`); see `doc/flow.rst`. `.ci/run` runs the command above.
 
 ## Measured results
 
-Each figure names the command that measured it; the runs were made on this repository at the
-state it describes (Verilator 5.052, fixed seeds).
+Each figure names the command that measured it, on this repository at the state it describes
+(Verilator 5.052, fixed seeds). `make test` runs every test below; a single test runs with
+`make test TESTS=<name>`.
 
 | What | Figure | Command |
 |---|---|---|
 | Bring-up, two Baseband-DFE dies, lane skew up to 159 UI, test-length timers | 6,712 to 6,717 link-clock cycles from `LINK_EN` to link up, full width, 8 GT/s, F256 (seeds 1 to 3) | `make test TESTS=bringup_bbdfe` |
-| Bring-up, two RF-control dies | 6,530 to 6,534 link-clock cycles (seeds 1 to 3) | `make test TESTS=bringup_rfctl` |
-| 4 KB writes in both directions at once, AXI W beats per cycle of the sending die's aclk over the steady-state window (target 0.9) | A to B 0.957 to 0.959, B to A 0.996 to 0.997, target met; 0.967 to 0.969 beats per link-clock cycle at the partner's manager port (seeds 1 to 3) | `make test TESTS=wr_4k_throughput` |
-| Lint, both shipped configurations | Verilator `-Wall` and slang `-Weverything` clean (waivers in `lint/`) | `make lint` |
-| Elaboration, both shipped configurations | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Synthesis of RF-control, ASAP7, before placement | 407,339 cells, 69,476 um2 (45 RAM macros); worst setup slack at the slow corner +242 ps at 500 MHz; no latch, no unmapped cell | `make synth CONFIG=rfctl` |
-| CI run, fresh clone, empty HOME, 8 cores | passes: lint, 95 test seeds passed (3 known-fail), elab; 23 min 15 s wall (about 5 lint, 15 test, 3 elab) | `.ci/run` |
+| Bring-up, two RF-control dies | 6,460 to 6,530 link-clock cycles (seeds 1 to 3) | `make test TESTS=bringup_rfctl` |
+| 4 KB writes both ways, W beats per cycle of the sending die's aclk (target 0.9, enforced) | A to B 0.958, B to A 0.994 (seeds 1, 2); about 0.97 per link-clock cycle | `make test TESTS=wr_4k_throughput` |
+| 4 KB writes and saturated stream both ways, payload of raw lane bandwidth (target 85 %, enforced) | 89.9 to 90.0 % per direction; W 0.893 to 0.904, stream 0.896 to 0.908 beats per cycle (seeds 1, 2) | `make test TESTS=perf_stream` |
+| Stream beat `s_axis` to `m_axis`, idle link, 6-cycle channel (target 32, enforced) | 27.10 to 27.32 link-clock cycles; under load mean 31.8 to 32.3, maximum 36.2 | `make test TESTS=perf_stream` |
+| Stream beat FDI to FDI, idle link, 6-cycle channel (target 14) | 16 cycles, idle and under load: **missed** (known issues) | `make test TESTS=perf_stream` |
+| Credit round trip per pool, 6-cycle channel (budget 47) | 47 to 48 cycles mean (WREQ_DATA, RSP_HDR, STRM_DATA); 66 to 69 with the bring-up lane skew | `make test TESTS=perf_stream`, `TESTS=wr_4k_throughput` |
+| Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | at most 0.31 % per direction (seeds 1, 2) | `make test TESTS=err_cost_f256` |
+| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,026 cycles; RF-control 3,143 | `make test TESTS=train_retrain_repair` |
+| Nak decision to first replayed flit | 5 cycles without stalls (budget 2; the cost is inside the 0.31 % above) | `make test TESTS=f256_lossy` |
+| Lint, both configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 41 checks (waivers with reasons in `lint/`; the slang warnings of 53 testbench files are suppressed per file and listed as open findings in `lint/README.rst`) | `make lint` |
+| Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
+| Synthesis of RF-control, ASAP7, before placement | 397,847 cells, 68,153 um2, 63,590 flip-flops, 45 RAM macros; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
+| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 41 checks, 248 test seeds passed and none failed, elab 6 checks; 12 min 17 s on 6 cores (`taskset -c 2-7`, the other two cores busy); 13 min 12 s on 8 cores on a slightly earlier tree with other jobs running (load 9 to 14): the 10-minute aim is missed; 42 min 39 s on 2 cores (`taskset -c 0,1`, a tree one test fix earlier, with a second CI run and synthesis on the other six cores for its first 25 minutes): under the 45-minute limit, with little margin | `.ci/run` |
 
-The aclk of die A runs at 1.96 ns and that of die B at 2.04 ns in the testbench, so per aclk cycle
-the two directions differ while per link-clock cycle both carry the same 0.97 beats. With the
-earlier W-beat credit pool of 64 the same test gave 0.83 to 0.87 (0.84 per link-clock cycle): the
-credit round trip of the design is about 76 cycles, not the 47 of the budget, so the Baseband-DFE
-pool is now 128 beats (chapter "Protocol layer", round-trip check).
+Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
+placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
+
+| Unit | Cells | Area (um2) | Flip-flops | Worst setup slack (ps) |
+|---|---|---|---|---|
+| tx_bridge | 210,396 | 35,448 | 42,171 | +362.3 |
+| rx_bridge | 381,347 | 81,148 | 60,583 | +136.2 |
+| packer | 113,761 | 14,456 | 13,165 | +213.6 |
+| unpacker | 194,048 | 23,188 | 12,895 | +690.2 |
+| adapter | 256,261 | 47,720 | 36,258 | +517.3 |
+| phy_tx | 86,140 | 13,224 | 14,780 | +837.3 |
+| phy_rx | 413,562 | 56,354 | 64,911 | +594.1 |
+| ltsm | 16,015 | 2,225 | 2,760 | +435.5 |
+| regs | 13,152 | 2,011 | 2,888 | +978.7 |
+| sideband | 34,846 | 4,965 | 6,249 | +1,066.5 |
+
+Every unit meets setup with no negative slack; no latch, no unmapped cell; the RAM wrappers' macros
+as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The adapter, phy_tx and phy_rx
+figures are from earlier commits of those units, named in `syn/README.rst` with the other units'.
+
+`make test` on this tree closes with `248 passed, 0 failed` (`dv/tests/known_failing.txt` lists no
+test).
 
 ## Known issues
 
-- **Credit round trip longer than budgeted.** Writes needed a W-beat credit pool of 128 (the
-  budget assumed a 47-cycle round trip, about 76 were measured); the stream and read-data pools
-  keep 64 beats and their round trip at full rate has not been measured, so the stream and read
-  paths may be credit-limited below their rates.
-- **Targets not measured yet:** payload efficiency with the stream port saturated (85 %), stream
-  latency FDI to FDI (14 cycles) and AXI to AXI (32), the cost of one corrupted flit in 10,000
-  (3 %), and a retrain that repairs one lane (4,000 cycles). No test exists for them.
-- **Built but not tested at the top level:** AXI reads and the read reorder buffer (the reference
-  model and scoreboard cover writes only), the AXI4-Stream path, link loss with writes
-  outstanding (including the 64-outstanding case), retrain, L1/L2 power management, lane repair
-  and width or speed degrade, remote register access over the sideband, loopback, F68 and Raw
-  traffic, mixed pairs, reset of one domain under traffic, and errors injected in the channel
-  under traffic.
-- **Not built yet:** the `coverage`, `formal`, `mutants` and `pnr` targets; covergroups of the test
-  plan; bound checkers for the adapter LSM, logical PHY and LTSM. Layout will have to go unit by
-  unit: RF-control synthesizes to 407,339 cells, far over the 40,000 cells of a whole-design run.
-- **CI time.** `.ci/run` takes 23 minutes on 8 cores against the aim of 10: the Baseband-DFE
-  two-die testbench generates several hundred MB of C++ and takes about 12 minutes to build, and
-  the logical PHY pair test about 3. A 2-core machine has not been measured.
-- **Logical PHY ALIGN compare phase.** A compare that starts while one ALIGN marker is still
-  arriving across the lanes fails on a clean link (`dv/tests/phy/phy_align_phase_rfctl`, in
-  `dv/tests/known_failing.txt`). The deskew window rule of chapter "Logical PHY" has to change
-  first, then the RTL; on a real link a compare fails with a probability of about the lane skew
-  divided by 64 strobes.
-- **Logical PHY receive latency** is 3 cycles (18 cycles measured end to end in the PHY pair test
-  against 17 from the specification's budget of 2).
-- **LTSM and specification gaps.** Training attempt numbers exactly 128 apart have no tie-break;
-  the LINKINIT and MBTRAIN.REPAIR width check as written fails a mixed pair (64-lane die at
-  quarter width against a 16-lane die at full width). The LTSM reports `ERR_VALID_REPAIR` where the
-  specification asks for `ERR_DESKEW` on a skewed valid lane; it leaves ACTIVE for RETRAIN also on
-  `LINK_CMD.RETRAIN` and on a loss of alignment, causes the specification does not list; after
-  TRAINERROR it returns `afe_rate` to the lowest rate without a relock request.
-- **Adapter differences from the specification:** a timer value of 0 expires at once in the LSM
-  timers and the sideband requester (the register map says 0 never expires); `ERR_WIDTH_MISMATCH`
-  is never reported, only its status flag set; the LSM accepts a waiting `LM_ACTIVE_REQ` in place
-  of `LM_PARAM_RSP` and a good mainband word in place of `LM_ACTIVE_RSP`; `LM_WAKE_REQ` is resent
-  on the resend timer; `LM_PARAM_REQ` in L2.WAKE goes to RESET without `LM_LINKERROR`. By reading
-  only (not simulated): the F68 transmit gearbox does not count the zero word the PHY inserts when
-  the local RDI word is narrower than the partner's.
-- **Retry engine:** a replay starts up to 5 cycles after a nak is decoded (budget 2); a lost final
-  ack is sent again only because a duplicate or a return to ACTIVE makes the ack pending, a rule of
-  the unit chapter that the specification lacks.
-- **Error capture.** When the LTSM and the PHY receive unit, or the two bridges, report an error in
-  the same cycle, the first-error capture sees one of them (coincident event pulses for one
-  counter are merged without loss).
-- **Packer:** the partial-flit timeout is 16 bits wide (the register is 24 bits; larger values
-  saturate at 65,535 cycles); credit returns have strict priority, so their arbitration weight has
-  no effect; when a class is passed over to avoid a PAD, a small share balance pays it back, so
-  short-term grant order is not plain weighted round robin (long-run shares follow the weights).
-- **Bridges:** ARREADY depends combinationally on ARLEN (about 950 ps, the tightest path of the
-  RF-control synthesis); the read reorder buffer has no bypass; at most 16 writes wait on `m_axi`
-  for their W beats; W framing uses the AWLEN count and does not report a disagreeing last flag;
-  `dnb_tx_lclk` takes `dnb_link_if.proto` without driving its `proto_down_req` (the bridge top
-  drives it), which Yosys reports as two drivers while the hierarchy is kept.
-- **Timing** is shown only by the RF-control synthesis before placement (hold at the fast corner
-  is -1.9 ps at 520 RAM macro inputs before clock-tree synthesis; 36 pins over the slew limit);
-  Baseband-DFE has not been synthesized.
-- **CRC-32C Hamming distance** at the F256 length is cited from the literature, not recomputed.
-- **Specification text to correct:** the register chapter's record section describes a
-  valid/ready mailbox handshake where the design uses `mbox_go` and `mbox_done` pulses; the
-  sideband latency estimate differs between the controller's header (80/120 lclk cycles) and its
-  chapter (65/105), and neither is measured.
-- **Testbench lint.** The testbench is not a lint target: slang reports sign and shadowing
-  warnings in the agent and unit-test classes and clocking-block assignment errors in
-  `dv/if/dnb_tb_axi_if.sv`; Verilator `-Wall` reports signals driven through virtual interfaces.
-  A rewrite of the monitors of the PHY pair test as `initial forever` loops changed its result in
-  Baseband-DFE, which points to a race in that testbench not yet understood.
+- **FDI-to-FDI latency missed: 16 link-clock cycles against the target of 14** (`perf_stream`,
+  Baseband-DFE, 6-cycle channel; best figure 16). Measured stage by stage: adapter TX 2, logical
+  PHY TX 2, channel 6 plus the phase between the two dies' link clocks (0.35 and 0.65 of a
+  cycle, counted as one receiver edge), logical PHY RX 3, adapter RX 2. The bit aligner reads a
+  lane without bit skew one strobe late (offsets 0 to 15 over the current and previous word);
+  moving the offsets to 1 to 16 gave 15 but failed the deskew limit in the PHY pair tests, so it
+  needs a deskew window one word larger first. The budget of chapter "Performance" has no row for
+  the receiver clock phase. The AXI-to-AXI target (32) is met with this latency.
+- **CI time:** `.ci/run` takes 12 to 13 minutes on 6 to 8 cores against the aim of 10, and 42 min
+  39 s on 2 cores against the limit of 45 (all measured with other jobs on the machine); most of
+  it is the three two-die testbench builds and the Baseband-DFE error and stream tests. Any new
+  top-level test has to come with a cut elsewhere to stay under the 2-core limit.
+- **RF-control area: 397,847 cells against the goal of under 200,000** (`make synth
+  CONFIG=rfctl`; 407,339 before this round of cuts). The largest item is the flop storage of the
+  asynchronous crossing FIFOs of the bridges and the sideband (about 35,000 stored bits at about
+  5.5 cells per bit); halving their depth in RF-control made `pm_l1` seed 3 fail for a reason not
+  yet found, so the depth stays 8. Next items: the unpacker's routing, the F68 transmit gearbox
+  multiplexers, the two CRC-16 networks of the F68 path.
+- **Baseband-DFE synthesis, limits:** the adapter, phy_tx and phy_rx figures are from earlier
+  commits of those units (named in `syn/README.rst`); the whole configuration has not been
+  synthesized as one design (its units alone are about 1.7 million cells). All timing is before
+  placement (ideal clocks, no wires); no layout has been run.
+- **Bit lock under bit errors:** a lane locks only on two clean ALIGN markers at one offset, 64
+  words apart, and a retrain sees about 3 markers before the window closes, so at a 4 % word error
+  rate a lane misses its lock and is repaired a few percent of the time, whatever
+  `LANE_ERR_LIMIT` (which counts PRBS error words only, as chapter "Logical PHY" specifies). A
+  more tolerant lock rule needs a specification change first.
+- **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
+  engine" gives the reason); the measured cost of one corrupted flit in 10,000 is 0.31 %.
+- **Retrain under a long sideband delay:** with the sideband delayed about 550 cycles in both
+  directions a commanded retrain can end in LINKERROR: the die that reaches ACTIVE first counts
+  its replays toward escalation while the partner is still in LINKINIT. No test covers it.
+- **Not built yet:** the `coverage`, `formal`, `mutants` and `pnr` targets. The covergroups of the
+  test plan exist and are read from a `--coverage-user` build, but no run collects them over the
+  suite. Layout will have to go unit by unit.
+- **Not exercised by any test:** an AXI request that breaks a protocol rule (the model predicts
+  the answer); PM between dies of different RDI widths, sideband messages dropped during a PM
+  handshake, `LM_PARAM_REQ` in L2.WAKE and the PM timeouts; loss of alignment (`align_done`
+  falling) as a retrain cause; the F68 transmit gearbox's zero-word count in a pair with traffic
+  (only in its unit test: a mixed pair answers every AXI request locally).
+- **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
+  spares, not the negotiated ones; 53 testbench files carry per-file suppressions of slang
+  findings not yet fixed (listed in `lint/README.rst`).
+- **Packer:** credit returns have strict priority, so their arbitration weight has no effect; when
+  a class is passed over to avoid a PAD, a small share balance pays it back, so short-term grant
+  order is not plain weighted round robin (long-run shares follow the weights).
+- **Bridges:** at most 16 writes wait on `m_axi` for their W beats; W framing uses the AWLEN count
+  and does not report a disagreeing last flag; the first beat of a read behind another active
+  burst goes through the reorder buffer.
+- **Specification text to correct:** the adapter chapter's acceptance table lists `LM_ACTIVE_REQ`
+  and `LM_ACTIVE_RSP` as expected in L2.WAKE, where the design holds them until L2's ACTIVE
+  handshake; the sideband latency estimate differs between the controller's header and its
+  chapter, and neither is measured. The CRC-32C Hamming distance at the F256 length is cited from
+  the literature, not recomputed.
