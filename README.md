@@ -150,7 +150,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2; the cost is inside the 0.31 % above) | `make test TESTS=f256_lossy` |
 | Lint, both configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 41 checks (waivers with reasons in `lint/`; the slang warnings of 53 testbench files are suppressed per file and listed as open findings in `lint/README.rst`) | `make lint` |
 | Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Synthesis of RF-control, ASAP7, before placement | 397,847 cells, 68,153 um2, 63,590 flip-flops, 45 RAM macros; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Synthesis of RF-control, ASAP7, before placement | 397,847 cells, 68,153 um2, 63,590 flip-flops, 45 RAM macros; worst setup slack at the slow corner +458.8 ps at 500 MHz, no negative slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
 | CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 41 checks, 248 test seeds passed and none failed, elab 6 checks; 12 min 17 s on 6 cores (`taskset -c 2-7`, the other two cores busy); 13 min 12 s on 8 cores on a slightly earlier tree with other jobs running (load 9 to 14): the 10-minute aim is missed; 42 min 39 s on 2 cores (`taskset -c 0,1`, a tree one test fix earlier, with a second CI run and synthesis on the other six cores for its first 25 minutes): under the 45-minute limit, with little margin | `.ci/run` |
 
