@@ -152,7 +152,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Synthesis of RF-control, ASAP7, before placement | 397,847 cells, 68,153 um2, 63,590 flip-flops, 45 RAM macros; worst setup slack at the slow corner +458.8 ps at 500 MHz, no negative slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 41 checks, 248 test seeds passed and none failed, elab 6 checks; 12 min 17 s on 6 cores (`taskset -c 2-7`, the other two cores busy); 13 min 12 s on 8 cores on a slightly earlier tree with other jobs running (load 9 to 14): the 10-minute aim is missed; 42 min 39 s on 2 cores (`taskset -c 0,1`, a tree one test fix earlier, with a second CI run and synthesis on the other six cores for its first 25 minutes): under the 45-minute limit, with little margin | `.ci/run` |
+| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 41 checks, 248 test seeds passed and none failed, elab 6 checks; 12 min 17 s on 6 cores (`taskset -c 2-7`, the other two cores busy); 13 min 12 s on 8 cores on a slightly earlier tree with other jobs running (load 9 to 14): the 10-minute aim is missed; 34 min 1 s on 2 cores (`taskset -c 0,1`, machine otherwise idle, the tree of this README but for this line): under the 45-minute limit (lint 39 s, test 32 min, elab 79 s) | `.ci/run` |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
@@ -187,10 +187,10 @@ test).
   moving the offsets to 1 to 16 gave 15 but failed the deskew limit in the PHY pair tests, so it
   needs a deskew window one word larger first. The budget of chapter "Performance" has no row for
   the receiver clock phase. The AXI-to-AXI target (32) is met with this latency.
-- **CI time:** `.ci/run` takes 12 to 13 minutes on 6 to 8 cores against the aim of 10, and 42 min
-  39 s on 2 cores against the limit of 45 (all measured with other jobs on the machine); most of
-  it is the three two-die testbench builds and the Baseband-DFE error and stream tests. Any new
-  top-level test has to come with a cut elsewhere to stay under the 2-core limit.
+- **CI time:** `.ci/run` takes 12 to 13 minutes on 6 to 8 cores (measured with other jobs on the
+  machine) against the aim of 10, and 34 minutes on 2 cores against the limit of 45; most of it is
+  the three two-die testbench builds and the Baseband-DFE error and stream tests, so new top-level
+  tests leave little room under the 2-core limit.
 - **RF-control area: 397,847 cells against the goal of under 200,000** (`make synth
   CONFIG=rfctl`; 407,339 before this round of cuts). The largest item is the flop storage of the
   asynchronous crossing FIFOs of the bridges and the sideband (about 35,000 stored bits at about
