@@ -83,6 +83,12 @@ module dnb_phy_sva #(
     return 0;
   endfunction
 
+  // First receive lane of the region a one-hot half select names (bit 2: upper half, bit 1:
+  // upper quarter, bit 0: the region at lane 0).
+  function automatic int hsel_base(input logic [2:0] hsel);
+    return hsel[2] ? N / 2 : (hsel[1] ? N / 4 : 0);
+  endfunction
+
   function automatic int width_lanes(input width_e w);
     if (w == WIDTH_HALF) return N / 2;
     if (w == WIDTH_QUARTER) return N / 4;
@@ -132,7 +138,7 @@ module dnb_phy_sva #(
     int got;
     int exp;
     for (int m = 0; m < NM; m++) begin
-      h = (tx_hsel[m][2]) ? N / 2 : ((tx_hsel[m][1]) ? N / 4 : 0);
+      h = hsel_base(tx_hsel[m]);
       for (int x = 0; x < P; x++) begin
         got = -1;
         if (x >= h) begin
@@ -163,7 +169,7 @@ module dnb_phy_sva #(
     int   got;
     logic used;
     for (int m = 0; m < NM; m++) begin
-      h = (rx_hsel[m][2]) ? N / 2 : ((rx_hsel[m][1]) ? N / 4 : 0);
+      h = hsel_base(rx_hsel[m]);
       for (int i = 0; i < N; i++) begin
         got = -1;
         for (int k = 0; k <= S; k++) begin
@@ -196,7 +202,7 @@ module dnb_phy_sva #(
     logic [P-1:0] taken;
     for (int m = 0; m < NM; m++) begin
       // Transmit: the logical lane each receive lane x carries.
-      h = (tx_hsel[m][2]) ? N / 2 : ((tx_hsel[m][1]) ? N / 4 : 0);
+      h = hsel_base(tx_hsel[m]);
       l = tx_module_active[m] ? tx_l : 0;
       tx_perm_ok[m] = 1'b1;
       for (int i = 0; i < N; i++) uses[i] = 0;
@@ -216,7 +222,7 @@ module dnb_phy_sva #(
         if (uses[i] != ((i < l) ? 1 : 0)) tx_perm_ok[m] = 1'b0;
       end
       // Receive: the receive lane each logical lane i is taken from.
-      h = (rx_hsel[m][2]) ? N / 2 : ((rx_hsel[m][1]) ? N / 4 : 0);
+      h = hsel_base(rx_hsel[m]);
       l = rx_module_active[m] ? rx_l : 0;
       rx_perm_ok[m] = 1'b1;
       taken = '0;
