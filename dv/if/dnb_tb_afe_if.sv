@@ -8,7 +8,11 @@
 // after the wiring (reversal, crossing). Index m*P + a is data or spare lane a of module m
 // (P = lanes + spares of the receiving die), NM*P + m the valid lane and NM*P + NM + m the track
 // lane of module m (data_lane(), valid_lane(), track_lane()). The model writes num_modules and
-// phys_lanes at time zero. Array sizes are the largest legal configuration (4 modules of 68).
+// phys_lanes at time zero. The per-module arrays hold the largest legal configuration (4 modules);
+// the per-lane arrays hold the lanes of the larger die of the pair the testbench is compiled for
+// (the defines of dnb_tb_pkg: the RF-control pair, else a pair with a Baseband-DFE die), since
+// the simulator compares every array the test classes write through the virtual interface after
+// every evaluation step; the channel model stops at elaboration when its receiving die has more.
 // The interface has no parameters, so one virtual interface type serves every configuration.
 // clk is the transmitting die's link clock; wait_cycles() counts it.
 interface dnb_tb_afe_if (
@@ -16,8 +20,14 @@ interface dnb_tb_afe_if (
 );
 
   localparam int MAX_MODULES = 4;
-  localparam int MAX_PHYS = 68;
-  localparam int MAX_LANES = MAX_MODULES * MAX_PHYS + 2 * MAX_MODULES;  // data, spare, valid, track
+`ifdef DNB_TB_RFCTL
+  localparam dnb_pkg::cfg_t LANE_CFG = dnb_pkg::CFG_RF_CONTROL;
+`else
+  localparam dnb_pkg::cfg_t LANE_CFG = dnb_pkg::CFG_BASEBAND_DFE;
+`endif
+  localparam int MAX_PHYS = LANE_CFG.lanes + LANE_CFG.spares;
+  // data, spare, valid and track lanes of the larger die
+  localparam int MAX_LANES = LANE_CFG.num_modules * MAX_PHYS + 2 * LANE_CFG.num_modules;
   localparam int MAX_WORD_ERRORS = 16;  // directed mainband word errors pending at once
   localparam int MAX_SB_ERRORS = 8;  // directed sideband word errors pending at once
   localparam int MAX_CROSSED = 4;  // crossed lane pairs
