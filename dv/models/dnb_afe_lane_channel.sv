@@ -61,7 +61,7 @@ module dnb_afe_lane_channel #(
     $error("dnb_afe_lane_channel: the model supports 16-bit lane words only");
   end
   if (RX_LT > knobs.MAX_LANES) begin : g_bad_lanes
-    $error("dnb_afe_lane_channel: more lanes than dnb_tb_afe_if can hold");
+    $error("dnb_afe_lane_channel: more lanes than dnb_tb_afe_if holds for the compiled pair");
   end
 
   // Skew history per receive lane, advanced per transmit strobe.
