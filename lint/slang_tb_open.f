@@ -26,10 +26,6 @@
 --suppress-warnings dv/tests/ltsm/common/dnb_ltsm_ref.svh
 --suppress-warnings dv/tests/ltsm/common/dnb_ltsm_scn.svh
 --suppress-warnings dv/tests/packer/pack_unpack_random/dnb_tb_pack_unpack.sv
---suppress-warnings dv/tests/regs/common/dnb_regs_apb_test.svh
---suppress-warnings dv/tests/regs/common/dnb_regs_harness.sv
---suppress-warnings dv/tests/regs/common/dnb_regs_model.svh
---suppress-warnings dv/tests/regs/common/dnb_regs_unit_agent.svh
 --suppress-warnings dv/tests/retry/common/dnb_retry_channel.svh
 --suppress-warnings dv/tests/retry/common/dnb_retry_checker.svh
 --suppress-warnings dv/tests/retry/common/dnb_retry_crc.svh

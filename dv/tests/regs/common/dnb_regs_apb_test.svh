@@ -40,11 +40,11 @@ class dnb_regs_apb_test;
     agent = new(lif, model);
     apb.idle();
     rem.idle();
-    for (int c = 'h10; c <= 'h16; c++) codes.push_back(8'(c));
-    for (int c = 'h20; c <= 'h24; c++) codes.push_back(8'(c));
-    for (int c = 'h30; c <= 'h3B; c++) codes.push_back(8'(c));
-    for (int c = 'h50; c <= 'h56; c++) codes.push_back(8'(c));
-    for (int c = 'h60; c <= 'h67; c++) codes.push_back(8'(c));
+    for (int unsigned c = 'h10; c <= 'h16; c++) codes.push_back(8'(c));
+    for (int unsigned c = 'h20; c <= 'h24; c++) codes.push_back(8'(c));
+    for (int unsigned c = 'h30; c <= 'h3B; c++) codes.push_back(8'(c));
+    for (int unsigned c = 'h50; c <= 'h56; c++) codes.push_back(8'(c));
+    for (int unsigned c = 'h60; c <= 'h67; c++) codes.push_back(8'(c));
   endfunction
 
   // ----------------------------------------------------------------------------------------------
@@ -295,7 +295,7 @@ class dnb_regs_apb_test;
       rd(q[i]);
     end
     repeat (160) begin
-      bit [15:0] a = q[$urandom_range(0, q.size()-1)];
+      bit [15:0] a = q[$urandom_range(0, unsigned'(q.size()-1))];
       wr(a, rand_data(), 4'($urandom));
       rd(a);
     end
@@ -355,15 +355,15 @@ class dnb_regs_apb_test;
     foreach (q[i]) wr(q[i], 32'hFFFF_FFFF, 4'h0);
     check_pulses();
     phase = "unmapped";
-    for (int a = 0; a < 'h1000; a += 4) begin
+    for (int unsigned a = 0; a < 'h1000; a += 4) begin
       if (!model.is_mapped(16'(a))) holes.push_back(16'(a));
     end
     // Absent per-module slots are unmapped (RF-control: modules 1 to 3)
     for (int m = model.nm; m < 4; m++) begin
-      fixed.push_back(16'('h200 + 4 * m));
-      fixed.push_back(16'('h310 + 4 * m));
+      fixed.push_back(16'('h200 + 4 * unsigned'(m)));
+      fixed.push_back(16'('h310 + 4 * unsigned'(m)));
     end
-    repeat (60) fixed.push_back(holes[$urandom_range(0, holes.size()-1)]);
+    repeat (60) fixed.push_back(holes[$urandom_range(0, unsigned'(holes.size()-1))]);
     foreach (fixed[i]) begin
       dnb_regs_log::check(!model.is_mapped(fixed[i]), "testbench: hole list holds a register");
       rd(fixed[i]);
@@ -371,14 +371,14 @@ class dnb_regs_apb_test;
     end
     phase = "misaligned";
     repeat (30) begin
-      bit [15:0] a = model.addrs[$urandom_range(0, model.addrs.size()-1)];
+      bit [15:0] a = model.addrs[$urandom_range(0, unsigned'(model.addrs.size()-1))];
       a = a + 16'($urandom_range(1, 3));
       rd(a);
       wr(a, 32'hFFFF_FFFF, 4'hF);
     end
     phase = "PADDR[15:12] not zero";
     repeat (30) begin
-      bit [15:0] a = model.addrs[$urandom_range(0, model.addrs.size()-1)];
+      bit [15:0] a = model.addrs[$urandom_range(0, unsigned'(model.addrs.size()-1))];
       a[15:12] = 4'($urandom_range(1, 15));
       rd(a);
       wr(a, 32'hFFFF_FFFF, 4'hF);
@@ -408,7 +408,8 @@ class dnb_regs_apb_test;
       foreach (model.tmr_addrs[i]) rd(model.tmr_addrs[i]);
       // Writes while TEST_TIMERS is 1 are stored and read back; ctrl keeps the test values
       repeat (4) begin
-        wr(model.tmr_addrs[$urandom_range(0, model.tmr_addrs.size()-1)], $urandom, rand_strb());
+        wr(model.tmr_addrs[$urandom_range(0, unsigned'(model.tmr_addrs.size()-1))], $urandom,
+           rand_strb());
       end
       check_ctrl();
       foreach (model.tmr_addrs[i]) rd(model.tmr_addrs[i]);
@@ -418,20 +419,20 @@ class dnb_regs_apb_test;
     phase = "ctrl LINK_CFG";
     for (int v = 0; v < 8; v++) begin
       d = $urandom;
-      d[10:8] = 3'(v);  // MAX_MODULES
+      d[10:8] = 3'(unsigned'(v));  // MAX_MODULES
       wr(16'h0048, d);
       check_ctrl();
     end
     for (int v = 0; v < 4; v++) begin
       d = $urandom;
-      d[5:4] = 2'(v);  // MAX_RATE
-      d[13:12] = 2'(v);  // MAX_WIDTH
+      d[5:4] = 2'(unsigned'(v));  // MAX_RATE
+      d[13:12] = 2'(unsigned'(v));  // MAX_WIDTH
       wr(16'h0048, d);
       check_ctrl();
     end
     for (int v = 0; v < 8; v++) begin
       d = $urandom;
-      d[2:0] = 3'(v);  // FORMAT_MASK
+      d[2:0] = 3'(unsigned'(v));  // FORMAT_MASK
       wr(16'h0048, d);
       check_ctrl();
     end
@@ -442,13 +443,13 @@ class dnb_regs_apb_test;
     phase = "ctrl LINK_CTRL";
     for (int v = 0; v < 4; v++) begin
       d = $urandom;
-      d[5:4] = 2'(v);  // PM_REQ
+      d[5:4] = 2'(unsigned'(v));  // PM_REQ
       wr(16'h0040, d);
       check_ctrl();
     end
     phase = "ctrl presets weights lane";
     repeat (6) begin
-      for (int m = 0; m < model.nm; m++) wr(16'('h200 + 4 * m), $urandom, rand_strb());
+      for (int m = 0; m < model.nm; m++) wr(16'('h200 + 4 * unsigned'(m)), $urandom, rand_strb());
       d = $urandom;
       if ($urandom_range(0, 1) != 0) d[8*$urandom_range(0, 3)+:8] = 8'h0;
       wr(16'h01C0, d, rand_strb());
@@ -492,7 +493,7 @@ class dnb_regs_apb_test;
   endfunction
 
   task automatic read_status_regs();
-    for (int a = 'h300; a <= 'h32C; a += 4) begin
+    for (int unsigned a = 'h300; a <= 'h32C; a += 4) begin
       if (model.is_mapped(16'(a))) rd(16'(a));
     end
     rd(16'h0600);
@@ -526,10 +527,11 @@ class dnb_regs_apb_test;
     repeat (40) begin
       bit [31:0] d = $urandom;
       if ($urandom_range(0, 2) != 0) begin
-        d[9:8] = 2'($urandom_range(0, model.nm - 1));
-        d[6:0] = 7'($urandom_range(0, model.lanes + model.spares - 1));
+        d[9:8] = 2'($urandom_range(0, unsigned'(model.nm - 1)));
+        d[6:0] = 7'($urandom_range(0, unsigned'(model.lanes + model.spares - 1)));
       end else if ($urandom_range(0, 1) != 0) begin
-        d[6:0] = 7'(model.lanes + model.spares - 1 + int'($urandom_range(0, 1)));  // edge
+        d[6:0] =
+            7'(unsigned'(model.lanes + model.spares - 1 + int'($urandom_range(0, 1))));  // edge
       end
       wr(16'h0480, d);
       rd(16'h0484);
@@ -559,7 +561,7 @@ class dnb_regs_apb_test;
     // Clear while idle
     phase = "counters clear";
     wr(16'h0054, 32'h1, 4'h1);
-    for (int i = 0; i < NUM_CNT; i++) rd(16'('h400 + 4 * i));
+    for (int i = 0; i < NUM_CNT; i++) rd(16'('h400 + 4 * unsigned'(i)));
     // CRC threshold: directed steps (prev < threshold <= current)
     phase = "CRC threshold";
     wr(16'h0600, 32'hFFF);
@@ -621,12 +623,12 @@ class dnb_regs_apb_test;
       longint unsigned ta;
       longint unsigned tb;
       foreach (agent.hist_cyc[k]) begin
-        if (agent.hist_cyc[k] > t1) lo += longint'(agent.hist_inc[k][i]);
-        if (agent.hist_cyc[k] >= t0) hi += longint'(agent.hist_inc[k][i]);
+        if (agent.hist_cyc[k] > t1) lo += 64'(unsigned'(agent.hist_inc[k][i]));
+        if (agent.hist_cyc[k] >= t0) hi += 64'(unsigned'(agent.hist_inc[k][i]));
       end
-      apb.access(0, 16'('h400 + 4 * i), 0, 0, got, e, ta, tb, ok);
+      apb.access(0, 16'('h400 + 4 * unsigned'(i)), 0, 0, got, e, ta, tb, ok);
       dnb_regs_log::check(
-          ok && !e && longint'(got) >= lo && longint'(got) <= hi, $sformatf(
+          ok && !e && 64'(got) >= lo && 64'(got) <= hi, $sformatf(
           "%s: %s = %0d, expected within [%0d, %0d]", phase, model.cnt_name(i), got, lo, hi));
       model.cnt[i] = 64'(got);
     end
@@ -637,14 +639,14 @@ class dnb_regs_apb_test;
     check_irq_pin();
   endtask
 
-  function dnb_reg_pkg::err_reports_t rand_reports(int nsrc);
+  function dnb_reg_pkg::err_reports_t rand_reports(int unsigned nsrc);
     dnb_reg_pkg::err_reports_t r = '0;
-    int picked = 0;
+    int unsigned picked = 0;
     while (picked < nsrc) begin
-      int s = $urandom_range(0, 3);
+      int unsigned s = $urandom_range(0, 3);
       if (!r[s].valid) begin
         r[s].valid = 1;
-        r[s].code = dnb_reg_pkg::err_code_e'(codes[$urandom_range(0, codes.size()-1)]);
+        r[s].code = dnb_reg_pkg::err_code_e'(codes[$urandom_range(0, unsigned'(codes.size()-1))]);
         r[s].err_context = $urandom;
         picked++;
       end
@@ -653,7 +655,7 @@ class dnb_regs_apb_test;
   endfunction
 
   task automatic read_ferr();
-    for (int a = 'h500; a <= 'h518; a += 4) rd(16'(a));
+    for (int unsigned a = 'h500; a <= 'h518; a += 4) rd(16'(a));
     rd(16'h0600);
   endtask
 
@@ -872,7 +874,7 @@ class dnb_regs_apb_test;
       rd(16'h070C);
       check_pulses();
       status = ($urandom_range(0, 2) != 0) ? 2'd0 : 2'($urandom_range(1, 3));
-      agent.wait_cycles($urandom_range(1, 200));
+      agent.wait_cycles(int'($urandom_range(1, 200)));
       agent.complete(status, $urandom);
       agent.settle();
       rd(16'h070C);
@@ -940,16 +942,16 @@ class dnb_regs_apb_test;
     longint unsigned t1;
     phase = "remote";
     dnb_regs_log::info("=== remote host ===");
-    for (int m = 0; m < model.nm; m++) set_b.push_back(16'('h200 + 4 * m));
+    for (int m = 0; m < model.nm; m++) set_b.push_back(16'('h200 + 4 * unsigned'(m)));
     // Registers that do not change during the interleaved phase (capabilities, status, counters)
-    for (int a = 'h000; a <= 'h024; a += 4) consts.push_back(16'(a));
-    for (int a = 'h300; a <= 'h32C; a += 4) begin
+    for (int unsigned a = 'h000; a <= 'h024; a += 4) consts.push_back(16'(a));
+    for (int unsigned a = 'h300; a <= 'h32C; a += 4) begin
       if (model.is_mapped(16'(a))) consts.push_back(16'(a));
     end
-    for (int a = 'h400; a <= 'h440; a += 4) consts.push_back(16'(a));
+    for (int unsigned a = 'h400; a <= 'h440; a += 4) consts.push_back(16'(a));
     // Every register read by the remote host; the mailbox range is refused
     check_all(1);
-    for (int a = 'h700; a <= 'h7FC; a += 4) begin
+    for (int unsigned a = 'h700; a <= 'h7FC; a += 4) begin
       if ($urandom_range(0, 3) == 0 || model.is_mapped(16'(a))) begin
         rd(16'(a), 1);
         wr(16'(a), 32'h3, 4'hF, 1);
@@ -957,7 +959,7 @@ class dnb_regs_apb_test;
     end
     // The same refusal rules as APB
     repeat (20) begin
-      bit [15:0] a = model.addrs[$urandom_range(0, model.addrs.size()-1)];
+      bit [15:0] a = model.addrs[$urandom_range(0, unsigned'(model.addrs.size()-1))];
       case ($urandom_range(
           0, 2
       ))
@@ -976,9 +978,9 @@ class dnb_regs_apb_test;
       begin
         repeat (70) begin
           if ($urandom_range(0, 2) == 0) begin
-            rd(consts[$urandom_range(0, consts.size()-1)]);
+            rd(consts[$urandom_range(0, unsigned'(consts.size()-1))]);
           end else begin
-            bit [15:0] a = set_a[$urandom_range(0, set_a.size()-1)];
+            bit [15:0] a = set_a[$urandom_range(0, unsigned'(set_a.size()-1))];
             wr(a, rand_data(), rand_strb());
             rd(a);
           end
@@ -986,13 +988,13 @@ class dnb_regs_apb_test;
       end
       begin
         repeat (140) begin
-          int k = $urandom_range(0, 5);
+          int unsigned k = $urandom_range(0, 5);
           if (k == 0) begin
-            rd(consts[$urandom_range(0, consts.size()-1)], 1);
+            rd(consts[$urandom_range(0, unsigned'(consts.size()-1))], 1);
           end else if (k == 1) begin
             rd(16'('h700 + 4 * $urandom_range(0, 63)), 1);
           end else begin
-            bit [15:0] a = set_b[$urandom_range(0, set_b.size()-1)];
+            bit [15:0] a = set_b[$urandom_range(0, unsigned'(set_b.size()-1))];
             wr(a, rand_data(), rand_strb(), 1);
             rd(a, 1);
           end
@@ -1076,7 +1078,7 @@ class dnb_regs_apb_test;
         apb.access(write, 16'h007C, 32'h5A5A_5A5A, 4'hF, v, e, t0, t1, ok);
         begin
           wait (pif.psel === 1'b1 && pif.penable === 1'b1);
-          #(1ns * $urandom_range(1, 15));
+          #(1ns * realtime'($urandom_range(1, 15)));
           lif.l_rst_pin = 1'b0;
           watch_irq_low(10, irq_low);
           lif.l_rst_pin = 1'b1;

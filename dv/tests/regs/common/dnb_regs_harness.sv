@@ -29,15 +29,15 @@ module dnb_regs_harness #(
   // Clocks: 100 MHz and 500 MHz, each with a per-seed offset of up to 0.1 % and a random phase.
   initial begin
     pclk   = 1'b0;
-    p_half = 5.0ns + 1ps * $urandom_range(0, 5);
-    #(1ps * $urandom_range(0, 9999));
+    p_half = 5.0ns + 1ps * realtime'($urandom_range(0, 5));
+    #(1ps * realtime'($urandom_range(0, 9999)));
     forever #(p_half) pclk = !pclk;
   end
 
   initial begin
     clk = 1'b0;
-    l_half = 1.0ns + 1ps * $urandom_range(0, 1);
-    #(1ps * $urandom_range(0, 1999));
+    l_half = 1.0ns + 1ps * realtime'($urandom_range(0, 1));
+    #(1ps * realtime'($urandom_range(0, 1999)));
     forever #(l_half) clk = !clk;
   end
 

@@ -32,7 +32,8 @@ class dnb_regs_model;
   bit ferr_any;  // a capture happened since reset
   bit ferr_valid;
   bit ferr_more;
-  int ferr_more_cnt;  // FERR_MORE_COUNT, saturating at 0xFFFF
+  int ferr_more_cnt;  // FERR_MORE_COUNT, saturating at FERR_MORE_MAX
+  localparam int FERR_MORE_MAX = 'hFFFF;
   bit [7:0] ferr_code;
   bit [1:0] ferr_src;
   bit [31:0] ferr_ctx;
@@ -51,7 +52,7 @@ class dnb_regs_model;
   dnb_reg_pkg::status_t st;  // status input as last driven
   bit [15:0] lane_tab[4][128];  // per-lane error counters of the PHY model
   // Tolerance (lclk cycles) between the testbench cycle count and the TIME counter
-  int time_tol = 6;
+  longint unsigned time_tol = 6;
 
   function new(bit rf_cfg);
     rf = rf_cfg;
@@ -70,25 +71,25 @@ class dnb_regs_model;
   // Map
   // ----------------------------------------------------------------------------------------------
 
-  function void add(string name, bit [15:0] a, acc_e acc, bit [31:0] rst, bit [31:0] mask);
+  function void add(string reg_name, bit [15:0] a, acc_e kind, bit [31:0] rst, bit [31:0] mask);
     reg_desc_t d;
-    d.name = name;
+    d.name = reg_name;
     d.addr = a;
-    d.acc  = acc;
+    d.acc  = kind;
     d.rst  = rst;
     d.mask = mask;
     map[a] = d;
     addrs.push_back(a);
   endfunction
 
-  function void add_tmr(string name, bit [15:0] a, int width, int rst, int tst);
-    add(name, a, ACC_RW, rst, (width == 24) ? 32'h00FF_FFFF : 32'h0000_00FF);
+  function void add_tmr(string reg_name, bit [15:0] a, int width, bit [31:0] rst, bit [31:0] tst);
+    add(reg_name, a, ACC_RW, rst, (width == 24) ? 32'h00FF_FFFF : 32'h0000_00FF);
     tmr_test[a] = tst;
     tmr_addrs.push_back(a);
   endfunction
 
   function bit [31:0] put(int value, int lsb);
-    return 32'(value) << lsb;
+    return unsigned'(value) << lsb;
   endfunction
 
   function void build_map();
@@ -140,7 +141,7 @@ class dnb_regs_model;
     // Arbitration weights and equalization presets (slots of present modules only)
     add("ARB_WEIGHT", 'h1C0, ACC_RW, 32'h0104_0404, 32'hFFFF_FFFF);
     for (int m = 0; m < nm; m++) begin
-      add($sformatf("EQ_PRESET_M%0d", m), 16'('h200 + 4 * m), ACC_RW, 0, 32'h0FFF_0FFF);
+      add($sformatf("EQ_PRESET_M%0d", m), 16'('h200 + 4 * unsigned'(m)), ACC_RW, 0, 32'h0FFF_0FFF);
     end
     // Status
     add("LINK_STATUS", 'h300, ACC_RO, 0, 0);
@@ -148,7 +149,7 @@ class dnb_regs_model;
     add("TRAIN_STATUS", 'h308, ACC_RO, 0, 0);
     add("LANE_REPAIR", 'h30C, ACC_RO, 0, 0);
     for (int m = 0; m < nm; m++) begin
-      add($sformatf("REPAIR_MAP_M%0d", m), 16'('h310 + 4 * m), ACC_RO, 0, 0);
+      add($sformatf("REPAIR_MAP_M%0d", m), 16'('h310 + 4 * unsigned'(m)), ACC_RO, 0, 0);
     end
     add("PARTNER_CAP_PHY", 'h320, ACC_RO, 0, 0);
     add("PARTNER_LINK", 'h324, ACC_RO, 0, 0);
@@ -158,7 +159,7 @@ class dnb_regs_model;
     add("TIME_HI", 'h334, ACC_RO, 0, 0);
     // Link counters
     for (int i = 0; i < NUM_CNT; i++) begin
-      add(cnt_name(i), 16'('h400 + 4 * i), ACC_RO, 0, 0);
+      add(cnt_name(i), 16'('h400 + 4 * unsigned'(i)), ACC_RO, 0, 0);
     end
     add("LANE_SEL", 'h480, ACC_RW, 0, 32'h0000_037F);
     add("LANE_ERR", 'h484, ACC_RO, 0, 0);
@@ -271,7 +272,7 @@ class dnb_regs_model;
     return m;
   endfunction
 
-  function bit refused(bit [15:0] a, bit write, bit [31:0] d, bit [3:0] strb, bit remote);
+  function bit refused(bit [15:0] a, bit is_write, bit [31:0] d, bit [3:0] strb, bit remote);
     bit [1:0] cmd;
     if (a[15:12] != 0 || a[1:0] != 0 || !map.exists(a)) begin
       return 1;
@@ -279,7 +280,7 @@ class dnb_regs_model;
     if (remote && a >= 16'h0700 && a <= 16'h07FF) begin
       return 1;
     end
-    if (!write) begin
+    if (!is_write) begin
       return 0;
     end
     if (map[a].acc == ACC_RO) begin
@@ -300,6 +301,7 @@ class dnb_regs_model;
     bit [31:0] bm = byte_mask(strb);
     bit [31:0] ones = d & bm & map[a].mask;
     case (map[a].acc)
+      ACC_RO:  ;  // refused (no effect)
       ACC_RW: begin
         rw[a] = (rw[a] & ~(bm & map[a].mask)) | ones;
       end
@@ -361,7 +363,7 @@ class dnb_regs_model;
   // ----------------------------------------------------------------------------------------------
 
   function void cnt_add(int i, int n);
-    longint unsigned v = cnt[i] + longint'(n);
+    longint unsigned v = cnt[i] + 64'(unsigned'(n));
     cnt[i] = (v > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : v;
   endfunction
 
@@ -387,7 +389,7 @@ class dnb_regs_model;
     cnt_add(15, int'(e.proto.axi_rule_error));
     cnt_add(16, int'(e.proto.stream_drop));
     // Interrupt causes (table "Interrupt causes")
-    if (thr != 0 && prev < longint'(thr) && cnt[2] >= longint'(thr)) irq_status[4] = 1;
+    if (thr != 0 && prev < 64'(thr) && cnt[2] >= 64'(thr)) irq_status[4] = 1;
     if (e.phy.train_error) irq_status[2] = 1;
     if (e.phy.retrain) irq_status[3] = 1;
     if (e.adapter.escalation) irq_status[5] = 1;
@@ -416,7 +418,7 @@ class dnb_regs_model;
         ferr_any = 1;
         ferr_valid = 1;
         ferr_code = r[s].code;
-        ferr_src = 2'(s);
+        ferr_src = 2'(unsigned'(s));
         ferr_ctx = r[s].err_context;
         ferr_time = t;
         ferr_state = link_state_word();
@@ -426,7 +428,7 @@ class dnb_regs_model;
     end
     if (n > 0) begin
       ferr_more = 1;
-      ferr_more_cnt = (ferr_more_cnt + n > 'hFFFF) ? 'hFFFF : ferr_more_cnt + n;
+      ferr_more_cnt = (ferr_more_cnt + n > FERR_MORE_MAX) ? FERR_MORE_MAX : ferr_more_cnt + n;
     end
   endfunction
 
@@ -468,14 +470,14 @@ class dnb_regs_model;
     bit [31:0] v = 0;
     longint unsigned tl;
     longint unsigned th;
-    int ai;
+    int unsigned ai;
     lo = 0;
     hi = 0;
-    ai = int'(a);
+    ai = 32'(a);
     if (ai >= 'h400 && ai < 'h400 + 4 * NUM_CNT) begin
       v = 32'(cnt[(ai-'h400)/4]);
-    end else if (ai >= 'h310 && ai < 'h310 + 4 * nm) begin
-      int m = (ai - 'h310) / 4;
+    end else if (ai >= 'h310 && ai < 'h310 + 4 * unsigned'(nm)) begin
+      int m = int'((ai - 'h310) / 4);
       for (int k = 0; k < 4; k++) begin
         v |= put(int'(st.phy.repair_map[m][k].lane), 8 * k);
         v |= put(int'(st.phy.repair_map[m][k].valid), 8 * k + 7);
@@ -484,7 +486,7 @@ class dnb_regs_model;
       case (map[a].acc)
         ACC_RW:  v = rw[a];
         ACC_W1S: v = 0;
-        default: begin
+        ACC_RO, ACC_W1C: begin
           case (a)
             16'h0300:
             v = put(int'(st.adapter.link_up), 0) | put(int'(st.adapter.width_mismatch), 1) |
@@ -517,8 +519,8 @@ class dnb_regs_model;
             v = put(int'(st.adapter.partner.pools.rsp_data), 0) |
                 put(int'(st.adapter.partner.pools.strm_data), 8);
             16'h0330: begin
-              tl = (t0 > longint'(time_tol)) ? t0 - longint'(time_tol) : 0;
-              th = t1 + longint'(time_tol);
+              tl = (t0 > time_tol) ? t0 - time_tol : 0;
+              th = t1 + time_tol;
               lo = 32'(tl);
               hi = 32'(th);
               return;
@@ -531,8 +533,8 @@ class dnb_regs_model;
               if (!ferr_any) begin
                 v = 0;  // nothing captured since reset
               end else begin
-                tl = (ferr_time > longint'(time_tol)) ? ferr_time - longint'(time_tol) : 0;
-                th = ferr_time + longint'(time_tol);
+                tl = (ferr_time > time_tol) ? ferr_time - time_tol : 0;
+                th = ferr_time + time_tol;
                 lo = 32'(tl);
                 hi = 32'(th);
                 return;
@@ -541,7 +543,7 @@ class dnb_regs_model;
             16'h050C: v = 0;
             16'h0510: v = ferr_ctx;
             16'h0514: v = ferr_state;
-            16'h0518: v = 32'(ferr_more_cnt);
+            16'h0518: v = unsigned'(ferr_more_cnt);
             16'h0600: v = 32'(irq_status);
             16'h060C: v = 32'(irq_status & rw[16'h0604][11:0]);
             16'h070C:
@@ -551,6 +553,7 @@ class dnb_regs_model;
             default: v = map[a].rst;  // capabilities and VERSION
           endcase
         end
+        default: ;  // none: add() stores acc_e values only
       endcase
     end
     lo = v;
@@ -586,11 +589,11 @@ class dnb_regs_model;
     c.link.loopback = lctrl[2];
     c.link.format_mask = lcfg[2:0] & cap_formats;
     mr = int'(lcfg[5:4]);
-    c.link.max_rate = dnb_pkg::rate_e'((mr > int'(cap_rate)) ? cap_rate : 2'(mr));
+    c.link.max_rate = dnb_pkg::rate_e'((mr > int'(cap_rate)) ? cap_rate : 2'(unsigned'(mr)));
     mm = int'(lcfg[10:8]);
     lim = (mm < nm) ? mm : nm;
     mm = (lim >= 4) ? 4 : (lim >= 2) ? 2 : 1;
-    c.link.max_modules = 3'(mm);
+    c.link.max_modules = 3'(unsigned'(mm));
     c.link.max_width = dnb_pkg::width_e'((lcfg[13:12] == 2'd3) ? 2'd2 : lcfg[13:12]);
     c.link.local_stack_id = lcfg[16];
     c.ltsm.sbinit_timeout = 24'(tmr(16'h0100));
@@ -603,7 +606,7 @@ class dnb_regs_model;
     c.ltsm.compare_length = 24'(tmr(16'h011C));
     c.ltsm.lane_err_limit = rw[16'h004C][15:0];
     for (int m = 0; m < nm; m++) begin
-      bit [31:0] eq = rw[16'('h200+4*m)];
+      bit [31:0] eq = rw[16'('h200+4*unsigned'(m))];
       for (int r = 0; r < 3; r++) begin
         c.eq.tx_preset[m][r] = eq[4*r+:4];
         c.eq.rx_preset[m][r] = eq[16+4*r+:4];

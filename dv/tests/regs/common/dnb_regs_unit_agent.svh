@@ -24,7 +24,7 @@ class dnb_regs_unit_agent;
   bit                         [ 1:0] done_status_q                                    [$];
   bit                         [31:0] done_rdata_q                                     [$];
   bit                                random_on;
-  int                                random_pct;  // percent of cycles with any event
+  int unsigned                       random_pct;  // percent of cycles with any event
   bit                                hist_on;
   longint unsigned                   hist_cyc                                         [$];
   int                                hist_inc                                         [$] [NUM_CNT];
