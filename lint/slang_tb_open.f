@@ -18,25 +18,10 @@
 --suppress-warnings dv/env/dnb_traffic_test_base.svh
 --suppress-warnings dv/model/dnb_ref_model.svh
 --suppress-warnings dv/scoreboard/dnb_scoreboard.svh
---suppress-warnings dv/tests/crc/crc_random/dnb_crc_harness.sv
---suppress-warnings dv/tests/crc/crc_random/dnb_crc_ref_pkg.sv
---suppress-warnings dv/tests/ltsm/common/dnb_ltsm_checker.svh
---suppress-warnings dv/tests/ltsm/common/dnb_ltsm_partner.svh
---suppress-warnings dv/tests/ltsm/common/dnb_ltsm_phy_model.svh
---suppress-warnings dv/tests/ltsm/common/dnb_ltsm_ref.svh
---suppress-warnings dv/tests/ltsm/common/dnb_ltsm_scn.svh
---suppress-warnings dv/tests/packer/pack_unpack_random/dnb_tb_pack_unpack.sv
 --suppress-warnings dv/tests/regs/common/dnb_regs_apb_test.svh
 --suppress-warnings dv/tests/regs/common/dnb_regs_harness.sv
 --suppress-warnings dv/tests/regs/common/dnb_regs_model.svh
 --suppress-warnings dv/tests/regs/common/dnb_regs_unit_agent.svh
---suppress-warnings dv/tests/retry/common/dnb_retry_channel.svh
---suppress-warnings dv/tests/retry/common/dnb_retry_checker.svh
---suppress-warnings dv/tests/retry/common/dnb_retry_crc.svh
---suppress-warnings dv/tests/retry/common/dnb_retry_env.svh
---suppress-warnings dv/tests/retry/common/dnb_retry_f256.svh
---suppress-warnings dv/tests/retry/f256_lossy/tb_retry_f256_lossy.sv
---suppress-warnings dv/tests/retry/f68_tx_zero_word/tb_f68_tx_zero_word.sv
 --suppress-warnings dv/tests/top/aclk_reset_traffic/dnb_aclk_reset_traffic_test.svh
 --suppress-warnings dv/tests/top/err_cost_f256/dnb_err_cost_f256_test.svh
 --suppress-warnings dv/tests/top/err_id_drop_f68/dnb_err_id_drop_f68_test.svh
@@ -53,4 +38,3 @@
 --suppress-warnings dv/tests/top/strm_tdest/dnb_strm_tdest_test.svh
 --suppress-warnings dv/tests/top/wr_4k_throughput/dnb_wr_4k_throughput_test.svh
 --suppress-warnings dv/tests/top/wr_random_both/dnb_wr_random_both_test.svh
---suppress-warnings rtl/pkg/dnb_rdi_if.sv

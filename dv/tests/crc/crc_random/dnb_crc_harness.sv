@@ -166,8 +166,9 @@ module dnb_crc_harness #(
   function automatic int flit_bytes(input flit_fmt_e fmt);
     case (fmt)
       FMT_F256: return F256_FLIT_BYTES;
-      FMT_F68:  return F68_FLIT_BYTES;
-      default:  return CFG.fdi_bytes;
+      FMT_F68: return F68_FLIT_BYTES;
+      FMT_RAW, FMT_NONE: return CFG.fdi_bytes;
+      default: return CFG.fdi_bytes;
     endcase
   endfunction
 
@@ -242,6 +243,7 @@ module dnb_crc_harness #(
     hb = (fmt == FMT_F256) ? F256_HDR : F68_HDR;
     cw = (fmt == FMT_F256) ? W32 : W16;
     case (kind)
+      K_GOOD: f = f;
       K_BITS_HDR: f = flip_bits(f, rand_weight(fmt), 0, 8 * hb);
       K_BITS_PAY: f = flip_bits(f, rand_weight(fmt), 8 * hb, 8 * (nb - cw / 8));
       K_BITS_ANY: f = flip_bits(f, rand_weight(fmt), 0, 8 * nb);

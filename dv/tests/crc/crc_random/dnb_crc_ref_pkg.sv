@@ -54,6 +54,7 @@ package dnb_crc_ref_pkg;
     case (fmt)
       dnb_pkg::FMT_F256: return crc_f256(flit);
       dnb_pkg::FMT_F68: return crc_f68(flit);
+      dnb_pkg::FMT_RAW, dnb_pkg::FMT_NONE: return 32'h0;
       default: return 32'h0;
     endcase
   endfunction
@@ -69,6 +70,7 @@ package dnb_crc_ref_pkg;
       dnb_pkg::FMT_F68: begin
         for (int k = 0; k < 2; k++) c[15-8*k-:8] = flit[8*(F68_COVERED+k)+:8];
       end
+      dnb_pkg::FMT_RAW, dnb_pkg::FMT_NONE: c = '0;
       default: c = '0;
     endcase
     return c;
@@ -86,6 +88,7 @@ package dnb_crc_ref_pkg;
       dnb_pkg::FMT_F68: begin
         for (int k = 0; k < 2; k++) f[8*(F68_COVERED+k)+:8] = crc[15-8*k-:8];
       end
+      dnb_pkg::FMT_RAW, dnb_pkg::FMT_NONE: f = flit;
       default: f = flit;
     endcase
     return f;

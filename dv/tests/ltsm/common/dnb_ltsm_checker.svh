@@ -101,6 +101,10 @@ class dnb_ltsm_checker;
       LTSM_MBINIT_REVERSAL: return CMP_LANEID;
       LTSM_MBINIT_REPAIRMB: return CMP_PRBS;
       LTSM_MBTRAIN_DATATRAIN: return CMP_ALIGN_PRBS;
+      LTSM_RESET, LTSM_SBINIT, LTSM_MBINIT_PARAM, LTSM_MBINIT_CAL, LTSM_RETRAIN,
+          LTSM_MBTRAIN_SPEEDCHANGE, LTSM_MBTRAIN_REPAIR, LTSM_MBTRAIN_SPEEDDEGRADE, LTSM_LINKINIT,
+          LTSM_ACTIVE, LTSM_L1, LTSM_L2, LTSM_TRAINERROR:
+      return CMP_NONE;
       default: return CMP_NONE;
     endcase
   endfunction
@@ -113,6 +117,9 @@ class dnb_ltsm_checker;
       LTSM_MBINIT_REPAIRMB: return PAT_PRBS;
       LTSM_MBTRAIN_DATATRAIN: return PAT_ALIGN;
       LTSM_LINKINIT, LTSM_ACTIVE, LTSM_RETRAIN: return PAT_DATA;
+      LTSM_RESET, LTSM_SBINIT, LTSM_MBINIT_PARAM, LTSM_MBINIT_CAL, LTSM_MBTRAIN_SPEEDCHANGE,
+          LTSM_MBTRAIN_REPAIR, LTSM_MBTRAIN_SPEEDDEGRADE, LTSM_L1, LTSM_L2, LTSM_TRAINERROR:
+      return PAT_QUIET;
       default: return PAT_QUIET;
     endcase
   endfunction
@@ -377,6 +384,15 @@ class dnb_ltsm_checker;
           o.pl_state_sts == RDI_STS_LINKERROR,
           $sformatf(
               "pl_state_sts %0d in TRAINERROR", o.pl_state_sts)
+      ));
+      LTSM_RESET, LTSM_SBINIT, LTSM_MBINIT_PARAM, LTSM_MBINIT_CAL, LTSM_MBINIT_REPAIRCLK,
+          LTSM_MBINIT_REPAIRVAL, LTSM_MBINIT_REVERSAL, LTSM_MBINIT_REPAIRMB, LTSM_RETRAIN,
+          LTSM_MBTRAIN_SPEEDCHANGE, LTSM_MBTRAIN_DATATRAIN, LTSM_MBTRAIN_REPAIR,
+          LTSM_MBTRAIN_SPEEDDEGRADE, LTSM_LINKINIT, LTSM_L1, LTSM_L2:
+      void'(dnb_ltsm_log::check(
+          o.pl_state_sts == RDI_STS_RESET,
+          $sformatf(
+              "pl_state_sts %0d in state %0d of a first training", o.pl_state_sts, st)
       ));
       default:
       void'(dnb_ltsm_log::check(

@@ -141,6 +141,9 @@ class dnb_ltsm_partner;
       LTSM_MBTRAIN_SPEEDCHANGE: return LTSM_MBTRAIN_DATATRAIN;
       LTSM_MBTRAIN_DATATRAIN: return LTSM_LINKINIT;
       LTSM_LINKINIT: return LTSM_ACTIVE;
+      LTSM_RESET, LTSM_RETRAIN, LTSM_MBTRAIN_REPAIR, LTSM_MBTRAIN_SPEEDDEGRADE, LTSM_ACTIVE,
+          LTSM_L1, LTSM_L2, LTSM_TRAINERROR:
+      return s;
       default: return s;
     endcase
   endfunction
@@ -250,6 +253,17 @@ class dnb_ltsm_partner;
     endcase
   endfunction
 
+  // A message at the head of the queue that must wait (of a later state or attempt): outside
+  // SBINIT the unit has moved on, which implies its answers to the partner's request and results
+  // already sent.
+  function void wait_head();
+    if (ps != LTSM_SBINIT && ((own_sent && !own_ans) || res_sent)) begin
+      implied_count++;
+      own_ans = own_sent;
+      for (int k = 0; k < NM; k++) res_ans[k] = res_ans[k] | res_sent;
+    end
+  endfunction
+
   function void step(longint now);
     sb_msg_t m;
     acc_e acc;
@@ -282,13 +296,8 @@ class dnb_ltsm_partner;
           reached_t[LTSM_TRAINERROR] = now;
           return;
         end
-        default: begin
-          if (ps != LTSM_SBINIT && ((own_sent && !own_ans) || res_sent)) begin
-            implied_count++;
-            own_ans = own_sent;
-            for (int k = 0; k < NM; k++) res_ans[k] = res_ans[k] | res_sent;
-          end
-        end
+        ACC_WAIT: wait_head();
+        default:  wait_head();
       endcase
     end
     if (ps == LTSM_SBINIT) begin
@@ -335,6 +344,11 @@ class dnb_ltsm_partner;
           f = {4'((1 << neg.m) - 1), 2'(neg.width), 2'(neg.rate)};
           send(SB_LINKINIT_REQ, 40'(f), 64'd0, now);
         end
+        LTSM_RESET, LTSM_SBINIT, LTSM_MBINIT_CAL, LTSM_MBINIT_REPAIRCLK, LTSM_MBINIT_REPAIRVAL,
+            LTSM_MBINIT_REVERSAL, LTSM_MBINIT_REPAIRMB, LTSM_RETRAIN, LTSM_MBTRAIN_DATATRAIN,
+            LTSM_MBTRAIN_REPAIR, LTSM_MBTRAIN_SPEEDDEGRADE, LTSM_ACTIVE, LTSM_L1, LTSM_L2,
+            LTSM_TRAINERROR:
+        send({ps, TK_REQ}, 40'd0, 64'd0, now);
         default: send({ps, TK_REQ}, 40'd0, 64'd0, now);
       endcase
       own_sent = 1;

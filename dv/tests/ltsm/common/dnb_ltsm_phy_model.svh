@@ -68,6 +68,8 @@ class dnb_ltsm_phy_model;
           done_t = sync_t + longint'(o.cmp_length) + longint'(2 * per) +
               longint'($urandom_range(10));
         end
+        CMP_NONE, CMP_TRACK, CMP_LANEID, CMP_PRBS:
+        done_t = now + longint'(o.cmp_length) + 4 + longint'($urandom_range(16));
         default: done_t = now + longint'(o.cmp_length) + 4 + longint'($urandom_range(16));
       endcase
       nxt.cmp_lane_fail   = '0;

@@ -142,7 +142,8 @@ class dnb_ltsm_ref;
     case (r)
       RATE_GT8: return 1;
       RATE_GT4: return 2;
-      default:  return 4;
+      RATE_GT2, RATE_RSVD: return 4;
+      default: return 4;
     endcase
   endfunction
 

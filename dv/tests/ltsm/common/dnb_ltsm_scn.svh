@@ -59,6 +59,8 @@ class dnb_ltsm_scn;
     if ($urandom_range(3) == 0) partner_attempt0 = 8'd128;
     silent_state = LTSM_RESET;
     silent_mode = SIL_NONE;
+    eager = '{default: 1'b0};  // no eager state
+    injects = {};  // no injected message
     partner_min_delay = 2;
     partner_max_delay = 40;
     for (int m = 0; m < NM; m++) begin

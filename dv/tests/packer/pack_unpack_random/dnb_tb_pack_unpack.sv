@@ -394,7 +394,7 @@ module dnb_tb_pack_unpack #(
       int limit_before;
       pads_before = env.model.timeout_pads;
       limit_before = env.sb.deliver_limit;
-      env.timeout_req = 32'h1_0000 + rnd(1, 2000);
+      env.timeout_req = int'(32'h1_0000) + rnd(1, 2000);
       env.sb.deliver_limit = limit_before + int'(env.timeout_req);
       env.set_sources(rnd(5, 10), 0, 0, 0, 1'b0);
       env.chan.set_backpressure(100, 0, 1);

@@ -108,6 +108,25 @@ module dnb_tb_phy_pair_skew #(
   dnb_phy_ctrl_if #(.CFG(CFG)) ctrl_a ();
   dnb_phy_ctrl_if #(.CFG(CFG)) ctrl_b ();
 
+  // RDI state handshake of both dies (dnb_ltsm's part of the RDI in the product; no unit of the
+  // pair uses it). The test in the adapter's role requests ACTIVE and never acknowledges a stall;
+  // in the LTSM's role it never stalls, reports ACTIVE while die A's transmit is open (RESET
+  // otherwise) and the rate, width and modules it sets on the units.
+  assign rdi_a.lp_state_req = RDI_REQ_ACTIVE;
+  assign rdi_a.lp_stall_ack = 1'b0;
+  assign rdi_a.pl_state_sts = (ctrl_a.tx_data_en === 1'b1) ? RDI_STS_ACTIVE : RDI_STS_RESET;
+  assign rdi_a.pl_stall_req = 1'b0;
+  assign rdi_a.pl_rate = ctrl_a.rate;
+  assign rdi_a.pl_width = ctrl_a.width;
+  assign rdi_a.pl_modules = 4'(ctrl_a.module_active);
+  assign rdi_b.lp_state_req = RDI_REQ_ACTIVE;
+  assign rdi_b.lp_stall_ack = 1'b0;
+  assign rdi_b.pl_state_sts = (ctrl_a.tx_data_en === 1'b1) ? RDI_STS_ACTIVE : RDI_STS_RESET;
+  assign rdi_b.pl_stall_req = 1'b0;
+  assign rdi_b.pl_rate = ctrl_b.rate;
+  assign rdi_b.pl_width = ctrl_b.width;
+  assign rdi_b.pl_modules = 4'(ctrl_b.module_active);
+
   dnb_phy_tx #(
       .CFG(CFG)
   ) u_tx (

@@ -7,7 +7,7 @@
 // checkers use: receivers judge a flit by its CRC and framing flag alone.
 class dnb_retry_channel;
 
-  localparam int FLIT_W = 2048;
+  localparam int unsigned FLIT_W = 2048;
 
   typedef struct {
     longint unsigned   due;
@@ -45,7 +45,7 @@ class dnb_retry_channel;
       pos[0] = $urandom_range(FLIT_W - len);
       f[pos[0]] = !f[pos[0]];
       f[pos[0]+len-1] = !f[pos[0]+len-1];
-      for (int i = 1; i < int'(len) - 1; i++) begin
+      for (int unsigned i = 1; i < len - 1; i++) begin
         if ($urandom_range(1) == 1) f[pos[0]+i] = !f[pos[0]+i];
       end
     end else begin
@@ -54,7 +54,7 @@ class dnb_retry_channel;
       pos[1] = (pos[0] + $urandom_range(FLIT_W / 2, 1)) % FLIT_W;
       pos[2] = (pos[1] + $urandom_range(FLIT_W / 4, 1)) % FLIT_W;
       if (pos[2] == pos[0]) pos[2] = (pos[2] + 1) % FLIT_W;
-      for (int i = 0; i < int'(len); i++) f[pos[i]] = !f[pos[i]];
+      for (int unsigned i = 0; i < len; i++) f[pos[i]] = !f[pos[i]];
     end
     return f;
   endfunction
@@ -68,7 +68,7 @@ class dnb_retry_channel;
       n_dropped++;
       return;
     end
-    e.due = now + longint'(latency);
+    e.due = now + 64'(latency);
     e.flit = flit;
     e.err = 1'b0;
     e.corrupted = 1'b0;
@@ -92,7 +92,7 @@ class dnb_retry_channel;
   endfunction
 
   function void flush();
-    n_dropped += wire_q.size();
+    n_dropped += unsigned'(wire_q.size());
     wire_q.delete();
   endfunction
 

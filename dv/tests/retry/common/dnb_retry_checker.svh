@@ -17,11 +17,11 @@ class dnb_retry_checker;
   localparam int FLIT_W = dnb_retry_f256::FLIT_W;
   localparam int PAYLOAD_W = dnb_retry_f256::PAYLOAD_W;
   localparam int REPLAY_BUDGET = 12;
-  localparam int ACK_SLACK = 8;
-  localparam int TIMER_SLACK = 8;
-  localparam int ESC_SLACK = 8;
-  localparam int RX_LATENCY = 2;
-  localparam int ACK_APPLY = 3;
+  localparam int unsigned ACK_SLACK = 8;
+  localparam int unsigned TIMER_SLACK = 8;
+  localparam int unsigned ESC_SLACK = 8;
+  localparam int unsigned RX_LATENCY = 2;
+  localparam int unsigned ACK_APPLY = 3;
   localparam int NAK_BUDGET = 12;
 
   typedef struct {
@@ -216,9 +216,9 @@ class dnb_retry_checker;
     b = d2p_expect_q.pop_front();
     if (b.payload != payload || b.proto != proto || b.stack != stack_id) begin
       fail($sformatf(
-           "partner accepted flit %0d with the wrong payload or IDs (lost, duplicated "
-           , seq,
-           "or reordered beat)"
+           "partner accepted flit %0d with the wrong payload or IDs %s",
+           seq,
+           "(lost, duplicated or reordered beat)"
            ));
     end
     n_accepted_by_partner++;
@@ -235,7 +235,7 @@ class dnb_retry_checker;
   // Transmit flit checks
   // ---------------------------------------------------------------------------------------------
 
-  function void nak_due(longint unsigned now);
+  function void nak_due();
     nak_due_active = 1'b1;
     nak_due_budget = NAK_BUDGET;
     nak_allowed_budget = NAK_BUDGET + 8;
@@ -267,7 +267,7 @@ class dnb_retry_checker;
     // delivered
     ack_since = deliver_time[last_dut_ack+8'd1];
     if (is_nop && c == dnb_retry_f256::CMD_ACK && a != last_dut_ack && !hold &&
-        now < ack_since + longint'(ack_interval)) begin
+        now < ack_since + 64'(ack_interval)) begin
       fail($sformatf(
            "NOP carries a new ack %0d cycles after it became pending (ack_interval %0d)",
            now - ack_since,
@@ -375,7 +375,7 @@ class dnb_retry_checker;
     t = dnb_retry_f256::ftype(f);
     c = dnb_retry_f256::cmd(f);
     p = '{default: 0};
-    p.due = now + longint'(RX_LATENCY);
+    p.due = now + 64'(RX_LATENCY);
     pred_enter_nak = 1'b0;
     if (corrupted || err) begin
       p.crc_error   = 1'b1;
@@ -390,7 +390,7 @@ class dnb_retry_checker;
       p.good = 1'b1;
       if (c == dnb_retry_f256::CMD_RSVD) p.rsvd = 1'b1;
       if (c == dnb_retry_f256::CMD_ACK || c == dnb_retry_f256::CMD_NAK) begin
-        k.due = now + longint'(ACK_APPLY);
+        k.due = now + 64'(ACK_APPLY);
         k.nak = (c == dnb_retry_f256::CMD_NAK);
         k.a   = dnb_retry_f256::ack_seq(f);
         if ((8'(k.a - (una_early - 8'd1))) <= 8'(next_m - una_early)) begin
@@ -427,13 +427,13 @@ class dnb_retry_checker;
     if (pred_q.size() > 0 && pred_q[0].due <= now) begin
       p = pred_q.pop_front();
       want = p.accept;
-      x_flit_rx += p.good;
-      x_crc_error += p.crc_error;
-      x_frame_error += p.frame_error;
-      x_rsvd += p.rsvd;
-      x_rsvd_type += p.rsvd_type;
-      x_seq_error += p.gap;
-      if (p.enter_nak) nak_due(now);
+      x_flit_rx += 32'(p.good);
+      x_crc_error += 32'(p.crc_error);
+      x_frame_error += 32'(p.frame_error);
+      x_rsvd += 32'(p.rsvd);
+      x_rsvd_type += 32'(p.rsvd_type);
+      x_seq_error += 32'(p.gap);
+      if (p.enter_nak) nak_due();
       if (p.accept) nak_due_active = 1'b0;
     end
     if (pl_valid != want) begin
@@ -529,7 +529,7 @@ class dnb_retry_checker;
     hit = -1;
     foreach (esc_q[i]) begin
       if (hit < 0 && (esc_q[i].linkerror == linkerror || esc_q[i].rx_cause) &&
-          now + longint'(ESC_SLACK) >= esc_q[i].at && now <= esc_q[i].at + longint'(ESC_SLACK))
+          now + 64'(ESC_SLACK) >= esc_q[i].at && now <= esc_q[i].at + 64'(ESC_SLACK))
         hit = i;
     end
     if (hit < 0) begin
@@ -560,7 +560,7 @@ class dnb_retry_checker;
       if (rx_nak_timer >= nak_timeout) begin
         rx_nak_timer = 0;
         rx_expiries++;
-        nak_due(now);
+        nak_due();
         if (rx_expiries >= limit) begin
           rx_expiries = 0;
           expect_escalation(now, 1'b1);
@@ -571,7 +571,7 @@ class dnb_retry_checker;
       fail("valid nak with flits outstanding did not start a replay (evt_replay)");
     end
     foreach (esc_q[i]) begin
-      if (!esc_q[i].rx_cause && now > esc_q[i].at + longint'(ESC_SLACK)) begin
+      if (!esc_q[i].rx_cause && now > esc_q[i].at + 64'(ESC_SLACK)) begin
         fail($sformatf(
              "%s missing after %0d replays without progress",
              esc_q[i].linkerror ? string'("escalate_linkerror") : string'("escalate_retrain"),
@@ -580,7 +580,7 @@ class dnb_retry_checker;
       end
     end
     // a receiver-side expectation that was not taken is dropped (a nak may have been lost)
-    while (esc_q.size() > 0 && esc_q[0].rx_cause && now > esc_q[0].at + longint'(ESC_SLACK))
+    while (esc_q.size() > 0 && esc_q[0].rx_cause && now > esc_q[0].at + 64'(ESC_SLACK))
     void'(esc_q.pop_front());
   endfunction
 
@@ -640,7 +640,7 @@ class dnb_retry_checker;
       fdi_beat[next_m] = b;
       d2p_expect_q.push_back(b);
       next_m = next_m + 8'd1;
-      if (8'(next_m - una_early) > n_max_out) n_max_out = 8'(next_m - una_early);
+      if (8'(next_m - una_early) > n_max_out) n_max_out = 32'(8'(next_m - una_early));
     end else if (s.lp_valid && s.link_active && !s.tx_hold &&
                  8'(next_m - una_early) >= retry_flits) begin
       n_full_stall++;

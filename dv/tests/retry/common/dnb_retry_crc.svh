@@ -15,8 +15,8 @@ class dnb_retry_crc;
 
   static function void build();
     logic [31:0] c;
-    for (int b = 0; b < 256; b++) begin
-      c = 32'(b) << 24;
+    for (int unsigned b = 0; b < 256; b++) begin
+      c = b << 24;
       for (int i = 0; i < 8; i++) begin
         c = c[31] ? ((c << 1) ^ POLY) : (c << 1);
       end

@@ -51,7 +51,6 @@ class dnb_retry_env;
   bit                     link_active;
   bit                     tx_hold;
   bit                     link_reset;
-  bit                     pm_after;
   int unsigned            n_retrain;
   int unsigned            n_linkdown;
   int unsigned            n_pm;
@@ -200,6 +199,7 @@ class dnb_retry_env;
                ));
         end
       end
+      LSM_RUN: ;
       default: ;
     endcase
   endfunction

@@ -16,18 +16,18 @@ class dnb_retry_f256;
   localparam logic [1:0] CMD_NAK = 2'd2;
   localparam logic [1:0] CMD_RSVD = 2'd3;
 
-  static function logic [FLIT_W-1:0] make(logic [1:0] ftype, logic [1:0] proto, logic stack_id,
-                                          logic [1:0] cmd, logic [7:0] seq, logic [7:0] ack_seq,
-                                          logic [PAYLOAD_W-1:0] payload);
+  static function logic [FLIT_W-1:0] make(logic [1:0] flit_type, logic [1:0] proto_id,
+                                          logic stack_id, logic [1:0] ack_cmd, logic [7:0] seq_num,
+                                          logic [7:0] ack_num, logic [PAYLOAD_W-1:0] payload_bits);
     logic [FLIT_W-1:0] f;
     f = '0;
-    f[1:0] = ftype;
-    f[3:2] = proto;
+    f[1:0] = flit_type;
+    f[3:2] = proto_id;
     f[4] = stack_id;
-    f[7:6] = cmd;
-    f[15:8] = seq;
-    f[23:16] = ack_seq;
-    f[PAYLOAD_LSB+:PAYLOAD_W] = payload;
+    f[7:6] = ack_cmd;
+    f[15:8] = seq_num;
+    f[23:16] = ack_num;
+    f[PAYLOAD_LSB+:PAYLOAD_W] = payload_bits;
     return dnb_retry_crc::seal(f);
   endfunction
 

@@ -138,7 +138,7 @@ module tb_retry_f256_lossy;
   task automatic nak_during_replay();
     int unsigned x;
     int unsigned base;
-    x = 8'(env.chk.next_m + 8'd4);
+    x = 32'(8'(env.chk.next_m + 8'd4));
     env.d2p_corrupt_seq = int'(x);
     env.d2p_corrupt_seq_count = 1;
     base = env.n_directed;
@@ -267,7 +267,7 @@ module tb_retry_f256_lossy;
     env.wait_cycles(180);
     env.p2d.blackout = 1'b0;
     env.wait_cycles(300);
-    require(env.chk.n_max_out == CFG.retry_flits, "retry_flits flits unacknowledged");
+    require(env.chk.n_max_out == unsigned'(CFG.retry_flits), "retry_flits flits unacknowledged");
     require(env.chk.n_full_stall > 0, "FDI stalled with the retry buffer full");
 
     // First the acks resume after the retrain (no link error may follow), then they stay away

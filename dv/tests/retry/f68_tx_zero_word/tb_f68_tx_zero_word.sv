@@ -80,7 +80,7 @@ module tb_f68_tx_zero_word #(
     logic [F68_W-1:0] f;
     logic [     31:0] sum;
     f = '0;
-    f[31:0] = 32'(num);
+    f[31:0] = unsigned'(num);
     for (int w = 1; w < 16; w++) f[32*w+:32] = $urandom();
     sum = SUM_SALT;
     for (int w = 0; w < 16; w++) sum ^= f[32*w+:32];
@@ -150,8 +150,8 @@ module tb_f68_tx_zero_word #(
 
   // Source: bursts, sparse phases and gaps; a replay start now and then.
   initial begin
-    int mode_left;
-    int rate;
+    int unsigned mode_left;
+    int unsigned rate;
     rst_n = 1'b0;
     restart = 1'b1;
     open_q = 1'b0;
