@@ -535,9 +535,10 @@ popped, discarded and counted (``CNT_SB_STALE``). ``LM_LINKERROR`` is expected i
      - all others, duplicate ``LM_PARAM_RSP``
    * - ACTIVE.RUN, PM_DRAIN
      - ``LM_PM_REQ``, ``LM_RETRAIN_REQ``, ``LM_WAKE_REQ`` (answered with ``LM_WAKE_RSP``: both dies
-       woke at once)
+       woke at once); ``LM_ACTIVE_RSP`` while the link is up on an implied RSP and the real one
+       has not arrived (popped, not counted)
      - none
-     - ``LM_PM_ACK``, ``LM_PM_NAK``, ``LM_WAKE_RSP``, PARAM and ACTIVE messages
+     - ``LM_PM_ACK``, ``LM_PM_NAK``, ``LM_WAKE_RSP``, PARAM and other ACTIVE messages
    * - ACTIVE.PM_WAIT
      - ``LM_PM_ACK``, ``LM_PM_NAK``, ``LM_PM_REQ``, ``LM_RETRAIN_REQ``
      - none
@@ -546,14 +547,27 @@ popped, discarded and counted (``CNT_SB_STALE``). ``LM_LINKERROR`` is expected i
      - ``LM_RETRAIN_REQ``
      - none
      - all others
+   * - PM entry (``LM_PM_ACK`` sent or received, ``pl_state_sts`` not yet L1 or L2)
+     - ``LM_LINKERROR`` only
+     - ``LM_WAKE_REQ`` (the partner may leave the power state before this die has entered it)
+     - all others
    * - L1.IDLE, L2.IDLE
      - ``LM_WAKE_REQ``
      - none
      - all others
-   * - L1.WAKE, L2.WAKE
-     - ``LM_WAKE_REQ`` (answered), ``LM_WAKE_RSP``; L2.WAKE also ``LM_ACTIVE_REQ``,
-       ``LM_ACTIVE_RSP``, ``LM_PARAM_REQ``
-     - ``LM_ACTIVE_REQ`` (L1.WAKE: none is sent; stale)
+   * - L1.WAKE
+     - ``LM_WAKE_REQ`` (answered), ``LM_WAKE_RSP``
+     - none
+     - all others (an L1 exit sends no ``LM_ACTIVE_REQ``)
+   * - L2.WAKE
+     - ``LM_WAKE_REQ`` (answered), ``LM_WAKE_RSP``, ``LM_PARAM_REQ`` (the partner lost its state)
+     - ``LM_ACTIVE_REQ``, ``LM_ACTIVE_RSP`` (the partner may finish its training first: they are
+       held until this die's own ACTIVE handshake)
+     - all others
+   * - L2's ACTIVE handshake
+     - ``LM_WAKE_REQ`` (answered), ``LM_WAKE_RSP``, ``LM_PARAM_REQ``, ``LM_ACTIVE_REQ`` (answered
+       with ``LM_ACTIVE_RSP``), ``LM_ACTIVE_RSP``
+     - none
      - all others
    * - RETRAIN
      - ``LM_RETRAIN_REQ`` (already retraining: popped)
