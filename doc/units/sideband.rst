@@ -209,7 +209,8 @@ Requester (``req_state_e``):
    * - ``REQ_WAIT``
      - a completion at the REGCPL head with the same tag and the matching code: done with
        ``MBOX_OK``, or ``MBOX_REMOTE_ERROR`` and ``ERR_REMOTE_ERROR`` when bit [32] is set; timer
-       at 0: done with ``MBOX_TIMEOUT`` and ``ERR_REMOTE_TIMEOUT`` (context address)
+       expired: done with ``MBOX_TIMEOUT`` and ``ERR_REMOTE_TIMEOUT`` (context address); a
+       ``TMR_REMOTE_TIMEOUT`` of 0 at ``mbox_go`` never expires
      - IDLE
 
 Every REGCPL head is popped at once; one that does not match is discarded. The request stays in
@@ -301,7 +302,7 @@ while empty, no internal receive queue popped while empty; the receive event rec
 taken; no receiver holding-register overrun; on ``reg_host`` the request held until ``req_ready``,
 one access in flight, a response only for an outstanding access; ``mbox_go`` only while idle,
 ``mbox_done`` only for an outstanding access and at most ``remote_timeout + 2`` cycles after its
-``mbox_go``.
+``mbox_go`` (no limit when ``remote_timeout`` was 0 at ``mbox_go``).
 
 Differences from the specification
 ----------------------------------
@@ -309,8 +310,6 @@ Differences from the specification
 * Latency: the chapter "Sideband controller" estimates about 65 lclk cycles one way for a
   header-only packet and about 105 with data; the unit's header gives about 80 and 120. Neither
   figure was measured here.
-* ``TMR_REMOTE_TIMEOUT`` = 0 ends an access at once with ``MBOX_TIMEOUT`` (the request is never
-  sent); the chapter "Register map" says 0 means "never expires" for a timeout.
 * A remote request that arrives while ``sb_up`` is 0 is discarded without a completion; the
   chapter says requests are served while the sideband is up and says nothing of the others.
 

@@ -8,7 +8,8 @@
 //   holding register overrun; reg_host: request held until req_ready, one access in flight, a
 //   response only for an outstanding access; mailbox: mbox_go only while idle (the register
 //   block's side), mbox_done only for an outstanding access and at most remote_timeout + 2
-//   cycles after its mbox_go, so every go gets exactly one done.
+//   cycles after its mbox_go (no limit for a remote_timeout of 0, which never expires), so every
+//   go gets exactly one done.
 // Attached to every dnb_sideband by the bind at the end of this file.
 module dnb_sideband_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
@@ -179,21 +180,25 @@ module dnb_sideband_sva #(
   // Mailbox: one done per go, within the timeout
   // ---------------------------------------------------------------------------------------------
   // mbox_done comes remote_timeout + 2 cycles after mbox_go at the latest (timer load, expiry).
+  // A remote_timeout of 0 at mbox_go never expires (register map, "Timers"): no limit then.
   localparam logic [dnb_reg_pkg::TIMER_W:0] MBOX_SLACK = 2;
 
   logic                          mbox_open_q;
+  logic                          mbox_unlimited_q;
   logic [dnb_reg_pkg::TIMER_W:0] mbox_age_q;
   logic [dnb_reg_pkg::TIMER_W:0] mbox_limit_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mbox_open_q  <= 1'b0;
-      mbox_age_q   <= '0;
-      mbox_limit_q <= '0;
+      mbox_open_q      <= 1'b0;
+      mbox_unlimited_q <= 1'b0;
+      mbox_age_q       <= '0;
+      mbox_limit_q     <= '0;
     end else if (mbox_go && (!mbox_open_q || mbox_done)) begin
-      mbox_open_q  <= 1'b1;
-      mbox_age_q   <= '0;
-      mbox_limit_q <= {1'b0, remote_timeout} + MBOX_SLACK;
+      mbox_open_q      <= 1'b1;
+      mbox_unlimited_q <= (remote_timeout == '0);
+      mbox_age_q       <= '0;
+      mbox_limit_q     <= {1'b0, remote_timeout} + MBOX_SLACK;
     end else if (mbox_done) begin
       mbox_open_q <= 1'b0;
     end else if (mbox_open_q) begin
@@ -208,7 +213,8 @@ module dnb_sideband_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) mbox_done |-> mbox_open_q);
 
   a_done_within_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n) mbox_open_q |-> (mbox_age_q < mbox_limit_q));
+  assert property (@(posedge clk) disable iff (!rst_n) (mbox_open_q && !mbox_unlimited_q) |->
+                   (mbox_age_q < mbox_limit_q));
 
 endmodule
 
