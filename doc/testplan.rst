@@ -267,6 +267,13 @@ Top level
      - The entry waits for the drain (``+PM_EXPECT_DRAIN_WAIT``: fails if no PM request waited),
        LM_PM_REQ, LM_PM_ACK and the L1 request only drained (assertions); both dies in L1 with
        standby power; exit and traffic; every write once (scoreboard).
+   * - ``pm_timeout``
+     - RF-control pair: die A's sideband toward die B cut, die A asks for L1 (its LM_PM_REQ is
+       lost); then the sideband restored; exit by ``PM_REQ`` = 0 and traffic. Seeds 1 2 3.
+     - Die A's first-error capture holds ``ERR_PM_TIMEOUT`` no earlier than ``TMR_LSM_TIMEOUT``
+       (test value 5,000) after the request; both dies up in ACTIVE, nothing captured on die B;
+       the request, still set, is made again and both dies reach L1; exit, every write once
+       (scoreboard), no ``LINK_DOWN``.
    * - ``regs_top``
      - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
        ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B that spare
@@ -290,11 +297,13 @@ Top level
    * - ``rra_mailbox``
      - RF-control pair: mailbox accesses before the sideband is up, during training, after link
        up from both dies, to unmapped and mailbox addresses, beside writes and an L1 entry and
-       exit, with the sideband cut each way, and with die B reset during an access. Seeds 1 2 3.
+       exit, with the sideband cut each way, with ``TMR_REMOTE_TIMEOUT`` = 0 (test-length timers
+       off on die A), and with die B reset during an access. Seeds 1 2 3.
      - ``ERR_CODE`` 3, 0, 2 and 1 as the register chapter says, data against the partner's local
        view, ``IRQ_STATUS`` ``REMOTE_DONE`` and ``REMOTE_ERROR``, first-error codes, timeouts no
-       earlier than ``TMR_REMOTE_TIMEOUT``, a write whose answer was lost executed, the partner's
-       ``MBOX_ADDR`` untouched, no ``LINK_DOWN`` in the interleaved part.
+       earlier than ``TMR_REMOTE_TIMEOUT``, a write whose answer was lost executed, accesses with
+       the timeout 0 completed (0 never expires), the partner's ``MBOX_ADDR`` untouched, no
+       ``LINK_DOWN`` in the interleaved part.
 
 Training at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~

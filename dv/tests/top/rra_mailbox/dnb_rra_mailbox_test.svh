@@ -18,6 +18,8 @@
 //   5. timeouts: with the sideband toward the partner cut, an access ends with ERR_CODE 1 no
 //      earlier than TMR_REMOTE_TIMEOUT (test value 5,000 cycles); with the partner's answers cut
 //      the write still executes there; afterwards accesses work again;
+//      then, with die A's test-length timers off, accesses with TMR_REMOTE_TIMEOUT 0 (never
+//      expires) end with ERR_CODE 0;
 //   6. the partner in reset: an access started just before die B's resets are asserted ends by
 //      timeout (ERR_CODE 1); the first-error capture may hold the link loss first (MORE then set).
 class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
@@ -50,6 +52,22 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
              ));
       end
     end
+  endtask
+
+  // A TMR_REMOTE_TIMEOUT of 0 never expires (chapter "Register map", "Timers"): with die A's
+  // test-length timers off (they would replace the register's 0), accesses with the timeout 0
+  // end with their completions, not at once with a timeout; then the register and LINK_CTRL are
+  // restored.
+  task no_timeout_access();
+    reg_data_t saved;
+    die[DIE_A].apb.read(R_TMR_REMOTE_TIMEOUT, saved);
+    die[DIE_A].apb.write(R_TMR_REMOTE_TIMEOUT, '0);
+    die[DIE_A].apb.write(REG_LINK_CTRL, link_ctrl_value(DIE_A
+                         ) & ~(32'(1'b1) << LINK_CTRL_TEST_TIMERS));
+    for (int i = 0; i < 2; i++) scratch_round(DIE_A, $urandom, 1'b1);
+    die[DIE_A].apb.write(REG_LINK_CTRL, link_ctrl_value(DIE_A));
+    die[DIE_A].apb.write(R_TMR_REMOTE_TIMEOUT, saved);
+    info("die A: accesses with TMR_REMOTE_TIMEOUT 0 ended with their completions", 0);
   endtask
 
   virtual task bring_up();
@@ -201,6 +219,7 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
       fail($sformatf("die B: SCRATCH 0x%08h, the write whose answer was lost 0x%08h", v, w));
     for (int i = 0; i < 4; i++) scratch_round(DIE_A, $urandom, 1'b1);
     traffic(20, 20);
+    no_timeout_access();
     // 6: the partner in reset while an access is in flight
     model.set_link_view(dnb_ref_model::LINK_NOT_USABLE);
     fork
