@@ -1,12 +1,6 @@
 // Testbench files with slang findings not fixed in this release: every warning in them is
 // suppressed. The files and their findings are listed in lint/README.rst ("Open findings");
 // a file leaves this list once it is clean.
---suppress-warnings dv/agents/dnb_axi_master.svh
---suppress-warnings dv/agents/dnb_axi_memory.svh
---suppress-warnings dv/agents/dnb_axi_txn.svh
---suppress-warnings dv/agents/dnb_axis_sink.svh
---suppress-warnings dv/agents/dnb_axis_source.svh
---suppress-warnings dv/agents/dnb_axis_txn.svh
 --suppress-warnings dv/assertions/dnb_adapter_sva.sv
 --suppress-warnings dv/assertions/dnb_adapter_sva_inject.sv
 --suppress-warnings dv/assertions/dnb_adapter_sva_pkg.sv
@@ -14,10 +8,6 @@
 --suppress-warnings dv/assertions/dnb_regs_sva.sv
 --suppress-warnings dv/assertions/dnb_rx_bridge_sva.sv
 --suppress-warnings dv/assertions/dnb_tx_bridge_sva.sv
---suppress-warnings dv/coverage/dnb_cov_collector.svh
---suppress-warnings dv/env/dnb_traffic_test_base.svh
---suppress-warnings dv/model/dnb_ref_model.svh
---suppress-warnings dv/scoreboard/dnb_scoreboard.svh
 --suppress-warnings dv/tests/crc/crc_random/dnb_crc_harness.sv
 --suppress-warnings dv/tests/crc/crc_random/dnb_crc_ref_pkg.sv
 --suppress-warnings dv/tests/ltsm/common/dnb_ltsm_checker.svh

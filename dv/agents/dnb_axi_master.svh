@@ -109,7 +109,7 @@ class dnb_axi_master extends dnb_component;
              t.wuser.size()
              ));
       end
-      t.w_lead = $urandom_range(99, 0) < w_lead_pct;
+      t.w_lead = int'($urandom_range(99, 0)) < w_lead_pct;
       wr_q.push_back(t);
       w_q.push_back(t);
       writes_put++;
@@ -133,12 +133,12 @@ class dnb_axi_master extends dnb_component;
   endfunction
 
   protected function int gap(int pct, int max_cycles);
-    if (max_cycles < 1 || $urandom_range(99, 0) >= pct) return 0;
-    return $urandom_range(max_cycles, 1);
+    if (max_cycles < 1 || int'($urandom_range(99, 0)) >= pct) return 0;
+    return int'($urandom_range(unsigned'(max_cycles), 1));
   endfunction
 
   protected function bit chance(int pct);
-    return $urandom_range(99, 0) < pct;
+    return int'($urandom_range(99, 0)) < pct;
   endfunction
 
   virtual task run();

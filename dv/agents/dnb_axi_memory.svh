@@ -108,7 +108,7 @@ class dnb_axi_memory extends dnb_component;
   static function bit [7:0] init_byte(bit [AXI_ADDR_W-1:0] a);
     bit [7:0] v;
     v = 8'h5A;
-    for (int i = 0; i < AXI_ADDR_W / 8; i++) v = v ^ a[8*i+:8] ^ 8'(i * 37);
+    for (int i = 0; i < AXI_ADDR_W / 8; i++) v = v ^ a[8*i+:8] ^ 8'(unsigned'(i * 37));
     return v;
   endfunction
 
@@ -134,11 +134,11 @@ class dnb_axi_memory extends dnb_component;
   endfunction
 
   protected function bit chance(int pct);
-    return $urandom_range(99, 0) < pct;
+    return int'($urandom_range(99, 0)) < pct;
   endfunction
 
   protected function int latency(int lo, int hi);
-    return (hi > lo) ? $urandom_range(hi, lo) : lo;
+    return (hi > lo) ? int'($urandom_range(unsigned'(hi), unsigned'(lo))) : lo;
   endfunction
 
   // The AXI4 burst rules a subordinate may rely on; "" when the request keeps them.
@@ -149,11 +149,12 @@ class dnb_axi_memory extends dnb_component;
     if (nb > bus_bytes) return "beat size wider than the data bus";
     if (t.burst == dnb_axi_txn::BURST_WRAP) begin
       if (!(t.len inside {8'd1, 8'd3, 8'd7, 8'd15})) return "WRAP length not 2, 4, 8 or 16";
-      if ((t.addr & AXI_ADDR_W'(nb - 1)) != 0) return "WRAP address not aligned to the size";
+      if ((t.addr & unsigned'(AXI_ADDR_W'(nb - 1))) != 0)
+        return "WRAP address not aligned to the size";
     end
     if (t.burst == dnb_axi_txn::BURST_FIXED && t.len > 8'd15) return "FIXED longer than 16";
-    if (t.burst == dnb_axi_txn::BURST_INCR &&
-        int'({20'd0, t.addr[11:0] & ~12'(nb - 1)}) + t.beats() * nb > dnb_axi_txn::PAGE_BYTES) begin
+    if (t.burst == dnb_axi_txn::BURST_INCR && int'({20'd0, t.addr[11:0] & ~unsigned'(12'(nb - 1))})
+        + t.beats() * nb > dnb_axi_txn::PAGE_BYTES) begin
       return "INCR crosses a 4 KB boundary";
     end
     return "";
@@ -201,7 +202,7 @@ class dnb_axi_memory extends dnb_component;
 
   protected function bit [1:0] choose_resp(dnb_axi_txn t);
     int r;
-    r = $urandom_range(99, 0);
+    r = int'($urandom_range(99, 0));
     if (r < slverr_pct) return dnb_axi_txn::RESP_SLVERR;
     if (r < slverr_pct + decerr_pct) return dnb_axi_txn::RESP_DECERR;
     return (t.lock && exokay) ? dnb_axi_txn::RESP_EXOKAY : dnb_axi_txn::RESP_OKAY;
@@ -335,9 +336,9 @@ class dnb_axi_memory extends dnb_component;
       int hi;
       bit [AXI_ADDR_W-1:0] base;
       t.beat_lanes(n, bus_bytes, lo, hi);
-      base = t.beat_addr(n) & ~AXI_ADDR_W'(bus_bytes - 1);
+      base = t.beat_addr(n) & ~unsigned'(AXI_ADDR_W'(bus_bytes - 1));
       for (int l = lo; l <= hi; l++) begin
-        if (t.strb[n][l]) mem[base+AXI_ADDR_W'(l)] = t.data[n][8*l+:8];
+        if (t.strb[n][l]) mem[base+unsigned'(AXI_ADDR_W'(l))] = t.data[n][8*l+:8];
       end
     end
   endfunction
@@ -355,7 +356,8 @@ class dnb_axi_memory extends dnb_component;
     t = r_pend[r_id][0].t;
     r_beats++;
     r_valid_q = 1'b0;
-    r_gap = (r_gap_max > 0 && chance(r_gap_pct)) ? $urandom_range(r_gap_max, 1) : 0;
+    r_gap = 0;
+    if (r_gap_max > 0 && chance(r_gap_pct)) r_gap = int'($urandom_range(unsigned'(r_gap_max), 1));
     if (t.data.size() == t.beats()) begin
       void'(r_pend[r_id].pop_front());
       if (r_pend[r_id].size() == 0) r_pend.delete(r_id);
@@ -387,7 +389,7 @@ class dnb_axi_memory extends dnb_component;
       end
     end
     if (ids.size() == 0) return -1;
-    return ooo ? ids[$urandom_range(ids.size()-1, 0)] : best;
+    return ooo ? ids[$urandom_range(unsigned'(ids.size()-1), 0)] : best;
   endfunction
 
   protected function void drive();
@@ -406,7 +408,7 @@ class dnb_axi_memory extends dnb_component;
         dnb_axi_txn t;
         t = b_pend[id][0].t;
         b_id = id;
-        vif.slv_cb.bid   <= MAXI_ID_W'(id);
+        vif.slv_cb.bid   <= unsigned'(MAXI_ID_W'(id));
         vif.slv_cb.bresp <= t.resp[0];
         vif.slv_cb.buser <= t.buser;
         b_valid_q = 1'b1;
@@ -441,9 +443,9 @@ class dnb_axi_memory extends dnb_component;
     bit [AXI_USER_W-1:0] u;
     n = t.data.size();
     t.beat_lanes(n, bus_bytes, lo, hi);
-    base = t.beat_addr(n) & ~AXI_ADDR_W'(bus_bytes - 1);
+    base = t.beat_addr(n) & ~unsigned'(AXI_ADDR_W'(bus_bytes - 1));
     d = '0;
-    for (int l = lo; l <= hi; l++) d[8*l+:8] = read_byte(base + AXI_ADDR_W'(l));
+    for (int l = lo; l <= hi; l++) d[8*l+:8] = read_byte(base + unsigned'(AXI_ADDR_W'(l)));
     u = random_user();
     // The beat is recorded now; it counts as returned at its handshake (r_done).
     t.data.push_back(d);

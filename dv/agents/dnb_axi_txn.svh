@@ -72,12 +72,12 @@ class dnb_axi_txn;
     bit [AXI_ADDR_W-1:0] total;
     bit [AXI_ADDR_W-1:0] lower_wrap;
     bit [AXI_ADDR_W-1:0] a;
-    nb = AXI_ADDR_W'(bytes_per_beat());
+    nb = AXI_ADDR_W'(unsigned'(bytes_per_beat()));
     aligned = addr & ~(nb - 1);
     if (burst == BURST_FIXED || n == 0) return addr;
-    a = aligned + AXI_ADDR_W'(n) * nb;
+    a = aligned + unsigned'(AXI_ADDR_W'(n)) * nb;
     if (burst == BURST_WRAP) begin
-      total = nb * AXI_ADDR_W'(beats());
+      total = nb * unsigned'(AXI_ADDR_W'(beats()));
       lower_wrap = addr & ~(total - 1);
       if (a >= lower_wrap + total) a = a - total;
     end
@@ -90,8 +90,8 @@ class dnb_axi_txn;
     bit [AXI_ADDR_W-1:0] nb;
     bit [AXI_ADDR_W-1:0] bus_base;
     a = beat_addr(n);
-    nb = AXI_ADDR_W'(bytes_per_beat());
-    bus_base = a & ~AXI_ADDR_W'(bus_bytes - 1);
+    nb = AXI_ADDR_W'(unsigned'(bytes_per_beat()));
+    bus_base = a & ~unsigned'(AXI_ADDR_W'(bus_bytes - 1));
     lo = int'(a - bus_base);
     hi = int'((a & ~(nb - 1)) + nb - 1 - bus_base);
   endfunction
@@ -205,41 +205,43 @@ class dnb_axi_txn;
     is_write = write;
     // ID
     if (id_max < 0) id_max = (1 << cfg.axi_id_w) - 1;
-    id = TXN_ID_W'($urandom_range(id_max, 0));
+    id = TXN_ID_W'($urandom_range(unsigned'(id_max), 0));
     // Burst type
     do begin
-      pick  = $urandom_range(9, 0);
+      pick  = int'($urandom_range(9, 0));
       burst = (pick < 2) ? BURST_FIXED : (pick < 7) ? BURST_INCR : BURST_WRAP;
     end while (!allowed[burst]);
     // Size
-    size = ($urandom_range(99, 0) < narrow_pct) ? 3'($urandom_range(max_size, 0)) : 3'(max_size);
-    nb   = 1 << size;
+    size = (int'($urandom_range(99, 0)) < narrow_pct) ? 3'($urandom_range(unsigned'(max_size), 0)) :
+        3'(unsigned'(max_size));
+    nb = 1 << size;
     // Length
     case (burst)
       BURST_WRAP: begin
         n = 2 << $urandom_range(3, 0);
         while (n > max_beats && n > 2) n = n / 2;
       end
-      BURST_FIXED: n = $urandom_range((max_beats < 16) ? max_beats : 16, 1);
+      BURST_FIXED: n = int'($urandom_range(unsigned'((max_beats < 16) ? max_beats : 16), 1));
       default: begin
-        pick = $urandom_range(9, 0);
-        if (pick < 5) n = $urandom_range((max_beats < 4) ? max_beats : 4, 1);
-        else if (pick < 8) n = $urandom_range((max_beats < 16) ? max_beats : 16, 1);
-        else n = $urandom_range(max_beats, 1);
+        pick = int'($urandom_range(9, 0));
+        if (pick < 5) n = int'($urandom_range(unsigned'((max_beats < 4) ? max_beats : 4), 1));
+        else if (pick < 8)
+          n = int'($urandom_range(unsigned'((max_beats < 16) ? max_beats : 16), 1));
+        else n = int'($urandom_range(unsigned'(max_beats), 1));
         if (n * nb > PAGE_BYTES) n = PAGE_BYTES / nb;
       end
     endcase
-    len = 8'(n - 1);
+    len = 8'(unsigned'(n - 1));
     total = (burst == BURST_FIXED) ? nb : n * nb;
     // Address: a page of the range, then an offset whose aligned form keeps the burst inside it
-    page_count = int'(span / 64'(PAGE_BYTES));
+    page_count = int'(span / 64'(unsigned'(PAGE_BYTES)));
     if (page_count < 1) page_count = 1;
-    page = longint'(base) + longint'($urandom_range(page_count - 1, 0)) * PAGE_BYTES;
+    page = base + 64'($urandom_range(unsigned'(page_count - 1), 0)) * 64'(unsigned'(PAGE_BYTES));
     if (burst == BURST_WRAP) begin
-      offset = longint'($urandom_range(PAGE_BYTES / nb - 1, 0)) * nb;
+      offset = 64'($urandom_range(unsigned'(PAGE_BYTES / nb - 1), 0)) * unsigned'(64'(nb));
     end else begin
-      offset = longint'($urandom_range((PAGE_BYTES - total) / nb, 0)) * nb;
-      if ($urandom_range(3, 0) == 0) offset += longint'($urandom_range(nb - 1, 0));
+      offset = 64'($urandom_range(unsigned'((PAGE_BYTES - total) / nb), 0)) * unsigned'(64'(nb));
+      if ($urandom_range(3, 0) == 0) offset += 64'($urandom_range(unsigned'(nb - 1), 0));
     end
     addr = AXI_ADDR_W'(page + offset);
     // Other attributes. An exclusive access must be a power of two bytes, at most 128, aligned
@@ -248,7 +250,7 @@ class dnb_axi_txn;
     if ($urandom_range(
             9, 0
         ) == 0 && burst != BURST_FIXED && total <= EXCL_MAX_BYTES && (total & (total - 1)) == 0 &&
-            n <= 16 && (addr & AXI_ADDR_W'(total - 1)) == 0) begin
+            n <= 16 && (addr & unsigned'(AXI_ADDR_W'(total - 1))) == 0) begin
       lock = 1'b1;
     end
     cache = random_cache();
@@ -282,9 +284,9 @@ class dnb_axi_txn;
       bit [  AXI_DATA_W-1:0] d;
       bit [AXI_DATA_W/8-1:0] m;
       for (int w = 0; w < AXI_DATA_W / 32; w++) d[32*w+:32] = $urandom();
-      if (cfg.axi_data_w < AXI_DATA_W) d = d & ((AXI_DATA_W'(1) << cfg.axi_data_w) - 1);
+      if (cfg.axi_data_w < AXI_DATA_W) d = d & ((AXI_DATA_W'(1'b1) << cfg.axi_data_w) - 1);
       m = lane_mask(b, bus_bytes);
-      if ($urandom_range(99, 0) < partial_strb_pct) begin
+      if (int'($urandom_range(99, 0)) < partial_strb_pct) begin
         bit [AXI_DATA_W/8-1:0] r;
         for (int w = 0; w < AXI_DATA_W / 256; w++) r[32*w+:32] = $urandom();
         m = m & r;

@@ -58,7 +58,7 @@ class dnb_axis_sink extends dnb_component;
           if (keep) received.push_back(t);
           foreach (listeners[i]) listeners[i].write(t);
         end
-        ready_q = $urandom_range(99, 0) < ready_pct;
+        ready_q = int'($urandom_range(99, 0)) < ready_pct;
         vif.slv_cb.tready <= ready_q;
       end
     end

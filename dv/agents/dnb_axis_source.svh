@@ -71,7 +71,8 @@ class dnb_axis_source extends dnb_component;
           sent++;
           valid_q = 1'b0;
           foreach (listeners[i]) listeners[i].write(t);
-          gap = (gap_max > 0 && $urandom_range(99, 0) < gap_pct) ? $urandom_range(gap_max, 1) : 0;
+          gap = (gap_max > 0 && int'($urandom_range(99, 0)) < gap_pct) ?
+              int'($urandom_range(unsigned'(gap_max), 1)) : 0;
         end
         if (!valid_q) begin
           if (gap > 0) begin

@@ -57,21 +57,21 @@ class dnb_axis_txn;
     ones = '0;
     for (int i = 0; i < cfg.axi_data_w / 8; i++) ones[i] = 1'b1;
     for (int w = 0; w < AXI_DATA_W / 32; w++) data[32*w+:32] = $urandom();
-    if (cfg.axi_data_w < AXI_DATA_W) data = data & ((AXI_DATA_W'(1) << cfg.axi_data_w) - 1);
+    if (cfg.axi_data_w < AXI_DATA_W) data = data & ((AXI_DATA_W'(1'b1) << cfg.axi_data_w) - 1);
     keep = ones;
-    if ($urandom_range(99, 0) < null_pct) begin
+    if (int'($urandom_range(99, 0)) < null_pct) begin
       for (int w = 0; w < AXI_DATA_W / 256; w++) r[32*w+:32] = $urandom();
       keep = ones & r;
     end
     strb = keep;
-    if ($urandom_range(99, 0) < pos_pct) begin
+    if (int'($urandom_range(99, 0)) < pos_pct) begin
       for (int w = 0; w < AXI_DATA_W / 256; w++) r[32*w+:32] = $urandom();
       strb = keep & r;
     end
-    last  = $urandom_range(99, 0) < last_pct;
+    last  = int'($urandom_range(99, 0)) < last_pct;
     tid   = AXIS_ID_W'($urandom() & ((1 << cfg.axis_id_w) - 1));
     tdest = AXIS_DEST_W'($urandom() & ((1 << cfg.axis_dest_w) - 1));
-    tuser = AXIS_USER_W'({$urandom()} & ((64'(1) << cfg.axis_user_w) - 1));
+    tuser = AXIS_USER_W'(64'($urandom()) & ((64'(1'b1) << cfg.axis_user_w) - 1));
   endfunction
 
 endclass

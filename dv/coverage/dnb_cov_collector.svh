@@ -14,7 +14,7 @@ class dnb_cov_collector extends dnb_component;
   localparam int KEEP_LOW = 2;
   localparam int KEEP_SPARSE = 3;
 
-  dnb_die die[NUM_DIES];
+  dnb_die dies[NUM_DIES];
 
   // Sampled values
   bit is_read;
@@ -81,8 +81,8 @@ class dnb_cov_collector extends dnb_component;
 
   function new(string name, dnb_die die_a, dnb_die die_b);
     super.new(name);
-    die[DIE_A] = die_a;
-    die[DIE_B] = die_b;
+    dies[DIE_A] = die_a;
+    dies[DIE_B] = die_b;
     cg_burst = new();
     cg_resp = new();
     cg_keep = new();
@@ -90,7 +90,7 @@ class dnb_cov_collector extends dnb_component;
   endfunction
 
   virtual task run();
-    foreach (die[d]) begin
+    foreach (dies[d]) begin
       automatic int dd = d;
       fork
         watch_axi(dd);
@@ -138,7 +138,7 @@ class dnb_cov_collector extends dnb_component;
 
   protected task watch_axi(int d);
     s_axi_vif_t vif;
-    vif = die[d].s_axi;
+    vif = dies[d].s_axi;
     forever begin
       @(vif.mon_cb);
       if (vif.rst_n !== 1'b1) begin
@@ -183,8 +183,8 @@ class dnb_cov_collector extends dnb_component;
   protected task watch_axis(int d);
     axis_vif_t vif;
     int bytes;
-    vif   = die[d].s_axis;
-    bytes = die[d].cfg.axi_data_w / 8;
+    vif   = dies[d].s_axis;
+    bytes = dies[d].cfg.axi_data_w / 8;
     forever begin
       @(vif.mon_cb);
       if (vif.rst_n === 1'b1 && vif.mon_cb.tvalid === 1'b1 && vif.mon_cb.tready === 1'b1) begin

@@ -96,7 +96,7 @@ virtual class dnb_traffic_test_base extends dnb_test_base;
   task wait_link_status(dnb_die d, bit up, int max_cycles);
     longint deadline;
     reg_data_t status;
-    deadline = die[DIE_A].cycles() + max_cycles;
+    deadline = die[DIE_A].cycles() + longint'(max_cycles);
     forever begin
       d.apb.read(REG_LINK_STATUS, status);
       if (status[LINK_STATUS_LINK_UP] == up) break;
@@ -176,7 +176,7 @@ virtual class dnb_traffic_test_base extends dnb_test_base;
     dnb_axis_txn t;
     t = new();
     t.randomize_stream(d.cfg, null_pct, pos_pct, 25);
-    if (dest_max >= 0) t.tdest = AXIS_DEST_W'($urandom_range(dest_max, 0));
+    if (dest_max >= 0) t.tdest = AXIS_DEST_W'($urandom_range(unsigned'(dest_max), 0));
     return t;
   endfunction
 
@@ -184,7 +184,7 @@ virtual class dnb_traffic_test_base extends dnb_test_base;
   function bit [AXI_DATA_W-1:0] random_data(dnb_die d);
     bit [AXI_DATA_W-1:0] v;
     for (int w = 0; w < AXI_DATA_W / 32; w++) v[32*w+:32] = $urandom();
-    if (d.cfg.axi_data_w < AXI_DATA_W) v &= (AXI_DATA_W'(1) << d.cfg.axi_data_w) - 1;
+    if (d.cfg.axi_data_w < AXI_DATA_W) v &= (AXI_DATA_W'(1'b1) << d.cfg.axi_data_w) - 1;
     return v;
   endfunction
 

@@ -80,14 +80,14 @@ class dnb_ref_model extends dnb_component;
     longint span;
     bytes = 1 << size;
     if (burst == BURST_RSVD) return 1;
-    if (burst == BURST_WRAP &&
-        (!(len inside {8'd1, 8'd3, 8'd7, 8'd15}) || (addr & AXI_ADDR_W'(bytes - 1)) != 0)) begin
+    if (burst == BURST_WRAP && (!(len inside {8'd1, 8'd3, 8'd7, 8'd15}) ||
+                                (addr & unsigned'(AXI_ADDR_W'(bytes - 1))) != 0)) begin
       return 2;
     end
     if ((burst == BURST_FIXED || burst == BURST_WRAP) && len > 8'd15) return 3;
     if (bytes > data_w / 8) return 4;
     if (burst == BURST_INCR) begin
-      offset = addr[11:0] & ~12'(bytes - 1);
+      offset = addr[11:0] & ~unsigned'(12'(bytes - 1));
       span   = longint'(offset) + (longint'(len) + 1) * longint'(bytes);
       if (span > longint'(BOUNDARY_4K)) return 5;
     end

@@ -25,7 +25,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // the first such edge; counting starts after it.
   localparam int RESET_SETTLE = 1;
 
-  dnb_die die[NUM_DIES];
+  dnb_die dies[NUM_DIES];
   string dn[NUM_DIES] = '{"A", "B"};  // die names, for messages
 
   // Forwarded writes per destination die, in the source's acceptance order: AW not yet seen on
@@ -60,8 +60,8 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
 
   function new(string name, dnb_die die_a, dnb_die die_b, int lclk_ps = 2000);
     super.new(name);
-    die[DIE_A] = die_a;
-    die[DIE_B] = die_b;
+    dies[DIE_A] = die_a;
+    dies[DIE_B] = die_b;
     reads = new({name, ".reads"}, die_a, die_b);
     stream = new({name, ".stream"}, die_a, die_b, lclk_ps);
   endfunction
@@ -269,7 +269,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // -------------------------------------------------------------------------------------------
   virtual task run();
     reads.run();
-    foreach (die[d]) begin
+    foreach (dies[d]) begin
       automatic int dd = d;
       fork
         monitor_s_axi(dd);
@@ -282,7 +282,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   protected task monitor_s_axi(int d);
     s_axi_vif_t vif;
     int up;
-    vif = die[d].s_axi;
+    vif = dies[d].s_axi;
     up  = 0;
     forever begin
       @(vif.mon_cb);
@@ -301,8 +301,8 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     int limit;
     int tag;
     int up;
-    vif = die[d].m_axi;
-    limit = die[(d==DIE_A)?DIE_B : DIE_A].cfg.wr_tags;
+    vif = dies[d].m_axi;
+    limit = dies[(d==DIE_A)?DIE_B : DIE_A].cfg.wr_tags;
     up = 0;
     forever begin
       @(vif.mon_cb);
@@ -417,7 +417,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // End of test
   // -------------------------------------------------------------------------------------------
   function bit busy();
-    foreach (die[d]) begin
+    foreach (dies[d]) begin
       if (pend[d].size() != 0 || exp_wr[d].size() != 0) return 1'b1;
     end
     return reads.busy() || stream.busy();
@@ -427,14 +427,14 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   function int pending_count();
     int n;
     n = 0;
-    foreach (die[d]) n += pend[d].size() + exp_wr[d].size();
+    foreach (dies[d]) n += pend[d].size() + exp_wr[d].size();
     return n + reads.pending_count() + stream.pending_count();
   endfunction
 
   virtual task drain(int max_cycles);
-    for (int i = 0; i < max_cycles && busy(); i++) @(posedge die[DIE_A].clk.aclk);
+    for (int i = 0; i < max_cycles && busy(); i++) @(posedge dies[DIE_A].clk.aclk);
     // Let the port monitors count the last handshakes.
-    repeat (4) @(posedge die[DIE_A].clk.aclk);
+    repeat (4) @(posedge dies[DIE_A].clk.aclk);
     if (busy()) begin
       list_pending();
       fail($sformatf("not drained within %0d cycles", max_cycles));
@@ -444,7 +444,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   protected function void list_pending();
     reads.list_pending();
     stream.list_pending();
-    foreach (die[d]) begin
+    foreach (dies[d]) begin
       for (int i = 0; i < $size(pend[d]); i++) begin
         if (i < MAX_LISTED) $display("%s: no response yet: %s", name, pend[d][i].text());
       end
@@ -455,7 +455,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   endfunction
 
   virtual function void report();
-    foreach (die[d]) begin
+    foreach (dies[d]) begin
       int o;
       o = (d == DIE_A) ? DIE_B : DIE_A;
       info($sformatf(
@@ -477,7 +477,7 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
       list_pending();
       fail("writes or responses missing at the end of the test");
     end
-    foreach (die[d]) begin
+    foreach (dies[d]) begin
       if (s_aw[d] != requests[d]) begin
         fail($sformatf(
              "die %s: %0d AW handshakes on s_axi, the model saw %0d writes",
