@@ -486,9 +486,11 @@ lost and the consumers recover by their resend and timeout rules.
 receiver in place of ``afe_sb_rx_data`` (``afe_sb_tx_data`` is still driven), so every message
 reaches the sending die's own queues and the die is its own partner.
 
-Latency (one way, back to back, 100 MHz ``sbclk``): header-only packet 12 bytes = 60 ``lclk``
-cycles on the wire, plus about 2 ``sbclk`` cycles in the engines and 4 ``lclk`` cycles of crossing
-at each end: about 65 cycles; with data about 105.
+Latency (one way, back to back, 100 MHz ``sbclk``, 500 MHz ``lclk``): a header-only packet is 12
+bytes, 60 ``lclk`` cycles on the wire, a packet with data 20 bytes, 100 cycles; the two crossings
+(each a few ``sbclk`` cycles), the engines' registers and the CRC check add about 30: about 90
+cycles header-only and about 130 with data from the client's transmit handshake to the message at
+the head of the partner's receive queue.
 
 Remote register access
 ----------------------

@@ -269,9 +269,14 @@ Latency
 
 In sbclk: the first byte of a packet leaves the cycle after the head is offered to an idle
 transmitter; a received packet is in its holding register 2 cycles after the word with its last
-CRC byte and is written into its queue in the cycle it is picked. The unit's header estimates a
-header-only message at about 80 lclk cycles from ``tx_valid`` to ``rx_valid`` at the partner (12
-bytes on the wire at 100 MHz ``sbclk``, 500 MHz ``lclk``) and about 120 with data. Requester:
+CRC byte and is written into its queue in the cycle it is picked. Measured from the cycle a
+TRAIN or LINKMGMT message is taken (``tx_valid`` and ``tx_ready``) to the rise of ``rx_valid``,
+with nothing else of its class in flight, in near-end loopback (no channel; 100 MHz ``sbclk``,
+500 MHz ``lclk``): header-only messages (12 bytes on the wire, 60 lclk cycles) 88 to 93 lclk
+cycles, messages with data (20 bytes, 100 cycles) 128 to 133 (``make test TESTS=regs_loopback``,
+LATENCY lines of ``dnb_sideband_sva``, seeds 1 to 3, both dies). The part beyond the bytes on the
+wire, about 30 cycles, is spent in the two crossings, the engines' registers and the CRC check
+(not measured stage by stage). Requester:
 the request reaches the REGREQ queue 2 cycles after ``mbox_go``; ``mbox_done`` follows the cycle
 of the matching completion, or ``remote_timeout + 1`` cycles after ``mbox_go``.
 
@@ -307,22 +312,20 @@ one access in flight, a response only for an outstanding access; ``mbox_go`` onl
 Differences from the specification
 ----------------------------------
 
-* Latency: the chapter "Sideband controller" estimates about 65 lclk cycles one way for a
-  header-only packet and about 105 with data; the unit's header gives about 80 and 120. Neither
-  figure was measured here.
 * A remote request that arrives while ``sb_up`` is 0 is discarded without a completion; the
   chapter says requests are served while the sideband is up and says nothing of the others.
 
 Verification
 ------------
 
-There is no unit test folder for this unit (``dv/tests/`` has none for ``sideband``). The bound
-checker ``dnb_sideband_sva.sv`` is not in any file list (``dv/tb/tb_sva.f``,
-``dv/assertions/common_sva.f``) or test ``FILES``, so no test compiles it. The unit is part of
-``dnb_d2d_top`` and runs inside the top-level tests (``dv/tests/top/*``), where both dies'
-sidebands carry the training and link-management messages; the common cells' checkers
-(``dnb_fifo_async_sva``, ``dnb_cdc_pulse_sva``, ``dnb_rr_arb_sva``) are bound there through
-``dv/assertions/common_sva.f``. No test seen issues a mailbox access, sets loopback or corrupts
-sideband bytes, so remote register access, loopback, the CRC, unknown-code and overflow drops and
-the partner-restart path are not exercised by any test seen. The results of the top-level tests
-are not reported here.
+There is no unit test folder for this unit (``dv/tests/`` has none for ``sideband``). The unit is
+part of ``dnb_d2d_top`` and runs inside every top-level test (``dv/tests/top/*``), where both dies'
+sidebands carry the training and link-management messages; its bound checker ``dnb_sideband_sva`` is
+compiled there through ``dv/tb/tb_sva.f``, and the common cells' checkers (``dnb_fifo_async_sva``,
+``dnb_cdc_pulse_sva``, ``dnb_rr_arb_sva``) through ``dv/assertions/common_sva.f``. Remote register
+access (requester and responder, error answers, timeouts, a timeout of 0) runs in ``rra_mailbox``;
+loopback, with one remote read, in ``regs_loopback``, which also measures the latency above; a cut
+sideband in ``rra_mailbox`` and ``pm_timeout``; a delayed one in ``train_sb_delay_rfctl`` and
+``train_sb_stale_rfctl``. No test corrupts sideband bytes (the channel model can:
+``AFE_SB_BER_PPM``, ``add_sb_error``), so the CRC and unknown-code drops and the receive overflow
+are not exercised by any test.

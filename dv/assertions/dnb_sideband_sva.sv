@@ -10,6 +10,8 @@
 //   block's side), mbox_done only for an outstanding access and at most remote_timeout + 2
 //   cycles after its mbox_go (no limit for a remote_timeout of 0, which never expires), so every
 //   go gets exactly one done.
+// Measures: in near-end loopback, the one-way latency of TRAIN and LINKMGMT messages, printed as
+//   LATENCY lines at the end of the simulation.
 // Attached to every dnb_sideband by the bind at the end of this file.
 module dnb_sideband_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
@@ -66,7 +68,9 @@ module dnb_sideband_sva #(
     // Mailbox
     input logic                                           mbox_go,
     input logic                                           mbox_done,
-    input logic             [   dnb_reg_pkg::TIMER_W-1:0] remote_timeout
+    input logic             [   dnb_reg_pkg::TIMER_W-1:0] remote_timeout,
+    // Near-end loopback (LINK_CTRL.LOOPBACK): the die receives its own messages
+    input logic                                           loopback
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -216,6 +220,75 @@ module dnb_sideband_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (mbox_open_q && !mbox_unlimited_q) |->
                    (mbox_age_q < mbox_limit_q));
 
+  // ---------------------------------------------------------------------------------------------
+  // Measurement: one-way message latency in near-end loopback (the sending die is its own
+  // partner, no channel: the back-to-back figure of chapter "Sideband controller"). A TRAIN or
+  // LINKMGMT message taken while no message of its class is in flight and its receive queue is
+  // empty is timed from that cycle to the cycle its receive valid rises, per header-only and
+  // with-data messages; LATENCY lines at the end of the simulation.
+  // ---------------------------------------------------------------------------------------------
+  localparam int LAT_CLS = 2;  // 0 TRAIN, 1 LINKMGMT
+  localparam int LAT_KINDS = 2;  // 0 header only, 1 with data
+
+  int unsigned in_flight [  LAT_CLS];
+  bit          timing    [  LAT_CLS];
+  bit          timed_data[  LAT_CLS];
+  longint      timed_from[  LAT_CLS];
+  longint      lat_n     [LAT_KINDS];
+  longint      lat_sum   [LAT_KINDS];
+  longint      lat_min   [LAT_KINDS];
+  longint      lat_max   [LAT_KINDS];
+  longint      lat_cycle;
+
+  task automatic lat_step(int c, logic tx_hs, logic tx_data, logic rx_valid, logic rx_hs);
+    longint lat;
+    int k;
+    if (timing[c] && rx_valid) begin
+      k   = timed_data[c] ? 1 : 0;
+      lat = lat_cycle - timed_from[c];
+      if (lat_n[k] == 0 || lat < lat_min[k]) lat_min[k] = lat;
+      if (lat > lat_max[k]) lat_max[k] = lat;
+      lat_sum[k] += lat;
+      lat_n[k]++;
+      timing[c] = 1'b0;
+    end
+    if (tx_hs && loopback && in_flight[c] == 0 && !rx_valid) begin
+      timing[c]     = 1'b1;
+      timed_data[c] = tx_data;
+      timed_from[c] = lat_cycle;
+    end
+    if (tx_hs) in_flight[c]++;
+    if (rx_hs && in_flight[c] > 0) in_flight[c]--;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !lx_rst_n || !loopback) begin
+      foreach (in_flight[c]) begin
+        in_flight[c] = 0;
+        timing[c]    = 1'b0;
+      end
+    end else begin
+      lat_step(0, train_tx_valid && train_tx_ready, train_tx_msg.has_data, train_rx_valid,
+               train_rx_valid && train_rx_ready);
+      lat_step(1, lm_tx_valid && lm_tx_ready, lm_tx_msg.has_data, lm_rx_valid,
+               lm_rx_valid && lm_rx_ready);
+    end
+    lat_cycle++;
+  end
+
+  final begin
+    for (int k = 0; k < LAT_KINDS; k++) begin
+      if (lat_n[k] > 0) begin
+        string kind;
+        if (k == 1) kind = "with data";
+        else kind = "header only";
+        $display("LATENCY sideband message one way in loopback, %s (%m): min %0d max %0d %s", kind,
+                 lat_min[k], lat_max[k], $sformatf("mean %0.1f lclk cycles, %0d messages",
+                                                   real'(lat_sum[k]) / real'(lat_n[k]), lat_n[k]));
+      end
+    end
+  end
+
 endmodule
 
 bind dnb_sideband dnb_sideband_sva #(
@@ -267,5 +340,6 @@ bind dnb_sideband dnb_sideband_sva #(
     .rsp_valid      (reg_host.rsp_valid),
     .mbox_go        (mbox_go),
     .mbox_done      (mbox_done),
-    .remote_timeout (sb_ctrl.remote_timeout)
+    .remote_timeout (sb_ctrl.remote_timeout),
+    .loopback       (loopback)
 );

@@ -10,8 +10,8 @@
 //   partner's requests on reg_host), the choice of the transmit module (SBINIT_DONE_* on the
 //   module named in sb_module, everything else on the message module: the lowest up module),
 //   and the events and error report (dnb_sb_err_merge).
-// Latency (lclk cycles at 500 MHz lclk, 100 MHz sbclk, back to back): header-only message
-//   about 80 from tx_valid to rx_valid at the partner (12 bytes on the wire), with data about 120.
+// Latency (lclk cycles at 500 MHz lclk, 100 MHz sbclk, near-end loopback): header-only message
+//   88 to 93 from tx_valid to rx_valid (12 bytes on the wire), with data 128 to 133 (20 bytes).
 // Handshakes: dnb_sb_msg_if valid/ready both ways; dnb_reg_if host; mbox_go / mbox_done pulses.
 // Resets: sb_rst_n for the engine, rst_n for lclk logic, sbx_rst_n / lx_rst_n (both domains'
 //   reset inputs ANDed and synchronized into sbclk / lclk) for every crossing cell.
