@@ -7,13 +7,6 @@
 --suppress-warnings dv/agents/dnb_axis_sink.svh
 --suppress-warnings dv/agents/dnb_axis_source.svh
 --suppress-warnings dv/agents/dnb_axis_txn.svh
---suppress-warnings dv/assertions/dnb_adapter_sva.sv
---suppress-warnings dv/assertions/dnb_adapter_sva_inject.sv
---suppress-warnings dv/assertions/dnb_adapter_sva_pkg.sv
---suppress-warnings dv/assertions/dnb_lsm_pm_sva.sv
---suppress-warnings dv/assertions/dnb_regs_sva.sv
---suppress-warnings dv/assertions/dnb_rx_bridge_sva.sv
---suppress-warnings dv/assertions/dnb_tx_bridge_sva.sv
 --suppress-warnings dv/coverage/dnb_cov_collector.svh
 --suppress-warnings dv/env/dnb_traffic_test_base.svh
 --suppress-warnings dv/model/dnb_ref_model.svh
@@ -37,20 +30,4 @@
 --suppress-warnings dv/tests/retry/common/dnb_retry_f256.svh
 --suppress-warnings dv/tests/retry/f256_lossy/tb_retry_f256_lossy.sv
 --suppress-warnings dv/tests/retry/f68_tx_zero_word/tb_f68_tx_zero_word.sv
---suppress-warnings dv/tests/top/aclk_reset_traffic/dnb_aclk_reset_traffic_test.svh
---suppress-warnings dv/tests/top/err_cost_f256/dnb_err_cost_f256_test.svh
---suppress-warnings dv/tests/top/err_id_drop_f68/dnb_err_id_drop_f68_test.svh
---suppress-warnings dv/tests/top/err_linkerror_f68/dnb_err_linkerror_f68_test.svh
---suppress-warnings dv/tests/top/err_random_f256/dnb_err_random_f256_test.svh
---suppress-warnings dv/tests/top/err_random_f68/dnb_err_random_f68_test.svh
---suppress-warnings dv/tests/top/f68_wr_rfctl/dnb_f68_wr_rfctl_test.svh
---suppress-warnings dv/tests/top/linkdrop_wr/dnb_linkdrop_wr_test.svh
---suppress-warnings dv/tests/top/mixed_both/dnb_mixed_both_test.svh
---suppress-warnings dv/tests/top/mixed_width/dnb_mixed_width_test.svh
---suppress-warnings dv/tests/top/perf_stream/dnb_perf_stream_test.svh
---suppress-warnings dv/tests/top/rd_random_both/dnb_rd_random_both_test.svh
---suppress-warnings dv/tests/top/retrain_traffic/dnb_retrain_traffic_test.svh
---suppress-warnings dv/tests/top/strm_tdest/dnb_strm_tdest_test.svh
---suppress-warnings dv/tests/top/wr_4k_throughput/dnb_wr_4k_throughput_test.svh
---suppress-warnings dv/tests/top/wr_random_both/dnb_wr_random_both_test.svh
 --suppress-warnings rtl/pkg/dnb_rdi_if.sv

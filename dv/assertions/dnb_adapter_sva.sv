@@ -85,7 +85,8 @@ module dnb_adapter_sva #(
     for (int k = 0; k < FDI_W / SIG_W; k++) begin
       if (k * SIG_W < bits) begin
         w = data[k*SIG_W+:SIG_W];
-        s = s ^ ((w << (k % SIG_W)) | (w >> ((SIG_W - (k % SIG_W)) % SIG_W))) ^ SIG_W'(k);
+        s = s ^ ((w << (k % SIG_W)) | (w >> ((SIG_W - (k % SIG_W)) % SIG_W))) ^
+            SIG_W'(unsigned'(k));
       end
     end
     return s;
@@ -159,6 +160,11 @@ module dnb_adapter_sva #(
       PH_PARAM: return c == LM_ACTIVE_REQ;
       PH_RETRAIN_STOP, PH_RETRAIN: return c == LM_PM_REQ || c == LM_WAKE_REQ;
       PH_LINKERROR: return c == LM_PARAM_REQ;
+      // Phases in which no message waits at the head.
+      PH_ACTIVATE, PH_RUN, PH_PM_DRAIN, PH_PM_WAIT, PH_PM_REMOTE, PH_PM_ENTER, PH_L1_IDLE,
+          PH_L1_WAKE, PH_L2_IDLE, PH_L2_WAKE, PH_L2_ACTIVATE, PH_LE_FLUSH:
+      return 1'b0;
+      // A phase value outside the enumeration.
       default: return 1'b0;
     endcase
   endfunction
@@ -180,6 +186,10 @@ module dnb_adapter_sva #(
       return c == LM_WAKE_REQ || c == LM_WAKE_RSP || c == LM_ACTIVE_REQ || c == LM_ACTIVE_RSP ||
           c == LM_PARAM_REQ;
       PH_RETRAIN_STOP, PH_RETRAIN: return c == LM_RETRAIN_REQ;
+      // Phases that expect no message but LM_LINKERROR (PH_PM_ENTER, PH_L2_ACTIVATE and
+      // PH_LE_FLUSH are outside the table and not checked).
+      PH_IDLE, PH_TRAIN, PH_PM_ENTER, PH_L2_ACTIVATE, PH_LINKERROR, PH_LE_FLUSH: return 1'b0;
+      // A phase value outside the enumeration.
       default: return 1'b0;
     endcase
   endfunction

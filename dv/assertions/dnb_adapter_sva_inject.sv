@@ -15,7 +15,9 @@ module dnb_adapter_sva_inject #(
     input logic link_up,
     input logic lp_valid,
     input logic pl_trdy,
-    input logic partner_stack_id
+    input logic partner_stack_id,
+    // The die's FDI instance, whose transmit signals are forced
+    dnb_fdi_if fdi
 );
 
   int die_idx;
@@ -25,22 +27,22 @@ module dnb_adapter_sva_inject #(
 
   always @(negedge clk) begin
     if (forcing) begin
-      release u_fdi.lp_valid;
-      release u_fdi.lp_data;
-      release u_fdi.lp_proto_id;
-      release u_fdi.lp_stack_id;
+      release fdi.lp_valid;
+      release fdi.lp_data;
+      release fdi.lp_proto_id;
+      release fdi.lp_stack_id;
       forcing = 1'b0;
-      dnb_adapter_sva_pkg::fdi_injected[die_idx] = 1'b0;
-      dnb_adapter_sva_pkg::injected[die_idx]++;
+      dnb_adapter_sva_pkg::inject_done(die_idx);
     end else if (rst_n === 1'b1 && link_up === 1'b1 && lp_valid === 1'b0 && pl_trdy === 1'b1 &&
-                 dnb_adapter_sva_pkg::inject_req[die_idx] > 0) begin
-      force u_fdi.lp_valid = 1'b1;
-      force u_fdi.lp_data = '0;
-      force u_fdi.lp_proto_id = dnb_adapter_sva_pkg::inject_proto[die_idx];
-      force u_fdi.lp_stack_id = partner_stack_id ^ dnb_adapter_sva_pkg::inject_stack_flip[die_idx];
+                 dnb_adapter_sva_pkg::inject_pending(
+            die_idx
+        )) begin
+      force fdi.lp_valid = 1'b1;
+      force fdi.lp_data = '0;
+      force fdi.lp_proto_id = dnb_adapter_sva_pkg::inject_proto[die_idx];
+      force fdi.lp_stack_id = partner_stack_id ^ dnb_adapter_sva_pkg::inject_stack_flip[die_idx];
       forcing = 1'b1;
-      dnb_adapter_sva_pkg::fdi_injected[die_idx] = 1'b1;
-      dnb_adapter_sva_pkg::inject_req[die_idx]--;
+      dnb_adapter_sva_pkg::inject_start(die_idx);
     end
   end
 
@@ -54,5 +56,6 @@ bind dnb_d2d_top dnb_adapter_sva_inject #(
     .link_up         (u_link.link_up),
     .lp_valid        (u_fdi.lp_valid),
     .pl_trdy         (u_fdi.pl_trdy),
-    .partner_stack_id(u_link.partner_stack_id)
+    .partner_stack_id(u_link.partner_stack_id),
+    .fdi             (u_fdi)
 );

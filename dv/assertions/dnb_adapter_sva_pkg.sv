@@ -9,9 +9,16 @@ package dnb_adapter_sva_pkg;
   localparam int MAX_SLOTS = 2;
   localparam int NUM_SEQ = 256;
 
+  // The records of one slot, created when the slot is claimed: written only by the always_ff
+  // of the checker that claimed it (record, drop_all), read by its partner's (sig_equal). One
+  // object per slot, so that no variable has two writing processes.
+  class slot_records;
+    logic [31:0] sig[NUM_SEQ];
+    bit sig_valid[NUM_SEQ];
+  endclass
+
   int slots = 0;
-  logic [31:0] sig[MAX_SLOTS][NUM_SEQ];
-  bit sig_valid[MAX_SLOTS][NUM_SEQ];
+  slot_records recs[MAX_SLOTS];
 
   // A new slot, or -1 when more adapters than MAX_SLOTS are bound.
   function automatic int claim();
@@ -19,7 +26,7 @@ package dnb_adapter_sva_pkg;
     s = slots;
     slots++;
     if (s >= MAX_SLOTS) return -1;
-    for (int k = 0; k < NUM_SEQ; k++) sig_valid[s][k] = 1'b0;
+    recs[s] = new();
     return s;
   endfunction
 
@@ -29,19 +36,19 @@ package dnb_adapter_sva_pkg;
   endfunction
 
   function automatic void record(int s, int num, logic [31:0] value);
-    sig[s][num%NUM_SEQ] = value;
-    sig_valid[s][num%NUM_SEQ] = 1'b1;
+    recs[s].sig[num%NUM_SEQ] = value;
+    recs[s].sig_valid[num%NUM_SEQ] = 1'b1;
   endfunction
 
   function automatic void drop_all(int s);
-    for (int k = 0; k < NUM_SEQ; k++) sig_valid[s][k] = 1'b0;
+    for (int k = 0; k < NUM_SEQ; k++) recs[s].sig_valid[k] = 1'b0;
   endfunction
 
   // A delivery matches when the sender's record of that number holds the same signature; a
   // record dropped by the sender's link reset is not checked.
   function automatic bit sig_equal(int s, int num, logic [31:0] value);
-    if (!sig_valid[s][num%NUM_SEQ]) return 1'b1;
-    return sig[s][num%NUM_SEQ] == value;
+    if (!recs[s].sig_valid[num%NUM_SEQ]) return 1'b1;
+    return recs[s].sig[num%NUM_SEQ] == value;
   endfunction
 
   // Replay starts per die (0 A, 1 B) and cause (0 nak, 1 replay timer, 2 return to ACTIVE), and
@@ -65,6 +72,34 @@ package dnb_adapter_sva_pkg;
   bit inject_stack_flip[NUM_DIES] = '{default: 1'b0};
   bit fdi_injected[NUM_DIES] = '{default: 1'b0};
   int injected[NUM_DIES] = '{default: 0};
+
+  // A test's request for one such beat on die d's transmit FDI.
+  function automatic void inject_request(int d, logic [1:0] proto, bit stack_flip);
+    inject_proto[d] = proto;
+    inject_stack_flip[d] = stack_flip;
+    inject_req[d] = 1;
+  endfunction
+
+  // The number of such beats put on die d's transmit FDI so far.
+  function automatic int injected_count(int d);
+    return injected[d];
+  endfunction
+
+  // Whether a requested beat of die d is still to be put on its FDI.
+  function automatic bit inject_pending(int d);
+    return inject_req[d] > 0;
+  endfunction
+
+  // dnb_adapter_sva_inject puts a beat of die d on the FDI (start) and takes it off (done).
+  function automatic void inject_start(int d);
+    fdi_injected[d] = 1'b1;
+    inject_req[d]--;
+  endfunction
+
+  function automatic void inject_done(int d);
+    fdi_injected[d] = 1'b0;
+    injected[d]++;
+  endfunction
 
   // The die of a bound instance: 1 when its path names u_die_b (the two-die testbench), else 0.
   function automatic int die_of(string path);

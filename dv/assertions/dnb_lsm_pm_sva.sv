@@ -22,9 +22,6 @@ module dnb_lsm_pm_sva (
 );
 
   import dnb_lsm_pkg::*;
-  // The simulator (Verilator 5.052) loses the std package (semaphore, mailbox) when a
-  // covergroup is elaborated before any use of it; this import makes std known first.
-  import std::semaphore;
 
   logic drained;
   assign drained = retry_empty && rx_all_acked;

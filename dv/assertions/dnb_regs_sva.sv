@@ -60,9 +60,6 @@ module dnb_regs_sva (
 );
 
   import dnb_regs_pkg::*;
-  // The simulator (Verilator 5.052) loses the std package (semaphore, mailbox) when a
-  // covergroup is elaborated before any use of it; this import makes std known first.
-  import std::semaphore;
 
   localparam int NI = dnb_reg_pkg::NUM_IRQ;
   localparam int REMOTE = int'(HOST_REMOTE);

@@ -280,7 +280,7 @@ module dnb_rx_bridge_sva #(
   // Credit release to return handshake per pool (measurement): a ring of release times per pool;
   // the message's counts take the oldest ones (pending credits leave in release order).
   // ---------------------------------------------------------------------------------------------
-  localparam int RING = 512;
+  localparam int unsigned RING = 512;
   localparam string POOL_NAME[NP] = '{
       "WREQ_HDR",
       "WREQ_DATA",

@@ -205,7 +205,7 @@ module dnb_tx_bridge_sva #(
   // Credit round trip per pool (measurement): a ring of consume times per pool, restarted at
   // every credits_load; a return of n credits takes the n oldest times.
   // ---------------------------------------------------------------------------------------------
-  localparam int RING = 512;
+  localparam int unsigned RING = 512;
   localparam string POOL_NAME[NP] = '{
       "WREQ_HDR",
       "WREQ_DATA",

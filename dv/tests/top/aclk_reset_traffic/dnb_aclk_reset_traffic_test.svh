@@ -42,7 +42,7 @@ class dnb_aclk_reset_traffic_test extends dnb_traffic_test_base;
       dnb_axi_txn t;
       bit [AXI_ADDR_W-1:0] base;
       t = new();
-      base = 64'h0000_0040_0000_0000 * 64'(d + 1);
+      base = 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1));
       if ($urandom_range(1, 0) == 0) begin
         t.randomize_write(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30, 7, 25);
       end else begin
@@ -58,8 +58,8 @@ class dnb_aclk_reset_traffic_test extends dnb_traffic_test_base;
     int hold_ps;
     foreach (die[d]) queue_traffic(d, num_txns, num_txns);
     info($sformatf("%0d AXI4 requests and stream transfers queued per direction", num_txns), 0);
-    die[DIE_A].wait_lclk($urandom_range(3000, 1000));
-    r = $urandom_range(1, 0);
+    die[DIE_A].wait_lclk(int'($urandom_range(3000, 1000)));
+    r = int'($urandom_range(1, 0));
     if (mst[r].pending() == 0) fail("traffic ended before the reset");
     model.set_link_view(dnb_ref_model::LINK_CHANGING);
     // At a falling aclk edge of die r, so that no handshake of that die is in progress.

@@ -77,7 +77,7 @@ class dnb_err_cost_f256_test extends dnb_traffic_test_base;
     t = new();
     t.is_write = 1'b1;
     t.id = TXN_ID_W'($urandom_range((1 << die[d].cfg.axi_id_w) - 1, 0));
-    t.addr = 64'h0000_0080_0000_0000 * 64'(d + 1) + 64'($urandom_range(15, 0)) * 4096;
+    t.addr = 64'h0000_0080_0000_0000 * unsigned'(64'(d + 1)) + 64'($urandom_range(15, 0)) * 4096;
     t.len = 8'(BEATS - 1);
     t.size = 3'(BEAT_SIZE);
     t.burst = dnb_axi_txn::BURST_INCR;
@@ -106,13 +106,16 @@ class dnb_err_cost_f256_test extends dnb_traffic_test_base;
       longint index;
       int applied;
       int lane;
+      int unsigned max_module;
+      int unsigned max_lane;
       logic [15:0] mask;
+      max_module = unsigned'(die[d].cfg.num_modules - 1);
+      max_lane = unsigned'(die[d].cfg.lanes - 1);
       index = base + longint'($urandom_range(BLOCK_STROBES - 1, 0));
-      lane = vif.data_lane($urandom_range(die[d].cfg.num_modules - 1, 0),
-                           $urandom_range(die[d].cfg.lanes - 1, 0));
-      mask = 16'(1 << $urandom_range(15, 0));
+      lane = vif.data_lane(int'($urandom_range(max_module, 0)), int'($urandom_range(max_lane, 0)));
+      mask = 16'(32'd1 << $urandom_range(15, 0));
       for (int k = 0; k < 2; k++) begin
-        if ($urandom_range(1, 0) == 1) mask |= 16'(1 << $urandom_range(15, 0));
+        if ($urandom_range(1, 0) == 1) mask |= 16'(32'd1 << $urandom_range(15, 0));
       end
       applied = vif.word_errors;
       if (!vif.add_word_error(lane, index, mask)) fail("directed word error table full");

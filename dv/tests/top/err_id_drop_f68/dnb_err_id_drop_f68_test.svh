@@ -33,12 +33,12 @@ class dnb_err_id_drop_f68_test extends dnb_f68_wr_rfctl_test;
     for (int k = 0; k < NUM_INJECT; k++) begin
       foreach (die[d]) begin
         int done;
-        done = dnb_adapter_sva_pkg::injected[d];
-        dnb_adapter_sva_pkg::inject_proto[d] = (k < 3) ? 2'(k + 1) : 2'd0;
-        dnb_adapter_sva_pkg::inject_stack_flip[d] = (k == 3);
-        dnb_adapter_sva_pkg::inject_req[d] = 1;
+        done = dnb_adapter_sva_pkg::injected_count(d);
+        dnb_adapter_sva_pkg::inject_request(d, (k < 3) ? 2'(unsigned'(k + 1)) : 2'd0, k == 3);
         deadline = die[DIE_A].cycles() + INJECT_TIMEOUT;
-        while (dnb_adapter_sva_pkg::injected[d] == done) begin
+        while (dnb_adapter_sva_pkg::injected_count(
+            d
+        ) == done) begin
           if (die[DIE_A].cycles() > deadline) begin
             fail($sformatf("die %s: no FDI slot for a beat with foreign identifiers", die[d].name));
           end

@@ -17,7 +17,6 @@ class dnb_err_linkerror_f68_test extends dnb_f68_wr_rfctl_test;
   localparam int LINKDOWN_TIMEOUT = 400_000;
   localparam int NUM_AFTER = 40;
 
-  bit corrupting = 1'b0;
   bit corrupt_stop = 1'b0;
   longint corrupt_cycles = 0;
 

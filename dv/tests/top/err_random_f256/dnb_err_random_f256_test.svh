@@ -16,11 +16,15 @@ class dnb_err_random_f256_test extends dnb_err_random_f68_test;
   endfunction
 
   virtual function void pick_error(int d, output int lane, output logic [15:0] mask);
-    lane = die[d].afe_rx.data_lane($urandom_range(die[d].cfg.num_modules - 1, 0),
-                                   $urandom_range(die[d].cfg.lanes - 1, 0));
-    mask = 16'(1 << $urandom_range(15, 0));
+    int unsigned max_module;
+    int unsigned max_lane;
+    max_module = unsigned'(die[d].cfg.num_modules - 1);
+    max_lane = unsigned'(die[d].cfg.lanes - 1);
+    lane = die[d].afe_rx.data_lane(int'($urandom_range(max_module, 0)),
+                                   int'($urandom_range(max_lane, 0)));
+    mask = 16'(32'd1 << $urandom_range(15, 0));
     for (int k = 0; k < 2; k++) begin
-      if ($urandom_range(1, 0) == 1) mask |= 16'(1 << $urandom_range(15, 0));
+      if ($urandom_range(1, 0) == 1) mask |= 16'(32'd1 << $urandom_range(15, 0));
     end
   endfunction
 

@@ -46,11 +46,11 @@ class dnb_linkdrop_wr_test extends dnb_traffic_test_base;
       dnb_axi_txn t;
       t = new();
       if (use_reads) begin
-        t.randomize_read(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h1_0000, rd_beats,
-                         dnb_axi_txn::ALLOW_INCR, 0, -1);
+        t.randomize_read(die[d].cfg, 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1)), 64'h1_0000,
+                         rd_beats, dnb_axi_txn::ALLOW_INCR, 0, -1);
       end else begin
-        t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h1_0000, 4,
-                          dnb_axi_txn::ALLOW_INCR, 0, -1, 0);
+        t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1)), 64'h1_0000,
+                          4, dnb_axi_txn::ALLOW_INCR, 0, -1, 0);
       end
       mst[d].put(t);
       q.push_back(t);
@@ -71,9 +71,11 @@ class dnb_linkdrop_wr_test extends dnb_traffic_test_base;
         dnb_axi_txn t;
         t = new();
         if ($urandom_range(1, 0) == 0) begin
-          t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h1_0000, 16);
+          t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1)), 64'h1_0000,
+                            16);
         end else begin
-          t.randomize_read(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h1_0000, 16);
+          t.randomize_read(die[d].cfg, 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1)), 64'h1_0000,
+                           16);
         end
         mst[d].put(t);
       end

@@ -56,7 +56,7 @@ class dnb_mixed_both_test extends dnb_traffic_test_base;
         dnb_axi_txn t;
         bit [AXI_ADDR_W-1:0] base;
         t = new();
-        base = 64'h0000_0040_0000_0000 * 64'(d + 1);
+        base = 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1));
         if ($urandom_range(1, 0) == 0) begin
           t.randomize_write(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30,
                             ($urandom_range(1, 0) == 0) ? 7 : -1, 25);

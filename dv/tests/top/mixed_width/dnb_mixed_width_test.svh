@@ -98,7 +98,7 @@ class dnb_mixed_width_test extends dnb_traffic_test_base;
     end
     foreach (die[d]) begin
       bit [AXI_ADDR_W-1:0] base;
-      base = 64'h0000_0040_0000_0000 * 64'(d + 1);
+      base = 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1));
       for (int i = 0; i < num_txns; i++) begin
         dnb_axi_txn t;
         t = new();

@@ -119,11 +119,11 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
       if (measuring) begin
         if (die[d].m_axi.mon_cb.wvalid === 1'b1 && die[d].m_axi.mon_cb.wready === 1'b1) begin
           w_beats[d]++;
-          w_bytes[d] += $countones(die[d].m_axi.mon_cb.wstrb);
+          w_bytes[d] += longint'($countones(die[d].m_axi.mon_cb.wstrb));
         end
         if (die[d].m_axis.mon_cb.tvalid === 1'b1 && die[d].m_axis.mon_cb.tready === 1'b1) begin
           s_beats[d]++;
-          s_bytes[d] += $countones(die[d].m_axis.mon_cb.tkeep);
+          s_bytes[d] += longint'($countones(die[d].m_axis.mon_cb.tkeep));
         end
       end
     end
@@ -143,7 +143,7 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
     t = new();
     t.is_write = 1'b1;
     t.id = TXN_ID_W'($urandom_range((1 << die[d].cfg.axi_id_w) - 1, 0));
-    t.addr = 64'h0000_0080_0000_0000 * 64'(d + 1) + 64'($urandom_range(15, 0)) * 4096;
+    t.addr = 64'h0000_0080_0000_0000 * unsigned'(64'(d + 1)) + 64'($urandom_range(15, 0)) * 4096;
     t.len = 8'(BEATS - 1);
     t.size = 3'(BEAT_SIZE);
     t.burst = dnb_axi_txn::BURST_INCR;
@@ -277,6 +277,8 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
       int fdi_load;
       real fdi_sum;
       longint n_flits;
+      real fdi_mean;
+      real lat_mean;
       o = (x == DIE_A) ? DIE_B : DIE_A;
       pct = 100.0 * real'(w_bytes[o] + s_bytes[o]) / (real'(window_cycles) * FLIT_BYTES);
       w_rate = real'(w_beats[o]) / real'(window_cycles);
@@ -303,14 +305,15 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
           n_flits++;
         end
       end
-      $display(
-          "LATENCY dir=%s->%s under load: flit fdi_to_fdi max=%0d mean=%0.2f (%0d flits) %s",
-          die[x].name, die[o].name, fdi_load, (n_flits == 0) ? 0.0 : fdi_sum / n_flits, n_flits,
-          $sformatf(
-              "stream axi_to_axi max=%0.2f mean=%0.2f (%0d beats); idle targets %0d and %0d",
-              sb.stream.lat_max[o],
-              (sb.stream.lat_count[o] == 0) ? 0.0 : sb.stream.lat_sum[o] / sb.stream.lat_count[o],
-              sb.stream.lat_count[o], int'(TARGET_FDI), int'(TARGET_AXI)));
+      fdi_mean = (n_flits == 0) ? 0.0 : fdi_sum / real'(n_flits);
+      lat_mean = (sb.stream.lat_count[o] == 0) ? 0.0 :
+          sb.stream.lat_sum[o] / real'(sb.stream.lat_count[o]);
+      $display("LATENCY dir=%s->%s under load: flit fdi_to_fdi max=%0d mean=%0.2f (%0d flits) %s",
+               die[x].name, die[o].name, fdi_load, fdi_mean, n_flits,
+               $sformatf(
+                   "stream axi_to_axi max=%0.2f mean=%0.2f (%0d beats); idle targets %0d and %0d",
+                   sb.stream.lat_max[o], lat_mean, sb.stream.lat_count[o], int'(TARGET_FDI),
+                   int'(TARGET_AXI)));
     end
     info($sformatf("window of %0d cycles from cycle %0d", window_cycles, win_start), 0);
     feeding = 1'b0;

@@ -27,7 +27,7 @@ class dnb_rd_random_both_test extends dnb_traffic_test_base;
 
   // Address window of the traffic from die d (at the partner's memory).
   function bit [AXI_ADDR_W-1:0] window(int d);
-    return 64'h0000_0040_0000_0000 * 64'(d + 1);
+    return 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1));
   endfunction
 
   virtual task configure();

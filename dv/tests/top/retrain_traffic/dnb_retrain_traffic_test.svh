@@ -2,12 +2,12 @@
 // RF-control). Both dies run random writes, reads and stream transfers in both directions (as
 // mixed_both, without error responses from the memories); meanwhile the test requests NUM_RETRAINS
 // retrains with LINK_CMD.RETRAIN, each on a random die at a random time, and waits for each to be
-// counted in CNT_RETRAIN and for the adapter to be ACTIVE again. Until the last retrain is back
-// in ACTIVE the test keeps at least FEED_TXNS requests and FEED_STREAM transfers queued on each
-// die, so that every retrain happens under traffic whatever the link's speed. The link stays up through RETRAIN
-// (chapter "Protocol layer", definition of link up), so the model keeps it usable: the scoreboard
-// checks that nothing is lost, duplicated, reordered or answered with an error across the
-// retrains, and that LINK_UP never reads 0.
+// counted in CNT_RETRAIN and for the adapter to be ACTIVE again. Until the last retrain is back in
+// ACTIVE the test keeps at least FEED_TXNS requests and FEED_STREAM transfers queued on each die,
+// so that every retrain happens under traffic whatever the link's speed. The link stays up through
+// RETRAIN (chapter "Protocol layer", definition of link up), so the model keeps it usable: the
+// scoreboard checks that nothing is lost, duplicated, reordered or answered with an error across
+// the retrains, and that LINK_UP never reads 0.
 class dnb_retrain_traffic_test extends dnb_traffic_test_base;
 
   int num_txns = 400;  // AXI4 requests per direction, plusarg +NUM_TXNS
@@ -51,7 +51,7 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
     dnb_axi_txn t;
     bit [AXI_ADDR_W-1:0] base;
     t = new();
-    base = 64'h0000_0040_0000_0000 * 64'(d + 1);
+    base = 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1));
     if ($urandom_range(1, 0) == 0) begin
       t.randomize_write(die[d].cfg, base, 64'h4_0000, 16, dnb_axi_txn::ALLOW_ALL, 30, 7, 25);
     end else begin
@@ -85,7 +85,7 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
          "%0d AXI4 requests and %0d stream transfers queued per direction", num_txns, num_stream),
          0);
     for (int r = 0; r < num_retrains; r++) begin
-      die[DIE_A].wait_lclk($urandom_range(3000, 500));
+      die[DIE_A].wait_lclk(int'($urandom_range(3000, 500)));
       if (mst[DIE_A].pending() == 0 && mst[DIE_B].pending() == 0) begin
         fail($sformatf(
              "traffic ended before retrain %0d: the test no longer retrains under traffic", r));

@@ -41,9 +41,9 @@ class dnb_strm_tdest_test extends dnb_traffic_test_base;
   protected task backpressure(int d);
     while (backpressure_on) begin
       int pick;
-      pick = $urandom_range(2, 0);
+      pick = int'($urandom_range(2, 0));
       sink[d].ready_pct = (pick == 0) ? 0 : (pick == 1) ? 30 : 100;
-      die[d].wait_lclk($urandom_range(400, 50));
+      die[d].wait_lclk(int'($urandom_range(400, 50)));
     end
   endtask
 
@@ -74,8 +74,10 @@ class dnb_strm_tdest_test extends dnb_traffic_test_base;
     super.check_end();
     foreach (die[d]) begin
       int o;
+      int sent[int];  // TDEST values sent by die d
       o = (d == DIE_A) ? DIE_B : DIE_A;
-      foreach (sent_dest[d][k]) begin
+      sent = sent_dest[d];
+      foreach (sent[k]) begin
         if (sb.stream.per_dest[o][k] == 0) begin
           fail($sformatf("TDEST %0d sent by die %s never arrived", k, die[d].name));
         end

@@ -104,7 +104,7 @@ class dnb_wr_4k_throughput_test extends dnb_traffic_test_base;
     t = new();
     t.is_write = 1'b1;
     t.id = TXN_ID_W'($urandom_range((1 << die[d].cfg.axi_id_w) - 1, 0));
-    t.addr = 64'h0000_0080_0000_0000 * 64'(d + 1) + 64'($urandom_range(15, 0)) * 4096;
+    t.addr = 64'h0000_0080_0000_0000 * unsigned'(64'(d + 1)) + 64'($urandom_range(15, 0)) * 4096;
     t.len = 8'(BEATS - 1);
     t.size = 3'(BEAT_SIZE);
     t.burst = dnb_axi_txn::BURST_INCR;

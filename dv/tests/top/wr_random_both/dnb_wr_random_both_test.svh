@@ -49,9 +49,9 @@ class dnb_wr_random_both_test extends dnb_traffic_test_base;
       for (int i = 0; i < num_writes; i++) begin
         dnb_axi_txn t;
         t = new();
-        t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(d + 1), 64'h4_0000, 16,
-                          dnb_axi_txn::ALLOW_INCR | dnb_axi_txn::ALLOW_WRAP, 30, ($urandom_range(
-                          1, 0) == 0) ? 7 : -1, 25);
+        t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * unsigned'(64'(d + 1)), 64'h4_0000,
+                          16, dnb_axi_txn::ALLOW_INCR | dnb_axi_txn::ALLOW_WRAP, 30,
+                          ($urandom_range(1, 0) == 0) ? 7 : -1, 25);
         mst[d].put(t);
       end
     end
