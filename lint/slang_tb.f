@@ -34,5 +34,3 @@
 // The testbench file lists also name the C sources of the register driver and its DPI binding,
 // which Verilator compiles into the simulation; slang reads SystemVerilog only.
 --exclude-ext c
-// Files with findings not fixed in this release (lint/README.rst, "Open findings").
--f lint/slang_tb_open.f
