@@ -196,6 +196,16 @@ Top level
      - Every transfer once, in order across TID and TDEST, with every field; every TDEST value
        sent arrives (counted per TDEST); no loss under backpressure (the stream credits hold the
        sender back).
+   * - ``axi_rule_rfctl``
+     - RF-control pair: from each die, one write and one read for each rule of "AXI rule checks"
+       (reserved burst, WRAP of 3 beats, FIXED of 17, beat size twice the bus, INCR across 4 KB),
+       made from legal random requests and queued between legal ones; legal writes before and
+       after. Seeds 1 2 3.
+     - Every broken request answered locally with SLVERR (writes after their W beats, reads with
+       ARLEN + 1 beats) and never forwarded, every legal one served by the partner (scoreboard,
+       model applies the same rules); ``CNT_AXI_RULE_ERR`` grows by 5 per die and direction; the
+       first-error capture holds ``ERR_AXI_RULE`` with rule 1, the direction and the ID, and
+       ``MORE``; no ``LINK_DOWN``.
    * - ``linkdrop_wr``, ``linkdrop_wr_rfctl``
      - For die A, then die B: the partner's memory withholds every B; the die issues as many short
        writes as it has write tags (64; 8 on RF-control), the test waits until the partner's
@@ -572,8 +582,6 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
 Not built yet
 -------------
 
-* AXI rule violations answered locally: the model predicts them (rule number, SLVERR), but no
-  test drives a request that breaks a rule.
 * The coverage target (``make coverage``): the covergroups exist and are read from a
   ``--coverage-user`` build, but no run collects them over the suite.
 

@@ -263,13 +263,13 @@ errors.
      - TX bridge (aclk): AW/AR breaks a rule of "AXI rule checks" (reserved burst, WRAP length or
        alignment, FIXED/WRAP length, size above the bus, INCR across 4 KB)
      - answered SLVERR locally, not forwarded
-     - none
+     - ``CNT_AXI_RULE_ERR``
      - none
      - ``ERR_AXI_RULE`` (context: rule 1..5, write bit, AXI ID)
    * - WLAST mismatch
      - TX bridge (aclk): WLAST disagrees with AWLEN
      - burst framed by AWLEN; no error response
-     - none
+     - ``CNT_AXI_RULE_ERR``
      - none
      - ``ERR_AXI_RULE`` (rule 0)
 

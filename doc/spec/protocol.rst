@@ -267,8 +267,8 @@ number below (see chapter "Error table"):
    AxSIZE) > 4096``.
 
 A WLAST that disagrees with the beat count (rule W5) is reported (``ERR_AXI_RULE``, rule 0) but not
-answered with an error. AXI rule errors have no counter of their own in release 1; they reach the
-first-error capture and ``IRQ_FIRST_ERROR``.
+answered with an error. Both kinds are counted in ``CNT_AXI_RULE_ERR`` (chapter "Register map")
+and reach the first-error capture and ``IRQ_FIRST_ERROR``.
 
 AXI4-Stream mapping
 -------------------

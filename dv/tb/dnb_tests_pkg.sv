@@ -53,6 +53,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/pm_l2/dnb_pm_l2_test.svh"
   `include "dv/tests/top/pm_unacked/dnb_pm_unacked_test.svh"
   `include "dv/tests/top/pm_timeout/dnb_pm_timeout_test.svh"
+  `include "dv/tests/top/axi_rule_rfctl/dnb_axi_rule_rfctl_test.svh"
   `include "dv/tests/top/rra_mailbox/dnb_rra_mailbox_test.svh"
   `include "dv/tests/top/regs_top/dnb_regs_top_test.svh"
   `include "dv/tests/top/regs_loopback/dnb_regs_loopback_test.svh"
@@ -251,6 +252,10 @@ package dnb_tests_pkg;
         dnb_pm_timeout_test t = new();
         test = t;
       end
+      "axi_rule_rfctl": begin
+        dnb_axi_rule_rfctl_test t = new();
+        test = t;
+      end
       "rra_mailbox": begin
         dnb_rra_mailbox_test t = new();
         test = t;
@@ -407,17 +412,17 @@ package dnb_tests_pkg;
       " err_random_f256 err_cost_f256 err_directed_f68 err_final_ack_f68",
       " err_escalate_f68 err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68",
       " err_linkerror_f256 err_id_drop_f68 pm_l1 pm_l2 pm_unacked pm_timeout",
-      " rra_mailbox regs_top regs_loopback regs_sw train_repair_stuck_rfctl",
-      " train_repair_noisy_rfctl train_repair_spares_rfctl train_repair_half_rfctl",
-      " train_repair_over_rfctl train_track_lane_rfctl train_clock_lane_rfctl",
-      " train_valid_lane_rfctl train_reversal_rfctl train_reversal_repair_rfctl",
-      " train_crossed_rfctl train_retrain_repair_rfctl train_pll_slow_rfctl",
-      " train_pll_fail_rfctl train_pll_timeout_rfctl train_speed_degrade_rfctl",
-      " train_speed_degrade_bbdfe train_repair_bbdfe train_repair_half_bbdfe",
-      " train_reversal_bbdfe train_eq_presets_rfctl train_sb_delay_rfctl",
-      " train_late_reset_rfctl train_mixed train_sb_stale_rfctl train_cmd_retrain_rfctl",
-      " train_half_degrade_rfctl train_half_repair_rfctl train_mixed_repair",
-      " train_mixed_degrade train_retrain_repair_bbdfe"
+      " axi_rule_rfctl rra_mailbox regs_top regs_loopback regs_sw",
+      " train_repair_stuck_rfctl train_repair_noisy_rfctl train_repair_spares_rfctl",
+      " train_repair_half_rfctl train_repair_over_rfctl train_track_lane_rfctl",
+      " train_clock_lane_rfctl train_valid_lane_rfctl train_reversal_rfctl",
+      " train_reversal_repair_rfctl train_crossed_rfctl train_retrain_repair_rfctl",
+      " train_pll_slow_rfctl train_pll_fail_rfctl train_pll_timeout_rfctl",
+      " train_speed_degrade_rfctl train_speed_degrade_bbdfe train_repair_bbdfe",
+      " train_repair_half_bbdfe train_reversal_bbdfe train_eq_presets_rfctl",
+      " train_sb_delay_rfctl train_late_reset_rfctl train_mixed train_sb_stale_rfctl",
+      " train_cmd_retrain_rfctl train_half_degrade_rfctl train_half_repair_rfctl",
+      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe"
     };
   endfunction
 
