@@ -199,12 +199,13 @@ Top level
    * - ``axi_rule_rfctl``
      - RF-control pair: from each die, one write and one read for each rule of "AXI rule checks"
        (reserved burst, WRAP of 3 beats, FIXED of 17, beat size twice the bus, INCR across 4 KB),
-       made from legal random requests and queued between legal ones; legal writes before and
-       after. Seeds 1 2 3.
+       made from legal random requests and queued between legal ones; a legal write with WLAST
+       on its first beat; legal writes before and after. Seeds 1 2 3.
      - Every broken request answered locally with SLVERR (writes after their W beats, reads with
        ARLEN + 1 beats) and never forwarded, every legal one served by the partner (scoreboard,
-       model applies the same rules); ``CNT_AXI_RULE_ERR`` grows by 5 per die and direction; the
-       first-error capture holds ``ERR_AXI_RULE`` with rule 1, the direction and the ID, and
+       model applies the same rules); the misplaced WLAST framed by AWLEN and the write
+       forwarded; ``CNT_AXI_RULE_ERR`` grows by 6 per die for the writes (rule 0 included) and 5
+       for the reads; the first-error capture holds ``ERR_AXI_RULE`` with rule 1, the direction and the ID, and
        ``MORE``; no ``LINK_DOWN``.
    * - ``linkdrop_wr``, ``linkdrop_wr_rfctl``
      - For die A, then die B: the partner's memory withholds every B; the die issues as many short

@@ -110,6 +110,9 @@ class dnb_axi_master extends dnb_component;
              ));
       end
       t.w_lead = int'($urandom_range(99, 0)) < w_lead_pct;
+      // A W burst with a misplaced WLAST waits for its AW: ahead of its AW a burst is framed by
+      // WLAST alone (AXI4), and the subordinate's count could not be checked.
+      if (t.wlast_beat >= 0) t.w_lead = 1'b0;
       wr_q.push_back(t);
       w_q.push_back(t);
       writes_put++;
@@ -306,10 +309,11 @@ class dnb_axi_master extends dnb_component;
           w_beat = 0;
         end
         if (w_cur != null) begin
-          vif.mst_cb.wdata  <= w_cur.data[w_beat];
-          vif.mst_cb.wstrb  <= w_cur.strb[w_beat];
-          vif.mst_cb.wuser  <= w_cur.wuser[w_beat];
-          vif.mst_cb.wlast  <= (w_beat == w_cur.beats() - 1);
+          vif.mst_cb.wdata <= w_cur.data[w_beat];
+          vif.mst_cb.wstrb <= w_cur.strb[w_beat];
+          vif.mst_cb.wuser <= w_cur.wuser[w_beat];
+          vif.mst_cb.wlast <= (w_cur.wlast_beat < 0) ?
+              (w_beat == w_cur.beats() - 1) : (w_beat == w_cur.wlast_beat);
           vif.mst_cb.wvalid <= 1'b1;
           w_valid_q = 1'b1;
         end

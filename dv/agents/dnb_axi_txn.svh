@@ -52,6 +52,10 @@ class dnb_axi_txn;
   longint end_cycle;
   int die = -1;
 
+  // Beat that carries WLAST: -1 the last beat (AXI4); another value makes a write whose WLAST
+  // disagrees with AWLEN (chapter "Protocol layer", W5), for tests of that report.
+  int wlast_beat = -1;
+
   // Manager agent bookkeeping
   bit aw_done;  // address handshake done
   bit w_done;  // every W beat handed over
@@ -135,6 +139,7 @@ class dnb_axi_txn;
     t.aw_done = aw_done;
     t.w_done = w_done;
     t.w_lead = w_lead;
+    t.wlast_beat = wlast_beat;
     return t;
   endfunction
 

@@ -211,9 +211,14 @@ module dnb_axi_checker #(
     if (w_end && !w_known) lead_last_mem[w_index_q[WR_IDX_W-1:0]] <= w_beat_q;
   end
 
+  // A test that drives misplaced WLASTs into the DUT's subordinate port on purpose, to check the
+  // DUT's report of them, names it with +AXI_WLAST_ERRORS; the count framing is checked still.
+  bit wlast_errors_driven;
+  initial wlast_errors_driven = !MANAGER_IS_DUT && $test$plusargs("AXI_WLAST_ERRORS");
+
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire &&
-                   w_known |-> wlast == (w_beat_q == beat_t'(w_len)));
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_known &&
+                   !wlast_errors_driven |-> wlast == (w_beat_q == beat_t'(w_len)));
   a_w_beats :
   assert property (
       @(posedge clk) disable iff (!rst_n) w_fire && w_known |-> w_beat_q <= beat_t'(w_len));

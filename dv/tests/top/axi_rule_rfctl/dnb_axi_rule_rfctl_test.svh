@@ -1,13 +1,15 @@
-// axi_rule_rfctl: AXI requests that break the rules of chapter "Protocol layer", section "AXI
-// rule checks", on an RF-control pair: per die one write and one read for each rule, 1 reserved
-// burst, 2 WRAP of 3 beats, 3 FIXED of 17 beats, 4 a beat size twice the bus width, 5 INCR across
-// a 4 KB boundary, each made from a legal random request and queued between legal writes and
-// reads. Checks: the scoreboard (fed by the reference model, which applies the same rules) sees
-// every broken request answered locally with SLVERR (a write after all its W beats, a read with
-// ARLEN + 1 beats) and never forwarded, and every legal one served by the partner; per die and
-// direction CNT_AXI_RULE_ERR grows by the number of broken requests (chapter "Register map"); the
-// first-error capture holds ERR_AXI_RULE with the first broken request's rule, direction and ID
-// (chapter "Error table") and MORE; the link stays up.
+// axi_rule_rfctl: AXI requests that break the rules of chapter "Protocol layer", section "AXI rule
+// checks", on an RF-control pair: per die one write and one read for each rule, 1 reserved burst, 2
+// WRAP of 3 beats, 3 FIXED of 17 beats, 4 a beat size twice the bus width, 5 INCR across a 4 KB
+// boundary, each made from a legal random request and queued between legal writes and reads, and a
+// legal write with WLAST on its first beat (rule W5, reported as rule 0, framed by AWLEN and
+// forwarded; +AXI_WLAST_ERRORS tells the s_axi checker it is driven on purpose). Checks: the
+// scoreboard (fed by the reference model, which applies the same rules) sees every broken request
+// answered locally with SLVERR (a write after all its W beats, a read with ARLEN + 1 beats) and
+// never forwarded, and every legal one served by the partner; per die and direction
+// CNT_AXI_RULE_ERR grows by the number of reports (chapter "Register map"); the first-error capture
+// holds ERR_AXI_RULE with the first broken request's rule, direction and ID (chapter "Error table")
+// and MORE; the link stays up.
 class dnb_axi_rule_rfctl_test extends dnb_regs_top_test_base;
 
   localparam int NUM_RULES = 5;
@@ -86,14 +88,25 @@ class dnb_axi_rule_rfctl_test extends dnb_regs_top_test_base;
     return t;
   endfunction
 
+  // A legal write of at least 2 beats whose WLAST comes on its first beat (chapter "Protocol
+  // layer", W5): framed by count, forwarded and answered by the partner, reported as rule 0.
+  function dnb_axi_txn wlast_wrong(int d);
+    dnb_axi_txn t;
+    do t = legal(d, 1'b1); while (t.beats() < 2);
+    t.wlast_beat = 0;
+    return t;
+  endfunction
+
   // Per die: the broken requests of one direction between legal ones; then the counter and the
   // first-error capture.
   task direction(bit write);
     string what;
+    int expected;
     longint cnt_before[NUM_DIES];
     bit [TXN_ID_W-1:0] first_id[NUM_DIES];
     if (write) what = "writes";
     else what = "reads";
+    expected = write ? NUM_RULES + 1 : NUM_RULES;
     foreach (die[d]) begin
       die[d].apb.write(REG_FERR_STATUS, 32'h3);
       read_counter(d, CNT_AXI_RULE_ERR, cnt_before[d]);
@@ -106,6 +119,7 @@ class dnb_axi_rule_rfctl_test extends dnb_regs_top_test_base;
         mst[d].put(t);
         for (int i = 0; i < LEGAL_BETWEEN; i++) mst[d].put(legal(d, write));
       end
+      if (write) mst[d].put(wlast_wrong(d));
     end
     wait_masters_idle(longint'(NUM_RULES * (LEGAL_BETWEEN + 1)) * 800 + 20_000);
     foreach (die[d]) begin
@@ -114,14 +128,13 @@ class dnb_axi_rule_rfctl_test extends dnb_regs_top_test_base;
       reg_data_t code;
       reg_data_t ctx;
       read_counter(d, CNT_AXI_RULE_ERR, after);
-      if (after - cnt_before[d] != NUM_RULES) begin
+      if (after - cnt_before[d] != expected) begin
         fail($sformatf(
-             "die %s: CNT_AXI_RULE_ERR grew by %0d for %0d broken %s, expected %0d",
+             "die %s: CNT_AXI_RULE_ERR grew by %0d after the broken %s, expected %0d",
              die[d].name,
              after - cnt_before[d],
-             NUM_RULES,
              what,
-             NUM_RULES
+             expected
              ));
       end
       die[d].apb.read(REG_FERR_STATUS, st);
@@ -141,7 +154,12 @@ class dnb_axi_rule_rfctl_test extends dnb_regs_top_test_base;
              ));
       end
       info($sformatf(
-           "die %s: %0d broken %s answered locally and counted", die[d].name, NUM_RULES, what), 0);
+           "die %s: %0d broken %s answered locally, %0d reports counted",
+           die[d].name,
+           NUM_RULES,
+           what,
+           expected
+           ), 0);
     end
   endtask
 
