@@ -260,7 +260,18 @@ Top level
        again by the idle time, left by writes from A, left by B's ``PM_REQ`` = 0. Seeds 1 2 3.
      - Both dies' ``LSM_STATE`` and ``LTSM_STATE`` in the state while idle, ``IRQ_STATUS``
        ``PM_ENTRY`` and ``PM_EXIT`` on both dies, front-end power (L1 standby, L2 off, on after
-       exit), no ``LINK_DOWN``; the scoreboard checks every write; ``dnb_lsm_pm_sva``.
+       exit), no ``LINK_DOWN``; the scoreboard checks every write; ``dnb_lsm_pm_sva``. Each entry
+       is checked once settled: both dies still in the state (LSM and LTSM) 1,000 cycles after
+       both were seen in it; an exit before that (a credit return or response that waited at the
+       FDI through the entry) is allowed up to 3 times per entry, its ``PM_EXIT`` cleared.
+   * - ``pm_late_rsp``
+     - RF-control pair, memories answering every write after 80 cycles: die B asks for L1; one
+       write from B wakes the link, and its B comes back after B's drain for the next entry has
+       begun. Seeds 1 2 3.
+     - The waiting B or credit return wakes the link from L1 right after the entry (at least one
+       exit before the entry settles, else the test fails); then both dies settle in L1 with
+       ``PM_ENTRY`` and standby power; exit by ``PM_REQ`` = 0 and traffic; every write once
+       (scoreboard); no ``LINK_DOWN``.
    * - ``pm_unacked``
      - RF-control pair over the longest channel latency (48 cycles each way): die A asks for L1
        while its writes are in flight. Seeds 1 2 3.

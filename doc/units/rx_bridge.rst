@@ -43,7 +43,7 @@ Structure
    * - Module
      - Function
    * - ``dnb_rx_bridge``
-     - top: instances and the six crossing queues (``dnb_fifo_async``, depth 8)
+     - top: instances and the six crossing queues (``dnb_fifo_async``, depth ``cfg.xing_depth``)
    * - ``dnb_rx_pkg``
      - entry layouts of the ingress buffers and crossings, aclk view and event word, error contexts
    * - ``dnb_rx_lclk``
@@ -219,6 +219,17 @@ first pending credit of an idle period). When due and no message waits, the six 
 into the message register (one unit, type 7) and leave the pending counts; the message holds until
 the packer takes it (rule C5). Link down clears the counts and the message (rule E2).
 
+Power management. Credits keep being freed while the adapter drains for a PM entry: messages still
+arrive (for the die that asked, the responses to its last requests may come after its transmit
+side has been idle for ``PM_IDLE_CYCLES``), and their credit return is taken by the packer but
+waits at the FDI while ``pl_trdy`` is low. Its FDI ``lp_valid`` then wakes the link from L1.IDLE
+or L2.IDLE right after the entry, as pending transfers do (chapter "Die-to-die adapter",
+transition table; chapter "Protocol layer"), and the link enters again after the idle time.
+Nothing is lost or reordered. In test ``pm_l1``, seed 3, with depth 4 in RF-control, die B's
+return of two RSP_HDR credits (freed by B messages that arrived about 45 cycles after its last
+flit) became due by the timer in ACTIVE.PM_WAIT, 4 cycles after its ``LM_PM_REQ``, waited at the
+FDI through the entry, and woke the link in the first cycle of L1.IDLE, 576 cycles later.
+
 ``drain_ok``: the lclk side drains only while the aclk view of the link, returned through the
 event crossing, shows the link usable in lclk's current epoch. Without it, an entry written just
 after a new link up could reach aclk before aclk's own view (crossing X7, through the TX bridge)
@@ -231,9 +242,14 @@ bound the occupancy).
 Crossings
 ---------
 
-One ``dnb_fifo_async`` of depth 8 per message kind (X4: AW, W, AR; X5: B, R; X6: stream), written
-in lclk on ``lx_rst_n``, read in aclk on ``ax_rst_n``. The queue writes are enables of cycles with
-``wr_ready`` high, so no combinational path returns from a queue.
+One ``dnb_fifo_async`` of depth ``cfg.xing_depth`` per message kind (X4: AW, W, AR; X5: B, R; X6:
+stream), written in lclk on ``lx_rst_n``, read in aclk on ``ax_rst_n``: 8 in Baseband-DFE, 4 in
+RF-control, the smallest power of 2 that keeps the configuration's top rate across the pointer
+round trip (``dnb_pkg::xing_min_depth``; the reason is in the TX bridge's chapter, section
+"Crossings"). The queue writes are enables of cycles with ``wr_ready`` high, so no combinational
+path returns from a queue. A shallower queue fills sooner behind a slow ``m_axi`` or ``m_axis``;
+the ingress buffer behind it then holds its entries, and their credits are freed (and returned)
+later, never lost.
 
 aclk side
 ---------

@@ -41,7 +41,7 @@ Structure
    * - Module
      - Function
    * - ``dnb_tx_bridge``
-     - top: instances and the crossing queues (six ``dnb_fifo_async``, depth 8)
+     - top: instances and the crossing queues (six ``dnb_fifo_async``, depth ``cfg.xing_depth``)
    * - ``dnb_tx_pkg``
      - crossing entry widths, link status word, event word, AXI rule check function
    * - ``dnb_tracker_if``
@@ -229,11 +229,23 @@ place of the keep units when those are absent).
 Crossings
 ---------
 
-One ``dnb_fifo_async`` of depth 8 per message kind (the per-pool choice of X1 to X3): AW, W, AR,
-B, R, stream. An entry is ``{epoch, message units}``; the unit count is derived from the header in
-lclk. Depth 8 covers the pointer round trip at one entry per cycle between equal clocks. The queue
-writes are enables of cycles in which the queue's ``wr_ready`` is high (a function of the queue's
-registers only), so a write never waits and no combinational path returns from the queue.
+One ``dnb_fifo_async`` of depth ``cfg.xing_depth`` per message kind (the per-pool choice of X1 to
+X3): AW, W, AR, B, R, stream. An entry is ``{epoch, message units}``; the unit count is derived
+from the header in lclk. The queue writes are enables of cycles in which the queue's ``wr_ready``
+is high (a function of the queue's registers only), so a write never waits and no combinational
+path returns from the queue.
+
+Depth. A queue of depth N moves at most N entries per pointer round trip, 8 cycles between equal
+clocks (write 1, pointer synchronization 2 + 1, read 1, and back; ``dnb_pkg::XING_ROUND_TRIP``).
+Every request and stream transfer carries at least one data beat (a W, R or stream message) in
+one direction of the link, so no message kind is sustained faster than the link's beat rate: the
+RDI bytes per cycle at ``max_rate`` over the bytes of one beat, and at most one entry per cycle.
+``dnb_pkg::xing_min_depth`` is that rate times the round trip (at least 4, the smallest
+``dnb_fifo_async``), and ``cfg_error`` rejects a depth below it, above 64 or not a power of 2:
+
+* Baseband-DFE: 256 RDI bytes per cycle, 128-byte beats: one entry per cycle, depth 8;
+* RF-control: 32 RDI bytes every second cycle at 4 GT/s, 16 bytes per cycle, 32-byte beats: half
+  an entry per cycle, depth 4 (the crossing queues' flop storage is half of what depth 8 needs).
 
 .. list-table:: Entry widths (bits)
    :header-rows: 1

@@ -88,6 +88,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_mixed_repair/dnb_train_mixed_repair_test.svh"
   `include "dv/tests/top/train_mixed_degrade/dnb_train_mixed_degrade_test.svh"
   `include "dv/tests/top/train_retrain_repair_bbdfe/dnb_train_retrain_repair_bbdfe_test.svh"
+  `include "dv/tests/top/pm_late_rsp/dnb_pm_late_rsp_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -386,6 +387,10 @@ package dnb_tests_pkg;
         dnb_train_retrain_repair_bbdfe_test t = new();
         test = t;
       end
+      "pm_late_rsp": begin
+        dnb_pm_late_rsp_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -412,7 +417,8 @@ package dnb_tests_pkg;
       " train_eq_presets_rfctl train_sb_delay_rfctl train_late_reset_rfctl train_mixed",
       " train_sb_stale_rfctl train_cmd_retrain_rfctl train_half_degrade_rfctl",
       " train_half_repair_rfctl train_mixed_repair train_mixed_degrade",
-      " train_retrain_repair_bbdfe"
+      " train_retrain_repair_bbdfe",
+      " pm_late_rsp"
     };
   endfunction
 

@@ -70,6 +70,7 @@ package dnb_pkg;
     int pool_strm_data;
     int wdb_beats;  // write-data buffer depth in beats (transmit side)
     int rob_beats;  // read reorder buffer depth in beats (requester side)
+    int xing_depth;  // bridge aclk/lclk crossing queue depth: power of 2, >= xing_min_depth()
   } cfg_t;
 
   // Baseband-DFE: two modules of 64 lanes plus 4 spares, 8 GT/s, 256-byte flit datapath, 1024-bit
@@ -103,7 +104,8 @@ package dnb_pkg;
       pool_rsp_data: 96,
       pool_strm_data: 96,
       wdb_beats: 128,
-      rob_beats: 128
+      rob_beats: 128,
+      xing_depth: 8
   };
 
   // RF-control: one module of 16 lanes plus 2 spares, 4 GT/s at most, 64-byte flit datapath,
@@ -137,7 +139,8 @@ package dnb_pkg;
       pool_rsp_data: 32,
       pool_strm_data: 32,
       wdb_beats: 64,
-      rob_beats: 64
+      rob_beats: 64,
+      xing_depth: 4
   };
 
   // ---------------------------------------------------------------------------------------------
@@ -199,6 +202,34 @@ package dnb_pkg;
     endcase
   endfunction
 
+  // Crossing queues of the bridges (dnb_fifo_async, one per message kind and direction): the
+  // pointer round trip in cycles between equal clocks (write 1, pointer synchronization 2 + 1,
+  // read 1, and back), and the depth that keeps a queue at the configuration's top rate. A queue
+  // of depth N moves at most N entries per round trip. Every request and stream transfer carries
+  // at least one data beat (a W, R or stream message) in one direction of the link, so no
+  // message kind's sustained rate exceeds the link's beat rate: the RDI bytes per cycle at
+  // max_rate (a word every cycle at 8 GT/s, every 2nd at 4, every 4th at 2) over the bytes of
+  // one beat, and at most one entry per cycle. Baseband-DFE: 256 bytes a cycle, beat 128 bytes:
+  // 1 entry a cycle, depth 8. RF-control: 16 bytes a cycle, beat 32 bytes: 0.5 a cycle, depth 4.
+  localparam int XING_ROUND_TRIP = 8;
+  localparam int XING_MIN_DEPTH = 4;  // smallest depth of dnb_fifo_async
+
+  function automatic int xing_min_depth(cfg_t cfg);
+    int link_bytes;
+    int beat_bytes;
+    int need;
+    case (cfg.max_rate)
+      RATE_GT8: link_bytes = rdi_bytes(cfg);
+      RATE_GT4: link_bytes = rdi_bytes(cfg) / 2;
+      RATE_GT2, RATE_RSVD: link_bytes = rdi_bytes(cfg) / 4;
+      default: link_bytes = rdi_bytes(cfg) / 4;
+    endcase
+    beat_bytes = cfg.axi_data_w / 8;
+    if (link_bytes > beat_bytes) link_bytes = beat_bytes;
+    need = (XING_ROUND_TRIP * link_bytes + beat_bytes - 1) / beat_bytes;
+    return (need < XING_MIN_DEPTH) ? XING_MIN_DEPTH : need;
+  endfunction
+
   function automatic int clog2_min1(int value);
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
@@ -239,6 +270,9 @@ package dnb_pkg;
     if (cfg.wdb_beats < 2 || cfg.rob_beats < 2) err = 23;
     // The lane bytes of one RDI word must be a whole number of units.
     if ((rdi_bytes(cfg) % UNIT_BYTES) != 0) err = 24;
+    // Crossing queues: a power of 2 that keeps the top rate (xing_min_depth), at most 64.
+    if (cfg.xing_depth < xing_min_depth(cfg) || cfg.xing_depth > 64) err = 25;
+    if ((cfg.xing_depth & (cfg.xing_depth - 1)) != 0) err = 25;
     return err;
   endfunction
 

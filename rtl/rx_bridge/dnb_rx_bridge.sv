@@ -1,8 +1,8 @@
 // dnb_rx_bridge: protocol RX bridge (top of rtl/rx_bridge).
 //
-// Function: lclk: the messages of the flit unpacker go by kind into six pool-sized ingress
-//   buffers (two writes per cycle, bypass when empty), which drain into one dnb_fifo_async per
-//   kind (depth 8, epoch in each entry) and free their credits into credit-return messages.
+// Function: lclk: the unpacker's messages go by kind into six pool-sized ingress buffers (two
+//   writes per cycle, bypass when empty), which drain into one dnb_fifo_async per kind (depth
+//   CFG.xing_depth, epoch in each entry) and free their credits into credit-return messages.
 //   aclk: the completer side issues the partner's AW, W (behind their AW, zero strobes to finish
 //   bursts at a link loss) and AR on m_axi with the tag as ID and keeps the issue tables that
 //   discard responses of ended epochs; the requester side stores B messages in the B table and
@@ -111,7 +111,7 @@ module dnb_rx_bridge #(
     output dnb_reg_pkg::err_report_t                                       err_report
 );
 
-  localparam int FIFO_DEPTH = 8;
+  localparam int FIFO_DEPTH = CFG.xing_depth;
   localparam int EW = dnb_rx_pkg::EPOCH_W;
   localparam int AX_Q_W = EW + dnb_rx_pkg::AX_ENTRY_W;
   localparam int W_Q_W = EW + dnb_rx_pkg::w_entry_w(CFG.axi_data_w);

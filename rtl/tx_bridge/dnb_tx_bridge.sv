@@ -3,7 +3,7 @@
 // Function: aclk: s_axi AW/AR acceptance with tag allocation and AXI rule checks, W intake through
 //   the write-data buffer, m_axi B/R intake (responses to the partner's requests) and s_axis
 //   intake; each builds its messages (AW 2 units, W 1+D(+S), AR 2, B 1, R 1+D, stream 1+D(+S)(+S))
-//   and writes them with the aclk epoch into one dnb_fifo_async per message kind (depth 8).
+//   and writes them with the aclk epoch into one dnb_fifo_async per kind (depth CFG.xing_depth).
 //   lclk: drops heads of an ended epoch, checks and consumes credits (six dnb_credit_counter),
 //   merges AW, W and AR into REQ (W only behind its AW) and B and R into RSP, and offers one
 //   message per class per cycle to the packer. The tracker (dnb_tracker_if) gives the RX bridge
@@ -108,7 +108,7 @@ module dnb_tx_bridge #(
 
   localparam int WR_TAG_W = dnb_pkg::clog2_min1(CFG.wr_tags);
   localparam int RD_TAG_W = dnb_pkg::clog2_min1(CFG.rd_tags);
-  localparam int FIFO_DEPTH = 8;
+  localparam int FIFO_DEPTH = CFG.xing_depth;
   localparam int AX_E_W = dnb_tx_pkg::entry_w(dnb_tx_pkg::AX_UNITS);
   localparam int W_E_W = dnb_tx_pkg::entry_w(dnb_tx_pkg::w_units(CFG.axi_data_w));
   localparam int B_E_W = dnb_tx_pkg::entry_w(dnb_tx_pkg::B_UNITS);

@@ -13,11 +13,20 @@
 //   4. writes queued on die A (the partner, whose PM_REQ is 0) wake the link; die B enters
 //      again after the traffic;
 //   5. die B sets PM_REQ = 0: both ACTIVE; traffic. The link never went down.
+// Each entry is checked once it has settled (wait_settled): an entry may be undone at once by a
+// credit return that waits behind the drain (see wait_settled), after which the link enters again.
 class dnb_pm_l1_test extends dnb_regs_top_test_base;
 
   int pm_state = PM_L1;
   int num_writes = 40;  // per direction and phase, plusarg +NUM_WRITES
   longint pm_timeout = 60_000;  // cycles for one entry or exit (L2 exit trains the mainband)
+  // An entry has settled when both dies are still in the power state this many cycles after
+  // both were seen in it: more than the time a credit return held by the drain takes to wake the
+  // link after the entry (at once) or a credit freed at the entry takes to become due
+  // (TMR_CREDIT_RETURN, 32 cycles with the test-length timers).
+  int pm_settle_cycles = 1000;
+  int max_reentries = 3;  // exits by held credit returns tolerated per entry
+  int reentries = 0;  // exits seen before an entry settled, over the whole test
 
   function new();
     void'($value$plusargs("NUM_WRITES=%d", num_writes));
@@ -54,9 +63,59 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
     end
   endtask
 
+  function bit in_power_state(int lsm, int ltsm, bit up);
+    return up && lsm == lsm_of(pm_state) && ltsm == ((pm_state == PM_L2) ? LTSM_L2 : LTSM_L1);
+  endfunction
+
+  // Wait until both dies are in the power state and still there pm_settle_cycles later. LSM_STATE
+  // alone is not enough: it shows L1 (L2) also in L1.WAKE (L2.WAKE). And an entry may be undone
+  // at once: the drain stops new flits at the FDI (pl_trdy low) from the start of ACTIVE.PM_DRAIN
+  // or PM_REMOTE, but credits keep being freed by messages still arriving (the responses to the
+  // last requests, which may come after the requester's transmit side has been idle for
+  // PM_IDLE_CYCLES); their credit return waits at the FDI and wakes the link from L1.IDLE (L2.IDLE)
+  // ("pending transfers wake the link", chapters "Protocol layer" and "Die-to-die adapter"). The
+  // link then enters again after the idle time. Such an exit sets IRQ_STATUS.PM_EXIT, which is
+  // cleared here so that a later exit check sees only its own exit. Fails after
+  // max_reentries exits or (max_reentries + 1) * pm_timeout cycles.
+  task wait_settled(string what);
+    longint deadline;
+    int lsm;
+    int ltsm;
+    bit up;
+    bit settled;
+    int exits;
+    deadline = die[DIE_A].cycles() + longint'(max_reentries + 1) * pm_timeout;
+    exits = 0;
+    forever begin
+      wait_both_pm(pm_state, deadline - die[DIE_A].cycles(), what);
+      die[DIE_A].wait_lclk(pm_settle_cycles);
+      settled = 1'b1;
+      foreach (die[d]) begin
+        reg_data_t s;
+        read_lsm(d, lsm, ltsm, up);
+        if (!in_power_state(lsm, ltsm, up)) settled = 1'b0;
+        die[d].apb.read(REG_IRQ_STATUS, s);
+        if (s[IRQ_PM_EXIT]) begin
+          settled = 1'b0;
+          die[d].apb.write(REG_IRQ_STATUS, 32'(1'b1) << IRQ_PM_EXIT);
+        end
+      end
+      if (settled) break;
+      exits++;
+      reentries++;
+      info($sformatf(
+           "%s: the link left the power state again before it settled (exit %0d)", what, exits), 0);
+      if (exits > max_reentries) begin
+        fail($sformatf("%s: the link left the power state %0d times before it settled", what, exits
+             ));
+      end
+    end
+    info($sformatf("%s: settled in the power state at cycle %0d", what, die[DIE_A].cycles()), 0);
+  endtask
+
   task enter(int requester, string what);
     set_pm_req(requester, pm_state);
-    wait_both_lsm(lsm_of(pm_state), pm_timeout, what);
+    wait_settled(what);
     check_in_state(what);
   endtask
 
@@ -80,11 +139,11 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
     // 3: entered by die B, woken by die B's traffic, entered again by the idle time
     enter(DIE_B, "entry asked by B");
     leave_by_traffic(DIE_B, "wake by traffic of the die that asked");
-    wait_both_lsm(lsm_of(pm_state), pm_timeout, "entry again after the idle time");
+    wait_settled("entry again after the idle time");
     check_in_state("entry again after the idle time");
     // 4: woken by the partner's traffic
     leave_by_traffic(DIE_A, "wake by traffic of the partner");
-    wait_both_lsm(lsm_of(pm_state), pm_timeout, "entry again after the partner's traffic");
+    wait_settled("entry again after the partner's traffic");
     check_in_state("entry again after the partner's traffic");
     // 5: left by die B
     set_pm_req(DIE_B, PM_NONE);
@@ -92,7 +151,12 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
     check_active("exit asked by B");
     traffic(num_writes, num_writes);
     expect_no_link_down("power-management entries and exits");
-    info($sformatf("%0d and %0d writes sent", writes_sent[DIE_A], writes_sent[DIE_B]), 0);
+    info($sformatf(
+         "%0d and %0d writes sent, %0d exits before an entry settled",
+         writes_sent[DIE_A],
+         writes_sent[DIE_B],
+         reentries
+         ), 0);
   endtask
 
 endclass
