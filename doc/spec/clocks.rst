@@ -81,32 +81,32 @@ Crossings
      - Requests from ``s_axi``: AW, W, AR messages (with epoch)
      - aclk
      - lclk
-     - one ``dnb_fifo_async`` per message kind (AW, W, AR), depth 8; message width of the kind
+     - one ``dnb_fifo_async`` per message kind (AW, W, AR), depth ``xing_depth``; message width of the kind
    * - X2
      - Stream transfers from ``s_axis`` (with epoch)
      - aclk
      - lclk
-     - ``dnb_fifo_async``, depth 8
+     - ``dnb_fifo_async``, depth ``xing_depth``
    * - X3
      - Responses from ``m_axi``: B and R messages (with epoch)
      - aclk
      - lclk
-     - one ``dnb_fifo_async`` each, depth 8
+     - one ``dnb_fifo_async`` each, depth ``xing_depth``
    * - X4
      - Requests to ``m_axi``: AW, W, AR drained from the ingress buffers (with epoch)
      - lclk
      - aclk
-     - one ``dnb_fifo_async`` each, depth 8
+     - one ``dnb_fifo_async`` each, depth ``xing_depth``
    * - X5
      - Responses to ``s_axi``: B and R drained from the ingress buffers (with epoch)
      - lclk
      - aclk
-     - one ``dnb_fifo_async`` each, depth 8
+     - one ``dnb_fifo_async`` each, depth ``xing_depth``
    * - X6
      - Stream transfers to ``m_axis`` (with epoch)
      - lclk
      - aclk
-     - ``dnb_fifo_async``, depth 8
+     - ``dnb_fifo_async``, depth ``xing_depth``
    * - X7
      - Link status word ``{link_up, epoch, width_mismatch}``
      - lclk
@@ -166,9 +166,12 @@ Crossings
      - lclk
      - ``dnb_cdc_sync`` per bit (chapter "Analog front-end ports")
 
-Depth 8 on X1..X6 covers the crossing round trip at one transfer per cycle (write 1, pointer
-synchronization 2 + 1, read 1, and back), so each queue sustains full rate between equal-frequency
-clocks. Messages of several hundred bits cross only in async FIFOs; no multi-bit value crosses in
+The depth ``xing_depth`` of X1..X6 (chapter "Parameters": 8 in Baseband-DFE, 4 in RF-control)
+covers the crossing round trip of 8 cycles (write 1, pointer synchronization 2 + 1, read 1, and
+back) at the configuration's top message rate, so each queue sustains full rate between
+equal-frequency clocks: a queue of depth N moves at most N entries per round trip, and no message
+kind moves more than one entry per link data beat (Baseband-DFE: one 128-byte beat per cycle at
+8 GT/s, so 8; RF-control: a 32-byte beat every second cycle at 4 GT/s, so 4). Messages of several hundred bits cross only in async FIFOs; no multi-bit value crosses in
 synchronizers. The CDC part of the latency budget is 4 lclk cycles per direction (chapter "Latency
 and throughput budget").
 

@@ -141,6 +141,12 @@ functions of ``dnb_pkg`` (``rdi_bytes``, ``fdi_units``, ``data_units``, ``strb_u
      - 128
      - 64
      - >= 2
+   * - ``xing_depth``
+     - depth of the bridges' aclk/lclk crossing queues (chapter "Clocks, resets and crossings", X1..X6)
+     - 8
+     - 4
+     - power of 2, ``xing_min_depth`` (the 8-cycle round trip times the top beat rate, at least
+       4) to 64
 
 Derived values:
 
