@@ -109,7 +109,10 @@ class dnb_axi_master extends dnb_component;
              t.wuser.size()
              ));
       end
-      t.w_lead = $urandom_range(99, 0) < w_lead_pct;
+      t.w_lead = int'($urandom_range(99, 0)) < w_lead_pct;
+      // A W burst with a misplaced WLAST waits for its AW: ahead of its AW a burst is framed by
+      // WLAST alone (AXI4), and the subordinate's count could not be checked.
+      if (t.wlast_beat >= 0) t.w_lead = 1'b0;
       wr_q.push_back(t);
       w_q.push_back(t);
       writes_put++;
@@ -133,12 +136,12 @@ class dnb_axi_master extends dnb_component;
   endfunction
 
   protected function int gap(int pct, int max_cycles);
-    if (max_cycles < 1 || $urandom_range(99, 0) >= pct) return 0;
-    return $urandom_range(max_cycles, 1);
+    if (max_cycles < 1 || int'($urandom_range(99, 0)) >= pct) return 0;
+    return int'($urandom_range(unsigned'(max_cycles), 1));
   endfunction
 
   protected function bit chance(int pct);
-    return $urandom_range(99, 0) < pct;
+    return int'($urandom_range(99, 0)) < pct;
   endfunction
 
   virtual task run();
@@ -306,10 +309,11 @@ class dnb_axi_master extends dnb_component;
           w_beat = 0;
         end
         if (w_cur != null) begin
-          vif.mst_cb.wdata  <= w_cur.data[w_beat];
-          vif.mst_cb.wstrb  <= w_cur.strb[w_beat];
-          vif.mst_cb.wuser  <= w_cur.wuser[w_beat];
-          vif.mst_cb.wlast  <= (w_beat == w_cur.beats() - 1);
+          vif.mst_cb.wdata <= w_cur.data[w_beat];
+          vif.mst_cb.wstrb <= w_cur.strb[w_beat];
+          vif.mst_cb.wuser <= w_cur.wuser[w_beat];
+          vif.mst_cb.wlast <= (w_cur.wlast_beat < 0) ?
+              (w_beat == w_cur.beats() - 1) : (w_beat == w_cur.wlast_beat);
           vif.mst_cb.wvalid <= 1'b1;
           w_valid_q = 1'b1;
         end
