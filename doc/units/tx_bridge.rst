@@ -542,14 +542,14 @@ and ``linkdrop_rd_rfctl`` passed. The credit round trip printed by this unit's c
 ``aclk_reset_traffic_rfctl`` found the withdrawal of offered messages at the crossing reset (fixed
 as described under "Merge and output").
 
-Crossing depth 4 in RF-control (``cfg.xing_depth``, section "Crossings"): every RF-control
-top-level test (50 tests, 120 seeds), every Baseband-DFE top-level test (22 tests, 40 seeds) and
-the four tests of the mixed pair (5 seeds) passed on all their seeds. ``pm_l1`` seed 3 had
-failed at depth 4 before its entry check waited for a settled entry (section "Power management"
-of the RX bridge's chapter gives the cause); ``pm_late_rsp``, which makes the same wake on
-purpose, also passed with the depth 8 in RF-control (scratch build), and failed there in all
-three seeds with the message of the depth-4 failure when its entry wait was the one ``pm_l1``
-used before (``LSM_STATE`` = L1 alone). Synthesis of RF-control with depth 4 (``make synth CONFIG=rfctl BUILD=<build> JOBS=1``,
+Crossing depth 4 in RF-control (``cfg.xing_depth``, section "Crossings"): every RF-control top-level
+test (50 tests, 120 seeds), every Baseband-DFE top-level test (22 tests, 40 seeds) and the four
+tests of the mixed pair (5 seeds) passed on all their seeds. ``pm_l1`` seed 3 had failed at depth 4
+before its entry check waited for a settled entry (section "Power management" of the RX bridge's
+chapter gives the cause); ``pm_late_rsp``, which makes the same wake on purpose, also passed with
+the depth 8 in RF-control (scratch build), and failed there in all three seeds with the message of
+the depth-4 failure when its entry wait was the one ``pm_l1`` used before (``LSM_STATE`` = L1
+alone). Synthesis of RF-control with depth 4 (``make synth CONFIG=rfctl BUILD=<build> JOBS=1``,
 flat): 343,743 cells (397,847 at depth 8), 60,665 um2, 53,586 flip-flops (63,590 at depth 8), 45
 macros, ``check`` 0 problems, Yosys 17 min 51 s, 1.4 GB; worst setup slack at WC +425.9 ps, TNS 0
 (``s_axi_awlen[3]`` to ``u_tx_bridge.u_evt_cdc.rule_acc_q``, aclk; +458.8 ps at depth 8). The
