@@ -14,6 +14,10 @@
 // ARREADY are checked in reset), 1 the DUT is the manager (BREADY, RREADY). WR_DEPTH bounds the
 // writes tracked at once (AW ahead of W, or W ahead of AW), RD_DEPTH the outstanding reads per ID;
 // exceeding either is reported as a checker overflow. The bookkeeping is simulation-only.
+// The assertions read no bookkeeping array indexed by a signal: each indexed value is a signal of
+// its own, kept by the public_flat_rd pragma (Verilator would otherwise substitute the array
+// expression and sample the whole array in every time step); its sampled value is the one the
+// indexed expression would give.
 module dnb_axi_checker #(
     parameter int ADDR_W = 64,
     parameter int DATA_W = 1024,
@@ -177,6 +181,7 @@ module dnb_axi_checker #(
   logic [ID_W-1:0] w_id;
   logic w_end;  // this W beat ends its burst
   logic aw_of_lead;  // this AW belongs to a W burst already complete
+  beat_t lead_last  /* verilator public_flat_rd */;  // last beat index of the W burst of this AW
 
   assign aw_ahead = $signed(aw_count_q - w_index_q);
   assign w_aw_before = aw_ahead > 0;
@@ -186,6 +191,7 @@ module dnb_axi_checker #(
   assign w_id = w_aw_before ? aw_id_mem[w_index_q[WR_IDX_W-1:0]] : awid;
   assign w_end = w_fire && (w_known ? (w_beat_q == beat_t'(w_len)) : wlast);
   assign aw_of_lead = aw_fire && aw_ahead < 0;
+  assign lead_last = lead_last_mem[aw_count_q[WR_IDX_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,8 +229,7 @@ module dnb_axi_checker #(
   assert property (
       @(posedge clk) disable iff (!rst_n) w_fire && w_known |-> w_beat_q <= beat_t'(w_len));
   a_lead_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_of_lead |-> beat_t'(awlen) == lead_last_mem[aw_count_q[WR_IDX_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_of_lead |-> beat_t'(awlen) == lead_last);
   a_lead_partial :
   assert property (
       @(posedge clk) disable iff (!rst_n) aw_fire && aw_ahead == 0 |-> w_beat_q <= beat_t'(awlen));
@@ -245,7 +250,7 @@ module dnb_axi_checker #(
   cnt_t b_by_w_q[NUM_IDS];
   cnt_t b_by_aw_q[NUM_IDS];
   cnt_t b_taken_q[NUM_IDS];
-  cnt_t b_eligible;
+  cnt_t b_eligible  /* verilator public_flat_rd */;
 
   assign b_eligible = b_by_w_q[bid] + b_by_aw_q[bid] - b_taken_q[bid];
 
@@ -301,15 +306,20 @@ module dnb_axi_checker #(
     if (ar_fire) ar_len_mem[arid][ar_count_q[arid][RD_IDX_W-1:0]] <= arlen;
   end
 
+  logic r_open  /* verilator public_flat_rd */;  // a read of RID is outstanding
+  logic r_at_last  /* verilator public_flat_rd */;  // beat ARLEN of the oldest read of RID
+  logic ar_room  /* verilator public_flat_rd */;  // ARID has fewer than RD_DEPTH reads
+
+  assign r_open = ar_count_q[rid] != r_count_q[rid];
+  assign r_at_last = r_beat_q[rid] == beat_t'(r_len);
+  assign ar_room = ar_count_q[arid] - r_count_q[arid] < cnt_t'(RD_DEPTH);
+
   a_r_after_ar :
-  assert
-      property (@(posedge clk) disable iff (!rst_n) rvalid |-> ar_count_q[rid] != r_count_q[rid]);
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> r_open);
   a_rlast :
-  assert property (
-      @(posedge clk) disable iff (!rst_n) r_fire |-> rlast == (r_beat_q[rid] == beat_t'(r_len)));
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> rlast == r_at_last);
   a_rd_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ar_fire |-> ar_count_q[arid] - r_count_q[arid] < cnt_t'(RD_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> ar_room);
 
   // ---------------------------------------------------------------------------------------------
   // Cover points

@@ -34,6 +34,13 @@ module dnb_fifo_async_sva #(
   assign wr_fire = wr_valid && wr_ready;
   assign rd_fire = rd_valid && rd_ready;
 
+  // rd_data is the memory word at the read pointer: the stability check reads a copy kept by the
+  // public_flat_rd pragma, so that Verilator samples WIDTH bits instead of the whole memory in
+  // every time step (it would otherwise substitute the memory read into the assertion). The copy
+  // is continuous, so its sampled value is that of rd_data.
+  logic [WIDTH-1:0] rd_word  /* verilator public_flat_rd */;
+  assign rd_word = rd_data;
+
   a_wr_gray_step :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) 1'b1 |=> ($countones(
       wr_gray ^ $past(wr_gray)
@@ -53,7 +60,7 @@ module dnb_fifo_async_sva #(
   a_rd_held :
   assert property (
       @(posedge rd_clk) disable iff (!rd_rst_n) (rd_valid && !rd_ready) |=> (rd_valid && $stable(
-      rd_data
+      rd_word
   )));
 
   // Transfer counts of each domain (each written in its own domain only) and a shadow ring.

@@ -28,6 +28,13 @@ module dnb_fifo_sync_sva #(
   assign wr_fire = wr_valid && wr_ready;
   assign rd_fire = rd_valid && rd_ready;
 
+  // rd_data is the memory word at the read pointer: the stability check reads a copy kept by the
+  // public_flat_rd pragma, so that Verilator samples WIDTH bits instead of the whole memory in
+  // every time step (it would otherwise substitute the memory read into the assertion). The copy
+  // is continuous, so its sampled value is that of rd_data.
+  logic [WIDTH-1:0] rd_word  /* verilator public_flat_rd */;
+  assign rd_word = rd_data;
+
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT);
 
@@ -52,7 +59,7 @@ module dnb_fifo_sync_sva #(
   a_rd_held :
   assert property (
       @(posedge clk) disable iff (!rst_n) (rd_valid && !rd_ready) |=> (rd_valid && $stable(
-      rd_data
+      rd_word
   )));
 
   a_wr_held :

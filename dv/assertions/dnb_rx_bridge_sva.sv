@@ -132,14 +132,12 @@ module dnb_rx_bridge_sva #(
   logic [     7:0] len_fifo_q    [WQ_MAX];
   logic [     7:0] len_rd_q;
   logic [     7:0] len_wr_q;
-  logic [     7:0] head_len;
   logic [TAGV-1:0] wr_issued_q;
   logic [TAGV-1:0] rd_issued_q;
 
-  assign aw_fire  = awvalid && awready;
-  assign w_fire   = wvalid && wready;
-  assign ar_fire  = arvalid && arready;
-  assign head_len = len_fifo_q[len_rd_q];
+  assign aw_fire = awvalid && awready;
+  assign w_fire  = wvalid && wready;
+  assign ar_fire = arvalid && arready;
 
   always_ff @(posedge aclk) begin
     if (!a_rst_n) begin
@@ -186,6 +184,11 @@ module dnb_rx_bridge_sva #(
       end
     end
   end
+
+  // AWLEN of the oldest open burst; the public_flat_rd pragma keeps it a signal of its own, so
+  // that Verilator samples it instead of the whole length FIFO in every time step.
+  logic [7:0] head_len  /* verilator public_flat_rd */;
+  assign head_len = len_fifo_q[len_rd_q];
 
   a_w_after_aw :
   assert property (@(posedge aclk) disable iff (!a_rst_n) w_fire |-> (bursts_open_q != '0));
