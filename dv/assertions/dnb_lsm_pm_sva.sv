@@ -34,10 +34,16 @@ module dnb_lsm_pm_sva (
   assert property (@(posedge clk)
                    disable iff (!rst_n) (snd && (snd_code == dnb_phy_pkg::LM_PM_ACK)) |-> drained);
 
+  // lp_state_req is decoded from the LSM's state registers, which Verilator may turn into a
+  // constant table indexed by them; the copy kept by the public_flat_rd pragma is sampled
+  // instead of that whole table. The copy is continuous, so its sampled value is the same.
+  dnb_pkg::rdi_req_e lp_state_req_s  /* verilator public_flat_rd */;
+  assign lp_state_req_s = lp_state_req;
+
   a_pm_rdi_req_drained :
-  assert property (
-      @(posedge clk) disable iff (!rst_n) ((lp_state_req == dnb_pkg::RDI_REQ_L1) ||
-                                           (lp_state_req == dnb_pkg::RDI_REQ_L2)) |-> retry_empty);
+  assert property (@(posedge clk)
+                   disable iff (!rst_n) ((lp_state_req_s == dnb_pkg::RDI_REQ_L1) ||
+                                         (lp_state_req_s == dnb_pkg::RDI_REQ_L2)) |-> retry_empty);
 
   a_pm_drain_holds_tx :
   assert property (@(posedge clk) disable
