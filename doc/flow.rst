@@ -9,8 +9,9 @@ Make targets
   ``lint/targets.txt`` (the shipped configurations, the common cells, the two-die testbench in
   each configuration and the mixed pair, and the unit-test benches of the folders listed), then
   Verible's format check on every ``.sv``, ``.svh`` and ``.v`` file under ``rtl/``, ``dv/`` and
-  ``lint/``. The checks run in parallel, ``JOBS`` at a time. Details and waivers:
-  ``lint/README.rst``.
+  ``lint/``. The checks run in parallel, ``JOBS`` at a time, the two-die ones first; unit tests
+  that share a build (same ``TOP``, ``FILES`` and ``VFLAGS``) share one slang check, named after
+  the first of them. Details and waivers: ``lint/README.rst``.
 
 ``make test``
   Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
@@ -70,7 +71,7 @@ build has two steps, run from the repository root::
     verilator --cc --exe --main --timing --assert -x-assign unique -x-initial unique -Wno-fatal \
       --verilate-jobs 1 --output-split 5000 --output-split-cfuncs 5000 --output-groups 2*JOBS \
       --top-module TOP -Mdir OBJ -o sim VFLAGS FILES
-    make -C OBJ -f VTOP.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+    make -C OBJ -f VTOP.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 [VM_PARALLEL_BUILDS=0]
 
 ``--output-split`` and ``--output-split-cfuncs`` cut the generated C++ into files and functions
 of at most 5000 statements, so that no single function is too large for the compiler;
@@ -88,6 +89,19 @@ through it (``OBJCACHE=ccache``, cache in ``BUILD/ccache``): the Verilator runti
 with the same flags in every build, is then compiled once per build folder instead of once per
 build, which took a unit-test build from about 12 s to 2 to 4 s of CPU time.
 
+A build whose generated C++ (``OBJ/VTOP*.cpp``) is under 30 MB, that is every build but the three
+two-die testbench builds (50 to 111 MB; the largest unit-test build, ``phy_pair_skew``, is 24 MB),
+is compiled as one unit: with ``VM_PARALLEL_BUILDS=0`` Verilator's makefile includes all generated
+files in one ``VTOP__ALL.cpp``, compiled once with ``OPT_FAST`` and without precompiled headers.
+Verilator does not group the files of these small models (``--output-groups`` leaves them as 8 to
+119 units), and each unit paid for the two precompiled headers and its own compiler start. Measured
+side by side (same moment, one job each, Verilator runtime included, no ``ccache``): the
+``ltsm_timeout`` bench's C++ took 42.5 s of CPU time in 35 units and 18.5 s as one unit (45 s
+instead of 75 s of wall time), ``pack_unpack_random`` 50.7 s and 24.9 s. The 30 builds of the
+unit tests (``dv/tests`` without ``top``; three jobs, load about 11, fresh build folder) took
+335 s of CPU time against 737 s in the full run of the previous flow (8 jobs, load about 20), and
+their 92 seeds wrote the same logs as there (every line but the Verilator wall and CPU report).
+
 Each seed runs in its own folder below the build folder with
 ``+verilator+rand+reset+2 +verilator+seed+SEED ARGS``, so every run starts from a random initial
 state.
@@ -95,12 +109,18 @@ state.
 Scheduling: the runner holds ``JOBS`` slots (``--jobs``, default the cores the process may run
 on, from its CPU affinity). Every verilation, C++ compile and simulation holds one slot; the make
 of a C++ compile receives the slots as a GNU make jobserver and takes further slots for its
-parallel compiles, so that no more than ``JOBS`` processes run at once. The builds start in this
-order: the top-level builds first, then the builds whose seeds may take longest (sum of
-``TIMEOUT`` over the seeds). A finished verilation's compile comes before any simulation, and a
-simulation does not start while the running compiles have as many compile units left as there are
-free slots, so that the largest builds are not slowed by the seeds of the smaller ones. Of the
-seeds of one build, those with the longest ``TIMEOUT`` start first.
+parallel compiles, so that no more than ``JOBS`` processes run at once. A free slot goes to the
+ready task with the longest expected chain: for a seed its own expected time, for a build's
+verilation and compile the build's expected time plus that of its longest seed. So the two-die
+builds start first, the longest seeds start as soon as their build is done, whatever build they
+belong to, and the small builds and short seeds fill the slots at the end. A task other than a
+compile yields to a running compile of a build with a longer chain while that compile has at
+least as many compile units waiting for a slot as there are free slots (make takes them): the
+large builds are not slowed by the seeds and builds of the smaller ones, and no slot stays empty
+while work waits. Expected times come from ``scripts/test_times.txt`` (a full run's
+``test_times.txt``, committed), overridden by the ``BUILD/test_times.txt`` of the last run in the
+build folder; a test in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build
+60 s. They only order the work: a wrong figure costs time, never a result.
 
 A seed passes only if the simulation exits with code 0 within ``TIMEOUT``, prints a line starting
 ``TEST PASSED`` and prints no line containing ``TEST FAILED``, ``%Error`` or ``%Fatal``. A time-out
@@ -114,8 +134,9 @@ peak memory of its largest process; one line per test and seed, ``PASS``, ``FAIL
 followed by the last lines of its log. Lines a test prints with a measured figure (starting
 ``THROUGHPUT`` or ``LATENCY``) are repeated under the seed's result line, so ``make test`` shows
 every figure. The run closes with a line ``SIMTIME`` per build (its tests, seeds and the wall time
-of its simulations summed over the seeds; ``BUILD/test_times.txt`` lists the same sum per test, the
-slowest first), the list of failures, a line ``test: wall ... s, cpu ... s in N builds and ... s in
+of its simulations summed over the seeds; ``BUILD/test_times.txt`` lists the wall time of each
+build and the same sum per test, the slowest first, and ``BUILD/schedule.txt`` the start and end
+of every task in seconds from the start of the run), the list of failures, a line ``test: wall ... s, cpu ... s in N builds and ... s in
 simulations``, a line ``N known-fail`` and the line ``N passed, N failed``, counting seeds. The exit
 code is 1 if any seed failed or no test ran.
 

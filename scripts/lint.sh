@@ -55,7 +55,9 @@ add_slang() {
 }
 
 # Unit-test benches: one slang check per test.cfg below a folder, read the way the test runner
-# builds it (TOP, FILES, VFLAGS).
+# builds it (TOP, FILES, VFLAGS). Tests with the same TOP, FILES and VFLAGS share one build and
+# one check (named after the first of them).
+declare -A checked=()
 add_tests() {
   local name=$1 folder=$2 options=$3 cfg test top files vflags item
   local found=0
@@ -69,6 +71,8 @@ add_tests() {
       pending+=("FAIL slang $name.$test: no TOP or FILES in $cfg")
       continue
     fi
+    [ -n "${checked["$top|$files|$vflags"]:-}" ] && continue
+    checked["$top|$files|$vflags"]=$test
     local args=()
     for item in $files; do
       case "$item" in *.f) args+=(-f "$item") ;; *) args+=("$item") ;; esac

@@ -12,9 +12,9 @@ import argparse
 import collections
 import fcntl
 import fnmatch
+import heapq
 import itertools
 import os
-import queue
 import resource
 import select
 import shutil
@@ -40,6 +40,11 @@ GROUPS_PER_JOB = 2
 # per-cycle code (OPT_FAST), the initialization code (OPT_SLOW) and the Verilator runtime
 # (OPT_GLOBAL). Measured against the default (-Os, none, -Os) in doc/flow.rst.
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# A build whose generated C++ is smaller than this (bytes) is compiled as one unit: make
+# VM_PARALLEL_BUILDS=0, with which Verilator's makefile includes every generated file in one
+# V<top>__ALL.cpp compiled with OPT_FAST, without precompiled headers. The unit-test benches
+# then build in about half the CPU time (doc/flow.rst).
+SERIAL_BELOW = 30_000_000
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 CFG_KEYS = {"TOP", "FILES", "SEEDS", "TIMEOUT", "ARGS", "VFLAGS"}
 CFG_REQUIRED = ("TOP", "FILES", "SEEDS", "TIMEOUT")
@@ -50,6 +55,13 @@ FIGURE_PREFIXES = ("THROUGHPUT", "LATENCY")
 TAIL_LINES = 20
 LOG_LIMIT = 50 * 1024 * 1024
 BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps
+# Measured times that order the work (doc/flow.rst, "Scheduling"): the table of a full run,
+# committed, and the BUILD/test_times.txt of the last run in the build folder, which overrides it.
+# A test in neither is expected to take DEFAULT_SEED_SHARE of its TIMEOUT per seed, a build
+# DEFAULT_BUILD_SECONDS.
+REFERENCE_TIMES = "scripts/test_times.txt"
+DEFAULT_SEED_SHARE = 0.1
+DEFAULT_BUILD_SECONDS = 60.0
 
 print_lock = threading.Lock()
 
@@ -219,21 +231,23 @@ class Slots:
 
 def compile_units(classes_mk):
     """The generated C++ files that make compiles (one object each), from the class lists of
-    Verilator's V<top>_classes.mk."""
-    units, listing = [], False
+    Verilator's V<top>_classes.mk: (model files, Verilator runtime files)."""
+    model, runtime, listing = [], [], None
     try:
         lines = classes_mk.read_text().splitlines()
     except OSError:
-        return units
+        return model, runtime
     for line in lines:
         if line.startswith("VM_"):
-            listing = line.split()[0] in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST",
-                                          "VM_SUPPORT_SLOW", "VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")
+            name = line.split()[0]
+            listing = (model if name in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST",
+                                         "VM_SUPPORT_SLOW")
+                       else runtime if name in ("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW") else None)
         elif not line.strip() or line.startswith("#"):
-            listing = False
-        elif listing and line.strip() != "\\":
-            units.append(line.strip().rstrip("\\").strip())
-    return units
+            listing = None
+        elif listing is not None and line.strip() != "\\":
+            listing.append(line.strip().rstrip("\\").strip())
+    return model, runtime
 
 
 class Build:
@@ -243,18 +257,48 @@ class Build:
         self.key = key
         self.cfg = cfg
         self.tests = []  # (test, cfg)
-        self.rank = 0
         self.binary = None
         self.usage = Usage()
         self.sim_wall = collections.Counter()  # test -> wall seconds of its seeds
+        self.expect_build = DEFAULT_BUILD_SECONDS
+        self.expect_seed = {}  # test -> expected wall seconds of one seed
+        self.verilate_wall = 0.0
 
     @property
     def first(self):
         return self.tests[0][0]
 
-    def cost(self):
-        """Estimated simulation cost, to order the builds: the sum over its seeds of TIMEOUT."""
-        return sum(cfg["TIMEOUT"] * len(cfg["SEEDS"]) for _, cfg in self.tests)
+    def estimate(self, times):
+        """Take the expected build and seed times from times = (seed times, build times)."""
+        seed_times, build_times = times
+        self.expect_build = build_times.get(self.first, DEFAULT_BUILD_SECONDS)
+        for test, cfg in self.tests:
+            self.expect_seed[test] = seed_times.get(test, DEFAULT_SEED_SHARE * cfg["TIMEOUT"])
+
+    def chain(self):
+        """Expected wall time from the start of the build to the end of its longest seed."""
+        return self.expect_build + max(self.expect_seed.values(), default=0.0)
+
+
+def read_times(paths):
+    """Expected times from test_times.txt tables: ({test: seconds per seed}, {first test of a
+    build: seconds of the build}); a later table overrides an earlier one."""
+    seed_times, build_times = {}, {}
+    for path in paths:
+        try:
+            lines = path.read_text().splitlines()
+        except OSError:
+            continue
+        for line in lines:
+            parts = line.split()
+            try:
+                if len(parts) >= 4 and parts[1] == "s" and parts[2] == "build":
+                    build_times[parts[3]] = float(parts[0])
+                elif len(parts) >= 5 and parts[1] == "s" and parts[3].startswith("seed"):
+                    seed_times[parts[4]] = float(parts[0]) / max(1, int(parts[2]))
+            except ValueError:
+                continue
+    return seed_times, build_times
 
 
 class Runner:
@@ -267,35 +311,42 @@ class Runner:
         self.slots = Slots(jobs)
         self.results = []  # (test, seed, status)
         self.lock = threading.Lock()
-        self.tasks = queue.PriorityQueue()
+        self.changed = threading.Condition(self.lock)  # a task was submitted or has ended
+        self.ready = []  # heap of (-expected chain, order, name, function, args)
         self.order = itertools.count()
-        self.pending = 0
-        self.done = threading.Condition(self.lock)
+        self.pending = 0  # tasks submitted and not ended
+        self.running = 0  # tasks started and not ended
         self.build_usage = Usage()
         self.sim_usage = Usage()
-        self.compiling = {}  # object folder of each C++ compile running -> its compile units
-        self.gate = threading.Lock()  # simulations pass it one at a time
+        # object folder of each C++ compile running -> (its compile units, the build's chain,
+        # whether it builds precompiled headers)
+        self.compiling = {}
         self.demand = (0.0, 0)  # (time, C++ units left) of the last look at those folders
+        self.timeline = []  # (start, end, name) of every task, for BUILD/schedule.txt
+        self.start_time = time.time()
 
-    # ---- task queue: one slot per task, lower priority value first -----------------------------
-    def submit(self, priority, function, *args):
+    # ---- scheduling: the task expected to lead the longest chain first ---------------------------
+    def submit(self, chain, name, function, *args):
+        """Queue a task; chain is the expected wall time from its start to the end of the last
+        task that depends on it (a seed: its own time)."""
         with self.lock:
             self.pending += 1
-        self.tasks.put((priority, next(self.order), function, args))
+            heapq.heappush(self.ready, (-chain, next(self.order), name, function, args))
+            self.changed.notify_all()
 
     def units_left(self):
         """Compile units of the running compiles that have no object file yet (at most once a
-        second from the folders), and 2 for a compile whose precompiled headers are not written
-        yet."""
+        second from the folders), and 2 for a compile whose two precompiled headers are not
+        written yet."""
         with self.lock:
             when, left = self.demand
-            folders = dict(self.compiling)
+            folders = {folder: (units, pch) for folder, (units, _, pch) in self.compiling.items()}
         if time.time() - when < 1.0:
             return left
         left = 0
-        for folder, units in folders.items():
+        for folder, (units, pch) in folders.items():
             names = set(os.listdir(folder))
-            if sum(name.endswith(".gch") for name in names) < 2:
+            if pch and sum(name.endswith(".gch") for name in names) < 2:
                 left += 2
             else:
                 left += sum(1 for unit in units if unit + ".o" not in names)
@@ -303,53 +354,72 @@ class Runner:
             self.demand = (time.time(), left)
         return left
 
-    def worker(self):
-        while True:
-            _, _, function, args = self.tasks.get()
-            if function is None:
-                return
+    def pick(self):
+        """Take the first ready task that may start in the slot the caller holds, or None.
+        A task other than a compile yields to the running compiles of builds whose chain is
+        longer while their compile units waiting for a slot are at least as many as the free
+        slots (make takes them through the jobserver): the large builds are not starved by the
+        seeds and builds of lesser ones, and no slot stays empty while work waits."""
+        left = self.units_left()
+        with self.lock:
+            free = self.slots.free() + 1  # with the slot the caller holds
+            # compiler processes running: each compile's first job runs in the compile task's
+            # own slot, further ones in the slots make took beyond those of the tasks
+            in_flight = max(0, self.jobs - free - self.running) + len(self.compiling)
+            waiting = max(0, left - in_flight)
+            longest = max((chain for _, chain, _ in self.compiling.values()), default=None)
+            for entry in sorted(self.ready):
+                chain, function = -entry[0], entry[3]
+                if (function != self.compile and longest is not None and longest > chain
+                        and waiting >= free):
+                    continue
+                self.ready.remove(entry)
+                heapq.heapify(self.ready)
+                self.running += 1
+                return entry
+        return None
+
+    def start(self, token, entry):
+        _, _, name, function, args = entry
+
+        def body():
+            began = time.time()
             try:
-                self.run_task(function, args)
+                function(*args)
             except Exception as err:  # a runner fault fails the tests concerned, never the run
                 say(f"ERROR runner: {err!r}")
-            with self.lock:
-                self.pending -= 1
-                if self.pending == 0:
-                    self.done.notify_all()
+            finally:
+                self.slots.release(token)
+                with self.lock:
+                    self.timeline.append((began - self.start_time, time.time() - self.start_time,
+                                          name))
+                    self.running -= 1
+                    self.pending -= 1
+                    self.changed.notify_all()
 
-    def run_task(self, function, args):
-        """Run one task in a slot of its own."""
-        # A simulation waits while the C++ compiles could use every free slot: the compile of a
-        # build (through make's jobserver) comes before the simulations, so that the largest
-        # builds are not starved by the seeds of the smaller ones.
-        if function == self.run_seed:
-            with self.gate:
-                while self.units_left() >= max(1, self.slots.free()):
-                    time.sleep(0.5)
-                token = self.slots.acquire()
-        else:
-            token = self.slots.acquire()
-        try:
-            function(*args)
-        finally:
-            self.slots.release(token)
+        threading.Thread(target=body, daemon=True).start()
 
     def run_all(self, builds):
-        # More threads than slots: a thread holding a waiting simulation must not keep a compile
-        # from starting. The slots bound what runs at once.
-        threads = [threading.Thread(target=self.worker, daemon=True)
-                   for _ in range(2 * self.jobs)]
-        for thread in threads:
-            thread.start()
+        """Every task holds one slot; a free slot goes to the ready task with the longest
+        expected chain that may start (pick)."""
         for build in builds:
-            self.submit((2, build.rank), self.verilate, build)
-        with self.lock:
-            while self.pending:
-                self.done.wait()
-        for _ in threads:
-            self.tasks.put((9, next(self.order), None, ()))
-        for thread in threads:
-            thread.join()
+            self.submit(build.chain() + 1.0, f"verilate {build.first}", self.verilate, build)
+        while True:
+            with self.lock:
+                while self.pending and not self.ready:
+                    self.changed.wait()
+                if not self.pending:
+                    break
+            token = self.slots.acquire()
+            entry = self.pick()
+            if entry is None:
+                # nothing may start: leave the slot to make and look again when a task is
+                # submitted or ends, or in half a second
+                self.slots.release(token)
+                with self.lock:
+                    self.changed.wait(0.5)
+                continue
+            self.start(token, entry)
 
     # ---- results ---------------------------------------------------------------------------------
     def record(self, test, seed, ok, detail, log, lines=(), usage=None, figures=()):
@@ -400,7 +470,7 @@ class Runner:
             self.fail_build(build, detail, log, output.tail)
             return
         build.verilate_wall = usage.wall
-        self.submit((0, build.rank), self.compile, build)
+        self.submit(build.chain(), f"compile {build.first}", self.compile, build)
 
     def compile(self, build):
         work = self.work(build)
@@ -413,9 +483,16 @@ class Runner:
         if shutil.which("ccache"):
             cmd.append("OBJCACHE=ccache")
             env["CCACHE_DIR"] = str(self.build / "ccache")
-        units = compile_units(work / "obj" / f"{prefix}_classes.mk")
+        model, runtime = compile_units(work / "obj" / f"{prefix}_classes.mk")
+        # the files that --output-groups concatenates are included by the group files
+        size = sum(path.stat().st_size for path in (work / "obj").glob(f"{prefix}*.cpp")
+                   if path.name != f"{prefix}__ALL.cpp")
+        serial = size < SERIAL_BELOW
+        if serial:
+            cmd.append("VM_PARALLEL_BUILDS=0")
+            model = [f"{prefix}__ALL"]
         with self.lock:
-            self.compiling[work / "obj"] = units
+            self.compiling[work / "obj"] = (model + runtime, build.chain(), not serial)
         try:
             rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT, env=env,
                                            pass_fds=(self.slots.read_fd, self.slots.write_fd),
@@ -427,10 +504,12 @@ class Runner:
             with self.lock:
                 self.compiling.pop(work / "obj", None)
         total = build.usage + usage
+        build.usage = total
         with self.lock:
             self.build_usage = self.build_usage + total
         if rc != 0:
-            detail = "C++ compile timed out" if rc is None else f"C++ compile failed, exit code {rc}"
+            detail = ("C++ compile timed out" if rc is None
+                      else f"C++ compile failed, exit code {rc}")
             self.fail_build(build, detail, log, output.tail)
             return
         say(f"BUILT {build.first} in {total.wall:.0f} s (verilation {build.verilate_wall:.0f} s, "
@@ -441,17 +520,17 @@ class Runner:
         build.binary = work / "obj" / "sim"
         if self.build_only:
             return
-        seeds = [(test, cfg, seed) for test, cfg in build.tests for seed in cfg["SEEDS"]]
-        # The seeds allowed the longest time start first.
-        seeds.sort(key=lambda item: -item[1]["TIMEOUT"])
-        for index, (test, cfg, seed) in enumerate(seeds):
-            self.submit((1, build.rank, index), self.run_seed, build, test, cfg, seed)
+        # Every seed of every build competes for the slots: the longest expected first.
+        for test, cfg in build.tests:
+            for seed in cfg["SEEDS"]:
+                self.submit(build.expect_seed[test], f"seed {test} {seed}", self.run_seed, build,
+                            test, cfg, seed)
 
     def run_seed(self, build, test, cfg, seed):
         try:
             self.run_seed_checked(build, test, cfg, seed)
         except Exception as err:  # a runner fault fails the seed, never the whole report
-            self.record(test, seed, False, f"runner error: {err!r}", binary)
+            self.record(test, seed, False, f"runner error: {err!r}", build.binary)
 
     def run_seed_checked(self, build, test, cfg, seed):
         work = self.build / "tests" / short(test) / f"seed{seed}"
@@ -543,12 +622,12 @@ def main():
             continue
         key = (cfg["TOP"], cfg["FILES"], cfg.get("VFLAGS", ""))
         builds.setdefault(key, Build(key, cfg)).tests.append((test, cfg))
-    # Order of the builds: the top-level testbench builds (by far the largest) first, then the
-    # builds whose seeds may run the longest.
-    ordered = sorted(builds.values(),
-                     key=lambda b: (not b.first.startswith("dv/tests/top/"), -b.cost(), b.first))
-    for rank, item in enumerate(ordered):
-        item.rank = rank
+    # Expected times: a build's verilation comes first when its build and its longest seed are
+    # expected to take the longest (doc/flow.rst, "Scheduling").
+    times = read_times([root / REFERENCE_TIMES, build / "test_times.txt"])
+    for item in builds.values():
+        item.estimate(times)
+    ordered = sorted(builds.values(), key=lambda b: (-b.chain(), b.first))
     runner.run_all(ordered)
     # A seed without a result (a fault of the runner) fails; with --build-only, a build without
     # its executable does.
@@ -570,19 +649,30 @@ def main():
     failures = sorted(f"{test} seed={seed}" for test, seed, status in runner.results
                       if status == "FAIL")
     # Simulation time per build and per test (wall seconds, summed over the seeds), the slowest
-    # first; the table per test goes to BUILD/test_times.txt.
+    # first; the table per test and the wall time of each build go to BUILD/test_times.txt, the
+    # start and end of every task to BUILD/schedule.txt.
     table = []
     for item in ordered:
         total = sum(item.sim_wall.values())
         seeds = sum(len(cfg["SEEDS"]) for _, cfg in item.tests)
         say(f"SIMTIME build of {item.first}: {len(item.tests)} tests, {seeds} seeds, "
             f"{total:.0f} s")
+        if item.binary is not None:
+            cxx, cpu = item.usage.wall - item.verilate_wall, item.usage.cpu
+            table.append(f"{item.usage.wall:8.1f} s  build  {item.first}  (verilation "
+                         f"{item.verilate_wall:.0f} s, C++ {cxx:.0f} s; cpu {cpu:.0f} s)")
         for test, cfg in sorted(item.tests, key=lambda t: -item.sim_wall[t[0]]):
-            table.append(f"{item.sim_wall[test]:8.1f} s  {len(cfg['SEEDS'])} seeds  {test}  "
-                         f"(build of {item.first})")
+            if item.sim_wall[test] > 0:
+                table.append(f"{item.sim_wall[test]:8.1f} s  {len(cfg['SEEDS'])} seeds  {test}  "
+                             f"(build of {item.first})")
     if table:
         build.mkdir(parents=True, exist_ok=True)
         (build / "test_times.txt").write_text("\n".join(table) + "\n")
+    if runner.timeline:
+        build.mkdir(parents=True, exist_ok=True)
+        (build / "schedule.txt").write_text("".join(
+            f"{began:8.1f} {ended:8.1f}  {name}\n"
+            for began, ended, name in sorted(runner.timeline)))
     if not tests:
         say(f"ERROR no test found under {root / 'dv' / 'tests'}"
             + (f" matching {args.filters}" if args.filters else ""))
