@@ -83,11 +83,23 @@ The C++ is compiled with ``-O1`` for the per-cycle code, ``-O0`` for the code th
 (construction, initial values) and ``-O1`` for the Verilator runtime, instead of Verilator's
 default ``-Os``: on the same testbench the compile took 174 s of CPU time against 227 s at
 ``-Os``, and two tests ran in the same CPU time within the measurement's spread (7.6 to 10.7 s
-and 24.4 to 25.0 s per seed). A verilation runs single-threaded (``--verilate-jobs 3`` saved
+and 24.4 to 25.0 s per seed). ``OPT_FAST=-O2`` does not pay either: side by side on the
+RF-control build's C++ (three jobs, six per-cycle compile units), the per-cycle units took 1.5
+to 2.3 times the compiler CPU time of ``-O1`` (129.7 s in all at ``-O1``, 212.3 s at ``-O2``; the
+largest unit, which bounds the build's wall time, 65.8 s and 98.2 s), while three seeds ran 7 to
+11% faster with identical logs (``err_directed_f68`` seed 1 68.1 s and 61.9 s of CPU time,
+``pm_l2`` 24.2 s and 21.6 s, ``train_sb_stale_rfctl`` 15.8 s and 14.7 s): about 9% of the
+build's 1,170 s of simulation is about 105 s, barely more than the 83 s the compile loses, and
+the build on the critical path gets longer. A verilation runs single-threaded (``--verilate-jobs 3`` saved
 5% of its time). Where ``ccache`` is installed (``.ci/run`` installs it), make runs the compiler
 through it (``OBJCACHE=ccache``, cache in ``BUILD/ccache``): the Verilator runtime, the same C++
 with the same flags in every build, is then compiled once per build folder instead of once per
-build, which took a unit-test build from about 12 s to 2 to 4 s of CPU time.
+build, which took a unit-test build from about 12 s to 2 to 4 s of CPU time. CI starts from a
+fresh clone, so the cache starts empty there whatever ``HOME`` is (the cache is in the build
+folder; ``ccache`` with ``HOME`` unset or pointing nowhere compiles and caches normally), and
+the model's own files always miss: side by side, ``ccache`` added 0.5 s (3 to 5%) to a miss of a
+two-die compile unit (9.3 and 9.6 s, 21.4 and 22.0 s of user time; its depend mode was no
+faster), well under what the runtime's hits save in each further build.
 
 A build whose generated C++ (``OBJ/VTOP*.cpp``) is under 30 MB, that is every build but the three
 two-die testbench builds (50 to 111 MB; the largest unit-test build, ``phy_pair_skew``, is 24 MB),
@@ -113,11 +125,11 @@ parallel compiles, so that no more than ``JOBS`` processes run at once. A free s
 ready task with the longest expected chain: for a seed its own expected time, for a build's
 verilation and compile the build's expected time plus that of its longest seed. So the two-die
 builds start first, the longest seeds start as soon as their build is done, whatever build they
-belong to, and the small builds and short seeds fill the slots at the end. A task other than a
-compile yields to a running compile of a build with a longer chain while that compile has at
-least as many compile units waiting for a slot as there are free slots (make takes them): the
-large builds are not slowed by the seeds and builds of the smaller ones, and no slot stays empty
-while work waits. Expected times come from ``scripts/test_times.txt`` (a full run's
+belong to, and the small builds and short seeds fill the slots at the end. A task (a seed, a
+verilation or the compile of another build) yields to a running compile of a build with a longer
+chain while that compile has at least as many compile units waiting for a slot as there are free
+slots (make takes them): the large builds are not slowed by the seeds and builds of the smaller
+ones, and no slot stays empty while work waits. Expected times come from ``scripts/test_times.txt`` (a full run's
 ``test_times.txt``, committed), overridden by the ``BUILD/test_times.txt`` of the last run in the
 build folder; a test in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build
 60 s. They only order the work: a wrong figure costs time, never a result.

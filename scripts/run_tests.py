@@ -356,10 +356,10 @@ class Runner:
 
     def pick(self):
         """Take the first ready task that may start in the slot the caller holds, or None.
-        A task other than a compile yields to the running compiles of builds whose chain is
-        longer while their compile units waiting for a slot are at least as many as the free
-        slots (make takes them through the jobserver): the large builds are not starved by the
-        seeds and builds of lesser ones, and no slot stays empty while work waits."""
+        A task yields to the running compiles of builds whose chain is longer while their
+        compile units waiting for a slot are at least as many as the free slots (make takes them
+        through the jobserver): the large builds are not starved by the seeds and builds of
+        lesser ones, and no slot stays empty while work waits."""
         left = self.units_left()
         with self.lock:
             free = self.slots.free() + 1  # with the slot the caller holds
@@ -369,9 +369,7 @@ class Runner:
             waiting = max(0, left - in_flight)
             longest = max((chain for _, chain, _ in self.compiling.values()), default=None)
             for entry in sorted(self.ready):
-                chain, function = -entry[0], entry[3]
-                if (function != self.compile and longest is not None and longest > chain
-                        and waiting >= free):
+                if longest is not None and longest > -entry[0] and waiting >= free:
                     continue
                 self.ready.remove(entry)
                 heapq.heapify(self.ready)
