@@ -73,33 +73,33 @@ build has two steps, run from the repository root::
       --top-module TOP -Mdir OBJ -o sim VFLAGS FILES
     make -C OBJ -f VTOP.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 [VM_PARALLEL_BUILDS=0]
 
-``--output-split`` and ``--output-split-cfuncs`` cut the generated C++ into files and functions
-of at most 5000 statements, so that no single function is too large for the compiler;
-``--output-groups`` then concatenates the files into two compile units per job (at least two),
-so that the compile runs in parallel while each compiler run, which loads the model's large
-precompiled header, covers many files. Measured on the RF-control two-die testbench (three jobs,
-a loaded machine): 449 compile units took about 690 s of compiler CPU time, 12 groups 174 s.
-The C++ is compiled with ``-O1`` for the per-cycle code, ``-O0`` for the code that runs once
-(construction, initial values) and ``-O1`` for the Verilator runtime, instead of Verilator's
-default ``-Os``: on the same testbench the compile took 174 s of CPU time against 227 s at
-``-Os``, and two tests ran in the same CPU time within the measurement's spread (7.6 to 10.7 s
-and 24.4 to 25.0 s per seed). ``OPT_FAST=-O2`` does not pay either: side by side on the
-RF-control build's C++ (three jobs, six per-cycle compile units), the per-cycle units took 1.5
-to 2.3 times the compiler CPU time of ``-O1`` (129.7 s in all at ``-O1``, 212.3 s at ``-O2``; the
-largest unit, which bounds the build's wall time, 65.8 s and 98.2 s), while three seeds ran 7 to
-11% faster with identical logs (``err_directed_f68`` seed 1 68.1 s and 61.9 s of CPU time,
-``pm_l2`` 24.2 s and 21.6 s, ``train_sb_stale_rfctl`` 15.8 s and 14.7 s): about 9% of the
-build's 1,170 s of simulation is about 105 s, barely more than the 83 s the compile loses, and
-the build on the critical path gets longer. A verilation runs single-threaded (``--verilate-jobs 3`` saved
-5% of its time). Where ``ccache`` is installed (``.ci/run`` installs it), make runs the compiler
-through it (``OBJCACHE=ccache``, cache in ``BUILD/ccache``): the Verilator runtime, the same C++
-with the same flags in every build, is then compiled once per build folder instead of once per
-build, which took a unit-test build from about 12 s to 2 to 4 s of CPU time. CI starts from a
-fresh clone, so the cache starts empty there whatever ``HOME`` is (the cache is in the build
-folder; ``ccache`` with ``HOME`` unset or pointing nowhere compiles and caches normally), and
-the model's own files always miss: side by side, ``ccache`` added 0.5 s (3 to 5%) to a miss of a
-two-die compile unit (9.3 and 9.6 s, 21.4 and 22.0 s of user time; its depend mode was no
-faster), well under what the runtime's hits save in each further build.
+``--output-split`` and ``--output-split-cfuncs`` cut the generated C++ into files and functions of
+at most 5000 statements, so that no single function is too large for the compiler;
+``--output-groups`` then concatenates the files into two compile units per job (at least two), so
+that the compile runs in parallel while each compiler run, which loads the model's large precompiled
+header, covers many files. Measured on the RF-control two-die testbench (three jobs, a loaded
+machine): 449 compile units took about 690 s of compiler CPU time, 12 groups 174 s. The C++ is
+compiled with ``-O1`` for the per-cycle code, ``-O0`` for the code that runs once (construction,
+initial values) and ``-O1`` for the Verilator runtime, instead of Verilator's default ``-Os``: on
+the same testbench the compile took 174 s of CPU time against 227 s at ``-Os``, and two tests ran in
+the same CPU time within the measurement's spread (7.6 to 10.7 s and 24.4 to 25.0 s per seed).
+``OPT_FAST=-O2`` does not pay either: side by side on the RF-control build's C++ (three jobs, six
+per-cycle compile units), the per-cycle units took 1.5 to 2.3 times the compiler CPU time of ``-O1``
+(129.7 s in all at ``-O1``, 212.3 s at ``-O2``; the largest unit, which bounds the build's wall
+time, 65.8 s and 98.2 s), while three seeds ran 7 to 11% faster with identical logs
+(``err_directed_f68`` seed 1 68.1 s and 61.9 s of CPU time, ``pm_l2`` 24.2 s and 21.6 s,
+``train_sb_stale_rfctl`` 15.8 s and 14.7 s): about 9% of the build's 1,170 s of simulation is about
+105 s, barely more than the 83 s the compile loses, and the build on the critical path gets longer.
+A verilation runs single-threaded (``--verilate-jobs 3`` saved 5% of its time). Where ``ccache`` is
+installed (``.ci/run`` installs it), make runs the compiler through it (``OBJCACHE=ccache``, cache
+in ``BUILD/ccache``): the Verilator runtime, the same C++ with the same flags in every build, is
+then compiled once per build folder instead of once per build, which took a unit-test build from
+about 12 s to 2 to 4 s of CPU time. CI starts from a fresh clone, so the cache starts empty there
+whatever ``HOME`` is (the cache is in the build folder; ``ccache`` with ``HOME`` unset or pointing
+nowhere compiles and caches normally), and the model's own files always miss: side by side,
+``ccache`` added 0.5 s (3 to 5%) to a miss of a two-die compile unit (9.3 and 9.6 s, 21.4 and 22.0 s
+of user time; its depend mode was no faster), well under what the runtime's hits save in each
+further build.
 
 A build whose generated C++ (``OBJ/VTOP*.cpp``) is under 30 MB, that is every build but the three
 two-die testbench builds (50 to 111 MB; the largest unit-test build, ``phy_pair_skew``, is 24 MB),
@@ -118,21 +118,21 @@ Each seed runs in its own folder below the build folder with
 ``+verilator+rand+reset+2 +verilator+seed+SEED ARGS``, so every run starts from a random initial
 state.
 
-Scheduling: the runner holds ``JOBS`` slots (``--jobs``, default the cores the process may run
-on, from its CPU affinity). Every verilation, C++ compile and simulation holds one slot; the make
-of a C++ compile receives the slots as a GNU make jobserver and takes further slots for its
-parallel compiles, so that no more than ``JOBS`` processes run at once. A free slot goes to the
-ready task with the longest expected chain: for a seed its own expected time, for a build's
-verilation and compile the build's expected time plus that of its longest seed. So the two-die
-builds start first, the longest seeds start as soon as their build is done, whatever build they
-belong to, and the small builds and short seeds fill the slots at the end. A task (a seed, a
-verilation or the compile of another build) yields to a running compile of a build with a longer
-chain while that compile has at least as many compile units waiting for a slot as there are free
-slots (make takes them): the large builds are not slowed by the seeds and builds of the smaller
-ones, and no slot stays empty while work waits. Expected times come from ``scripts/test_times.txt`` (a full run's
-``test_times.txt``, committed), overridden by the ``BUILD/test_times.txt`` of the last run in the
-build folder; a test in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build
-60 s. They only order the work: a wrong figure costs time, never a result.
+Scheduling: the runner holds ``JOBS`` slots (``--jobs``, default the cores the process may run on,
+from its CPU affinity). Every verilation, C++ compile and simulation holds one slot; the make of a
+C++ compile receives the slots as a GNU make jobserver and takes further slots for its parallel
+compiles, so that no more than ``JOBS`` processes run at once. A free slot goes to the ready task
+with the longest expected chain: for a seed its own expected time, for a build's verilation and
+compile the build's expected time plus that of its longest seed. So the two-die builds start first,
+the longest seeds start as soon as their build is done, whatever build they belong to, and the small
+builds and short seeds fill the slots at the end. A task (a seed, a verilation or the compile of
+another build) yields to a running compile of a build with a longer chain while that compile has at
+least as many compile units waiting for a slot as there are free slots (make takes them): the large
+builds are not slowed by the seeds and builds of the smaller ones, and no slot stays empty while
+work waits. Expected times come from ``scripts/test_times.txt`` (a full run's ``test_times.txt``,
+committed), overridden by the ``BUILD/test_times.txt`` of the last run in the build folder; a test
+in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build 60 s. They only order
+the work: a wrong figure costs time, never a result.
 
 A seed passes only if the simulation exits with code 0 within ``TIMEOUT``, prints a line starting
 ``TEST PASSED`` and prints no line containing ``TEST FAILED``, ``%Error`` or ``%Fatal``. A time-out
@@ -146,11 +146,11 @@ peak memory of its largest process; one line per test and seed, ``PASS``, ``FAIL
 followed by the last lines of its log. Lines a test prints with a measured figure (starting
 ``THROUGHPUT`` or ``LATENCY``) are repeated under the seed's result line, so ``make test`` shows
 every figure. The run closes with a line ``SIMTIME`` per build (its tests, seeds and the wall time
-of its simulations summed over the seeds; ``BUILD/test_times.txt`` lists the wall time of each
-build and the same sum per test, the slowest first, and ``BUILD/schedule.txt`` the start and end
-of every task in seconds from the start of the run), the list of failures, a line ``test: wall ... s, cpu ... s in N builds and ... s in
-simulations``, a line ``N known-fail`` and the line ``N passed, N failed``, counting seeds. The exit
-code is 1 if any seed failed or no test ran.
+of its simulations summed over the seeds; ``BUILD/test_times.txt`` lists the wall time of each build
+and the same sum per test, the slowest first, and ``BUILD/schedule.txt`` the start and end of every
+task in seconds from the start of the run), the list of failures, a line ``test: wall ... s, cpu ...
+s in N builds and ... s in simulations``, a line ``N known-fail`` and the line ``N passed, N
+failed``, counting seeds. The exit code is 1 if any seed failed or no test ran.
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -162,6 +162,55 @@ Known failures
 A listed test still runs. Its failures are reported as ``KNOWN-FAIL`` and do not fail the run; if
 it passes, it is reported as passing with a note to remove it from the list. An entry without a
 reason, or one that names no test, fails the run.
+
+Run times
+---------
+
+Figures of this flow, measured on the shared 8-core machine with other work running: the load
+average (``uptime``) is given with each. The CPU time of a process grows with that load (the same
+seed of the same executable took between 0.6 and 1.85 times the CPU time of the earlier run,
+depending on what ran beside it), so changes are judged from runs side by side (above) and the
+totals of whole runs only where they differ by more than that.
+
+``make test`` with 8 jobs, fresh build folder, 248 seeds, all passing
+(``make test BUILD=<folder> JOBS=8``):
+
+- before (the runner with its previous scheduling and every build split into parallel units;
+  load 20 to 27): wall 1089 s; CPU 1772 s in the 33 builds (the 30 unit-test builds 735 s) and
+  2733 s in the simulations. The Baseband-DFE build was done at 319 s (verilation 79 s, C++
+  237 s) and its longest seeds (``err_cost_f256``) started at 575 s; the RF-control build was done
+  at 191 s.
+- after (load 9 to 17): wall 1170 s; CPU 1600 s in the builds (the unit-test builds 491 s, the
+  three two-die builds 1109 s) and 3513 s in the simulations, which run the same executables as
+  before (the difference is the spread). The Baseband-DFE build was done at 336 s (verilation
+  146 s, C++ 190 s), the RF-control build at 256 s, the mixed-pair build at 514 s (its compile
+  waited from 106 s to 294 s for the Baseband-DFE compile, and the seeds of the two large builds
+  waited for it in turn, its expected chain being longer than any seed's); the seeds started at
+  419 s, the longest first, and from 450 s to the end every one of the 8 slots held a task (7.9
+  on average in the last 30 s), the small builds and short seeds filling the end. The processes of the run
+  used at most 3.5 GiB together (resident memory summed over the run's process tree every 2 s).
+  Every one of the 248 seed logs is the same as before but for the Verilator wall and CPU
+  report. A run of the same tree before the compile of a smaller build yielded to the
+  Baseband-DFE compile (load 13 to 17) took 1212 s, 1475 s of CPU in the builds (unit-test
+  builds 367 s) and 3391 s in the simulations, with the Baseband-DFE build done only at 547 s;
+  at most 4.2 GiB.
+
+Two cores (``taskset -c 6,7``, ``dv/tests/phy``, ``packer``, ``crc`` and ``retry``, 9 builds and
+29 seeds, load about 10): both slots held a task in every 30 s of the run but its last 19 s
+(``BUILD/schedule.txt``).
+
+``make lint`` (3 jobs, load about 11): wall 61 s, CPU 89 s in 40 checks. The run is bound by its
+longest check, Verilator ``--lint-only -Wall`` of the Baseband-DFE configuration (60 s there; run
+alone with ``--stats``, 46.5 s of wall and 44.2 s of CPU time, of which parameter elaboration 12.6 s
+and loop unrolling 8.3 s), which starts first; then Verilator on RF-control (20 s) and slang on
+``tb_mixed`` (8 s). The only check that ran twice, slang on the one build that
+``phy_align_phase_rfctl`` and ``phy_pair_skew_rfctl`` share, now runs once.
+
+``make elab`` (3 jobs, load about 11): wall 272 s, CPU 239 s in 6 Yosys runs; the Baseband-DFE
+runs took 91 s (flat) and 98 s (hierarchy kept) of CPU time each, about a third of it in
+``read_slang`` and a third in ``check``, RF-control 24 s and 19 s, the common cells under 1 s.
+They run in parallel, the Baseband-DFE ones first (their order in ``lint/targets.txt``); each
+reads the design once, in its own mode, so nothing runs twice.
 
 What the checks do not check
 ----------------------------
