@@ -175,25 +175,23 @@ totals of whole runs only where they differ by more than that.
 ``make test`` with 8 jobs, fresh build folder, 248 seeds, all passing
 (``make test BUILD=<folder> JOBS=8``):
 
-- before (the runner with its previous scheduling and every build split into parallel units;
-  load 20 to 27): wall 1089 s; CPU 1772 s in the 33 builds (the 30 unit-test builds 735 s) and
-  2733 s in the simulations. The Baseband-DFE build was done at 319 s (verilation 79 s, C++
-  237 s) and its longest seeds (``err_cost_f256``) started at 575 s; the RF-control build was done
-  at 191 s.
-- after (load 9 to 17): wall 1170 s; CPU 1600 s in the builds (the unit-test builds 491 s, the
-  three two-die builds 1109 s) and 3513 s in the simulations, which run the same executables as
-  before (the difference is the spread). The Baseband-DFE build was done at 336 s (verilation
-  146 s, C++ 190 s), the RF-control build at 256 s, the mixed-pair build at 514 s (its compile
-  waited from 106 s to 294 s for the Baseband-DFE compile, and the seeds of the two large builds
-  waited for it in turn, its expected chain being longer than any seed's); the seeds started at
-  419 s, the longest first, and from 450 s to the end every one of the 8 slots held a task (7.9
-  on average in the last 30 s), the small builds and short seeds filling the end. The processes of the run
-  used at most 3.5 GiB together (resident memory summed over the run's process tree every 2 s).
-  Every one of the 248 seed logs is the same as before but for the Verilator wall and CPU
-  report. A run of the same tree before the compile of a smaller build yielded to the
-  Baseband-DFE compile (load 13 to 17) took 1212 s, 1475 s of CPU in the builds (unit-test
-  builds 367 s) and 3391 s in the simulations, with the Baseband-DFE build done only at 547 s;
-  at most 4.2 GiB.
+- before (the runner with its previous scheduling and every build split into parallel units; load 20
+  to 27): wall 1089 s; CPU 1772 s in the 33 builds (the 30 unit-test builds 735 s) and 2733 s in the
+  simulations. The Baseband-DFE build was done at 319 s (verilation 79 s, C++ 237 s) and its longest
+  seeds (``err_cost_f256``) started at 575 s; the RF-control build was done at 191 s.
+- after (load 9 to 17): wall 1170 s; CPU 1600 s in the builds (the unit-test builds 491 s, the three
+  two-die builds 1109 s) and 3513 s in the simulations, which run the same executables as before
+  (the difference is the spread). The Baseband-DFE build was done at 336 s (verilation 146 s, C++
+  190 s), the RF-control build at 256 s, the mixed-pair build at 514 s (its compile waited from 106
+  s to 294 s for the Baseband-DFE compile, and the seeds of the two large builds waited for it in
+  turn, its expected chain being longer than any seed's); the seeds started at 419 s, the longest
+  first, and from 450 s to the end every one of the 8 slots held a task (7.9 on average in the last
+  30 s), the small builds and short seeds filling the end. The processes of the run used at most 3.5
+  GiB together (resident memory summed over the run's process tree every 2 s). Every one of the 248
+  seed logs is the same as before but for the Verilator wall and CPU report. A run of the same tree
+  before the compile of a smaller build yielded to the Baseband-DFE compile (load 13 to 17) took
+  1212 s, 1475 s of CPU in the builds (unit-test builds 367 s) and 3391 s in the simulations, with
+  the Baseband-DFE build done only at 547 s; at most 4.2 GiB.
 
 Two cores (``taskset -c 6,7``, ``dv/tests/phy``, ``packer``, ``crc`` and ``retry``, 9 builds and
 29 seeds, load about 10): both slots held a task in every 30 s of the run but its last 19 s
