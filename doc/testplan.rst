@@ -196,6 +196,17 @@ Top level
      - Every transfer once, in order across TID and TDEST, with every field; every TDEST value
        sent arrives (counted per TDEST); no loss under backpressure (the stream credits hold the
        sender back).
+   * - ``axi_rule_rfctl``
+     - RF-control pair: from each die, one write and one read for each rule of "AXI rule checks"
+       (reserved burst, WRAP of 3 beats, FIXED of 17, beat size twice the bus, INCR across 4 KB),
+       made from legal random requests and queued between legal ones; a legal write with WLAST
+       on its first beat; legal writes before and after. Seeds 1 2 3.
+     - Every broken request answered locally with SLVERR (writes after their W beats, reads with
+       ARLEN + 1 beats) and never forwarded, every legal one served by the partner (scoreboard,
+       model applies the same rules); the misplaced WLAST framed by AWLEN and the write
+       forwarded; ``CNT_AXI_RULE_ERR`` grows by 6 per die for the writes (rule 0 included) and 5
+       for the reads; the first-error capture holds ``ERR_AXI_RULE`` with rule 1, the direction and the ID, and
+       ``MORE``; no ``LINK_DOWN``.
    * - ``linkdrop_wr``, ``linkdrop_wr_rfctl``
      - For die A, then die B: the partner's memory withholds every B; the die issues as many short
        writes as it has write tags (64; 8 on RF-control), the test waits until the partner's
@@ -260,13 +271,31 @@ Top level
        again by the idle time, left by writes from A, left by B's ``PM_REQ`` = 0. Seeds 1 2 3.
      - Both dies' ``LSM_STATE`` and ``LTSM_STATE`` in the state while idle, ``IRQ_STATUS``
        ``PM_ENTRY`` and ``PM_EXIT`` on both dies, front-end power (L1 standby, L2 off, on after
-       exit), no ``LINK_DOWN``; the scoreboard checks every write; ``dnb_lsm_pm_sva``.
+       exit), no ``LINK_DOWN``; the scoreboard checks every write; ``dnb_lsm_pm_sva``. Each entry
+       is checked once settled: both dies still in the state (LSM and LTSM) 1,000 cycles after
+       both were seen in it; an exit before that (a credit return or response that waited at the
+       FDI through the entry) is allowed up to 3 times per entry, its ``PM_EXIT`` cleared.
+   * - ``pm_late_rsp``
+     - RF-control pair, memories answering every write after 80 cycles: die B asks for L1; one
+       write from B wakes the link, and its B comes back after B's drain for the next entry has
+       begun. Seeds 1 2 3.
+     - The waiting B or credit return wakes the link from L1 right after the entry (at least one
+       exit before the entry settles, else the test fails); then both dies settle in L1 with
+       ``PM_ENTRY`` and standby power; exit by ``PM_REQ`` = 0 and traffic; every write once
+       (scoreboard); no ``LINK_DOWN``.
    * - ``pm_unacked``
      - RF-control pair over the longest channel latency (48 cycles each way): die A asks for L1
        while its writes are in flight. Seeds 1 2 3.
      - The entry waits for the drain (``+PM_EXPECT_DRAIN_WAIT``: fails if no PM request waited),
        LM_PM_REQ, LM_PM_ACK and the L1 request only drained (assertions); both dies in L1 with
        standby power; exit and traffic; every write once (scoreboard).
+   * - ``pm_timeout``
+     - RF-control pair: die A's sideband toward die B cut, die A asks for L1 (its LM_PM_REQ is
+       lost); then the sideband restored; exit by ``PM_REQ`` = 0 and traffic. Seeds 1 2 3.
+     - Die A's first-error capture holds ``ERR_PM_TIMEOUT`` no earlier than ``TMR_LSM_TIMEOUT``
+       (test value 5,000) after the request; both dies up in ACTIVE, nothing captured on die B;
+       the request, still set, is made again and both dies reach L1; exit, every write once
+       (scoreboard), no ``LINK_DOWN``.
    * - ``regs_top``
      - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
        ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B that spare
@@ -290,11 +319,13 @@ Top level
    * - ``rra_mailbox``
      - RF-control pair: mailbox accesses before the sideband is up, during training, after link
        up from both dies, to unmapped and mailbox addresses, beside writes and an L1 entry and
-       exit, with the sideband cut each way, and with die B reset during an access. Seeds 1 2 3.
+       exit, with the sideband cut each way, with ``TMR_REMOTE_TIMEOUT`` = 0 (test-length timers
+       off on die A), and with die B reset during an access. Seeds 1 2 3.
      - ``ERR_CODE`` 3, 0, 2 and 1 as the register chapter says, data against the partner's local
        view, ``IRQ_STATUS`` ``REMOTE_DONE`` and ``REMOTE_ERROR``, first-error codes, timeouts no
-       earlier than ``TMR_REMOTE_TIMEOUT``, a write whose answer was lost executed, the partner's
-       ``MBOX_ADDR`` untouched, no ``LINK_DOWN`` in the interleaved part.
+       earlier than ``TMR_REMOTE_TIMEOUT``, a write whose answer was lost executed, accesses with
+       the timeout 0 completed (0 never expires), the partner's ``MBOX_ADDR`` untouched, no
+       ``LINK_DOWN`` in the interleaved part.
 
 Training at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -563,8 +594,6 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
 Not built yet
 -------------
 
-* AXI rule violations answered locally: the model predicts them (rule number, SLVERR), but no
-  test drives a request that breaks a rule.
 * The coverage target (``make coverage``): the covergroups exist and are read from a
   ``--coverage-user`` build, but no run collects them over the suite.
 
