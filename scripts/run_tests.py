@@ -271,7 +271,9 @@ class Build:
     def estimate(self, times):
         """Take the expected build and seed times from times = (seed times, build times)."""
         seed_times, build_times = times
-        self.expect_build = build_times.get(self.first, DEFAULT_BUILD_SECONDS)
+        # a build is named after its first test, which depends on the tests selected
+        self.expect_build = next((build_times[test] for test, _ in self.tests
+                                  if test in build_times), DEFAULT_BUILD_SECONDS)
         for test, cfg in self.tests:
             self.expect_seed[test] = seed_times.get(test, DEFAULT_SEED_SHARE * cfg["TIMEOUT"])
 
