@@ -193,6 +193,12 @@ totals of whole runs only where they differ by more than that.
   1212 s, 1475 s of CPU in the builds (unit-test builds 367 s) and 3391 s in the simulations, with
   the Baseband-DFE build done only at 547 s; at most 4.2 GiB.
 
+- after, on the tree with the later work merged (107 tests, 257 seeds, all passing; load 8 to
+  17): wall 1222 s; CPU 1543 s in the builds and 3087 s in the simulations; at most 3.2 GiB. The
+  RF-control build was done at 343 s, the Baseband-DFE build at 537 s, the mixed-pair build at
+  760 s; the seeds started at 490 s (their logs differ from the earlier ones where the merged
+  work changed the tests and the design), and from 690 s to the end every slot held a task.
+
 Two cores (``taskset -c 6,7``, ``dv/tests/phy``, ``packer``, ``crc`` and ``retry``, 9 builds and
 29 seeds, load about 10): both slots held a task in every 30 s of the run but its last 19 s
 (``BUILD/schedule.txt``).
