@@ -21,7 +21,7 @@ It links only to another copy of itself and claims no conformance to any open st
 Every unit of the architecture is in RTL and wired into `dnb_d2d_top`; both shipped
 configurations lint and elaborate clean, and every feature below runs between two dies at the top
 level, through the front-end and channel models, with the end-to-end scoreboard fed by the
-reference model and the bound checkers on. `make test` runs 105 test folders (73 top-level tests
+reference model and the bound checkers on. `make test` runs 107 test folders (76 top-level tests
 on Baseband-DFE, RF-control and mixed pairs, and the unit tests), each on fixed seeds, and every
 seed passes. Targets missed and not built yet (the `coverage`, `formal`, `mutants` and `pnr`
 targets) are listed under known issues.
@@ -36,7 +36,10 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   through, RUSER; responses per original ID in order; reads of different IDs interleave on
   R per burst, never per beat; the first beat of a read at the head of its ID bypasses the
   reorder buffer; ARREADY depends on no AR input (`wr_random_both`, `rd_random_both`,
-  `mixed_both` and their `_rfctl` twins).
+  `mixed_both` and their `_rfctl` twins). Requests that break an AXI rule (reserved burst, WRAP
+  length or alignment, FIXED or WRAP over 16 beats, beat size above the bus, INCR across 4 KB)
+  are answered SLVERR locally and never forwarded; a WLAST that disagrees with AWLEN is framed by
+  the count; both are counted and captured (`axi_rule_rfctl`).
 - **AXI4-Stream** from `s_axis` to the partner's `m_axis` by TDEST with TID, TUSER, TLAST and
   sparse TKEEP/TSTRB, `m_axis` backpressure held back by the stream credits (`strm_tdest`,
   `strm_tdest_rfctl`, `perf_stream`).
@@ -79,11 +82,13 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   (`bringup_*`, `train_*`, `dv/tests/ltsm/*`).
 - **Power management.** L1 and L2 entered and left from either die, with traffic before and
   after; entry waits until the retry buffer is empty and every flit acknowledged; wake by traffic
-  from either side; front-end power controls (`pm_l1`, `pm_l2`, `pm_unacked`).
+  from either side, also by a credit return held back by the drain; a PM request lost on the
+  sideband ends in `ERR_PM_TIMEOUT` and the entry is asked again; front-end power controls
+  (`pm_l1`, `pm_l2`, `pm_unacked`, `pm_late_rsp`, `pm_timeout`).
 - **Registers** over APB4: capabilities, control, status, per-lane and per-flit counters,
   first-error capture with a sticky further-errors count, interrupts on `irq`, near-end loopback,
-  remote register access over the sideband mailbox with error response and timeout
-  (`regs_top`, `regs_loopback`, `rra_mailbox`, `dv/tests/regs/*`). The C driver in `sw/` runs in
+  remote register access over the sideband mailbox with error response, timeout and a timeout of
+  0 that never expires (`regs_top`, `regs_loopback`, `rra_mailbox`, `dv/tests/regs/*`). The C driver in `sw/` runs in
   these tests through DPI-C (`regs_sw` and the others of `dv/tests/top/regs_*`).
 - **Checkers** bound in every top-level test: AXI and FDI protocol, TX and RX bridge, packer,
   unpacker, retry engine, adapter (no flit lost, duplicated or reordered across a replay, retry
@@ -104,6 +109,7 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
 | Outstanding, retry buffer | 64 + 64; 64 flits | 8 + 8; 16 flits |
 | Receive pools (W / R / stream beats) | 128 / 96 / 96 | 32 / 32 / 32 |
 | Deskew FIFO | 16 words | 8 words |
+| Bridge crossing queues (aclk/lclk) | 8 entries | 4 entries |
 
 File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the repository root). See
 `doc/integration.rst`.
@@ -148,9 +154,10 @@ Each figure names the command that measured it, on this repository at the state 
 | Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | at most 0.31 % per direction (seeds 1, 2) | `make test TESTS=err_cost_f256` |
 | Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,026 cycles; RF-control 3,143 | `make test TESTS=train_retrain_repair` |
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2; the cost is inside the 0.31 % above) | `make test TESTS=f256_lossy` |
-| Lint, both configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 41 checks (waivers with reasons in `lint/`; the slang warnings of 53 testbench files are suppressed per file and listed as open findings in `lint/README.rst`) | `make lint` |
+| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 88 to 93 link-clock cycles, with data 128 to 133 (seeds 1 to 3, both dies) | `make test TESTS=regs_loopback` |
+| Lint, both configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 40 checks; slang reads every testbench file with every warning an error (waivers with reasons in `lint/`, none per file) | `make lint` |
 | Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Synthesis of RF-control, ASAP7, before placement | 397,847 cells, 68,153 um2, 63,590 flip-flops, 45 RAM macros; worst setup slack at the slow corner +458.8 ps at 500 MHz, no negative slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Synthesis of RF-control, ASAP7, before placement | 343,743 cells, 60,665 um2, 53,586 flip-flops, 45 RAM macros; worst setup slack at the slow corner +425.9 ps at 500 MHz, no negative setup slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
 | CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 41 checks, 248 test seeds passed and none failed, elab 6 checks; 12 min 17 s on 6 cores (`taskset -c 2-7`, the other two cores busy); 13 min 12 s on 8 cores on a slightly earlier tree with other jobs running (load 9 to 14): the 10-minute aim is missed; 34 min 1 s on 2 cores (`taskset -c 0,1`, machine otherwise idle, the tree of this README but for this line): under the 45-minute limit (lint 39 s, test 32 min, elab 79 s) | `.ci/run` |
 
@@ -191,12 +198,20 @@ test).
   machine) against the aim of 10, and 34 minutes on 2 cores against the limit of 45; most of it is
   the three two-die testbench builds and the Baseband-DFE error and stream tests, so new top-level
   tests leave little room under the 2-core limit.
-- **RF-control area: 397,847 cells against the goal of under 200,000** (`make synth
-  CONFIG=rfctl`; 407,339 before this round of cuts). The largest item is the flop storage of the
-  asynchronous crossing FIFOs of the bridges and the sideband (about 35,000 stored bits at about
-  5.5 cells per bit); halving their depth in RF-control made `pm_l1` seed 3 fail for a reason not
-  yet found, so the depth stays 8. Next items: the unpacker's routing, the F68 transmit gearbox
-  multiplexers, the two CRC-16 networks of the F68 path.
+- **RF-control area: 343,743 cells against the goal of under 200,000** (`make synth
+  CONFIG=rfctl`; 397,847 with the bridges' crossing queues at depth 8, 407,339 before that). The
+  crossing queues are now 4 deep in RF-control (`xing_depth`, the depth its top rate needs); the
+  `pm_l1` failure that depth once showed was the test's (it took an L1 entry as settled while a
+  held credit return was waking the link, which also happens at depth 8; `pm_late_rsp` covers
+  it). Next items: the remaining flop storage of the crossing and sideband queues, the unpacker's
+  routing, the F68 transmit gearbox multiplexers, the two CRC-16 networks of the F68 path. The
+  synthesis report's fast-corner hold check shows -1.93 ps at the retry buffer's macro input,
+  before clock-tree synthesis and hold fixing.
+- **PM entry with traffic pending:** the LSM completes an L1 or L2 entry even when a flit or a
+  credit return is already waiting at the FDI, and the link then wakes at once (an entry and an
+  exit of about 2,500 cycles spent for nothing); aborting the entry when `lp_valid` rises before
+  the PM handshake completes needs a specification change first. The register-test base's
+  `wait_both_lsm` accepts L1 while the link wakes (`pm_l1` checks that an entry has settled).
 - **Baseband-DFE synthesis, limits:** the adapter, phy_tx and phy_rx figures are from earlier
   commits of those units (named in `syn/README.rst`); the whole configuration has not been
   synthesized as one design (its units alone are about 1.7 million cells). All timing is before
@@ -214,22 +229,19 @@ test).
 - **Not built yet:** the `coverage`, `formal`, `mutants` and `pnr` targets. The covergroups of the
   test plan exist and are read from a `--coverage-user` build, but no run collects them over the
   suite. Layout will have to go unit by unit.
-- **Not exercised by any test:** an AXI request that breaks a protocol rule (the model predicts
-  the answer); PM between dies of different RDI widths, sideband messages dropped during a PM
-  handshake, `LM_PARAM_REQ` in L2.WAKE and the PM timeouts; loss of alignment (`align_done`
-  falling) as a retrain cause; the F68 transmit gearbox's zero-word count in a pair with traffic
-  (only in its unit test: a mixed pair answers every AXI request locally).
+- **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
+  L2.WAKE, the PM drain timeout and the wake timeout (a lost PM request and its timeout are
+  tested: `pm_timeout`); loss of alignment (`align_done` falling) as a retrain cause; the F68
+  transmit gearbox's zero-word count in a pair with traffic (only in its unit test: a mixed pair
+  answers every AXI request locally); sideband bytes corrupted on the wire (the CRC and
+  unknown-code drops: the channel model can, no test does).
 - **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
-  spares, not the negotiated ones; 53 testbench files carry per-file suppressions of slang
-  findings not yet fixed (listed in `lint/README.rst`).
+  spares, not the negotiated ones; the AXI checker of `s_axi` does not check WLAST in a test that
+  drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only).
 - **Packer:** credit returns have strict priority, so their arbitration weight has no effect; when
   a class is passed over to avoid a PAD, a small share balance pays it back, so short-term grant
   order is not plain weighted round robin (long-run shares follow the weights).
-- **Bridges:** at most 16 writes wait on `m_axi` for their W beats; W framing uses the AWLEN count
-  and does not report a disagreeing last flag; the first beat of a read behind another active
-  burst goes through the reorder buffer.
-- **Specification text to correct:** the adapter chapter's acceptance table lists `LM_ACTIVE_REQ`
-  and `LM_ACTIVE_RSP` as expected in L2.WAKE, where the design holds them until L2's ACTIVE
-  handshake; the sideband latency estimate differs between the controller's header and its
-  chapter, and neither is measured. The CRC-32C Hamming distance at the F256 length is cited from
-  the literature, not recomputed.
+- **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
+  behind another active burst goes through the reorder buffer.
+- **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
+  from the literature.
