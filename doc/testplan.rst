@@ -602,7 +602,7 @@ What was run
 
 The whole suite, ``make test`` (``scripts/run_tests.py`` over every folder of ``dv/tests``, fixed
 seeds from each ``test.cfg``), on the tree this document describes, Verilator 5.052, assertions
-on, random initial values, run by ``.ci/run``: 248 test seeds passed, none failed, and
+on, random initial values, run by ``.ci/run``: 257 test seeds passed, none failed, and
 ``dv/tests/known_failing.txt`` lists no test. Figures
 printed by the tests, Baseband-DFE, F256 unless noted:
 

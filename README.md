@@ -159,7 +159,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Synthesis of RF-control, ASAP7, before placement | 343,743 cells, 60,665 um2, 53,586 flip-flops, 45 RAM macros; worst setup slack at the slow corner +425.9 ps at 500 MHz, no negative setup slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 41 checks, 248 test seeds passed and none failed, elab 6 checks; 12 min 17 s on 6 cores (`taskset -c 2-7`, the other two cores busy); 13 min 12 s on 8 cores on a slightly earlier tree with other jobs running (load 9 to 14): the 10-minute aim is missed; 34 min 1 s on 2 cores (`taskset -c 0,1`, machine otherwise idle, the tree of this README but for this line): under the 45-minute limit (lint 39 s, test 32 min, elab 79 s) | `.ci/run` |
+| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 40 checks, 257 test seeds passed and none failed, elab 6 checks; 8 min 54 s on 8 cores (machine otherwise idle; lint 54 s, test 408 s, elab 72 s): the 10-minute aim is met; 2-core figure: TWOCORE | `.ci/run` |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
@@ -181,7 +181,7 @@ Every unit meets setup with no negative slack; no latch, no unmapped cell; the R
 as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The adapter, phy_tx and phy_rx
 figures are from earlier commits of those units, named in `syn/README.rst` with the other units'.
 
-`make test` on this tree closes with `248 passed, 0 failed` (`dv/tests/known_failing.txt` lists no
+`make test` on this tree closes with `257 passed, 0 failed` (`dv/tests/known_failing.txt` lists no
 test).
 
 ## Known issues
