@@ -159,7 +159,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
 | Synthesis of RF-control, ASAP7, before placement | 343,743 cells, 60,665 um2, 53,586 flip-flops, 45 RAM macros; worst setup slack at the slow corner +425.9 ps at 500 MHz, no negative setup slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 40 checks, 257 test seeds passed and none failed, elab 6 checks; 8 min 54 s on 8 cores (machine otherwise idle; lint 54 s, test 408 s, elab 72 s): the 10-minute aim is met; 2-core figure: TWOCORE | `.ci/run` |
+| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 40 checks, 257 test seeds passed and none failed, elab 6 checks; 8 min 54 s on 8 cores (machine otherwise idle; lint 54 s, test 408 s, elab 72 s): the 10-minute aim is met; 40 min 33 s on 2 cores (`taskset -c 0,1`, machine otherwise idle, the tree of this README but for this line; lint 40 s, test 37 min 47 s, elab 126 s): under the 45-minute limit | `.ci/run` |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
@@ -194,10 +194,12 @@ test).
   moving the offsets to 1 to 16 gave 15 but failed the deskew limit in the PHY pair tests, so it
   needs a deskew window one word larger first. The budget of chapter "Performance" has no row for
   the receiver clock phase. The AXI-to-AXI target (32) is met with this latency.
-- **CI time:** `.ci/run` takes 12 to 13 minutes on 6 to 8 cores (measured with other jobs on the
-  machine) against the aim of 10, and 34 minutes on 2 cores against the limit of 45; most of it is
-  the three two-die testbench builds and the Baseband-DFE error and stream tests, so new top-level
-  tests leave little room under the 2-core limit.
+- **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
+  45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
+  tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
+  and 1 the same seeds took about 1.5 times the CPU time they took in the 8-core run (cause not
+  found). The largest simulation item left is the logical PHY's lane-select network, recomputed
+  in every cycle (about a quarter of a Baseband-DFE seed's time).
 - **RF-control area: 343,743 cells against the goal of under 200,000** (`make synth
   CONFIG=rfctl`; 397,847 with the bridges' crossing queues at depth 8, 407,339 before that). The
   crossing queues are now 4 deep in RF-control (`xing_depth`, the depth its top rate needs); the
