@@ -47,7 +47,7 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
     bit up;
     foreach (die[d]) begin
       read_lsm(d, lsm, ltsm, up);
-      if (!up || lsm != lsm_of(pm_state) || ltsm != ((pm_state == PM_L2) ? LTSM_L2 : LTSM_L1)) begin
+      if (!in_pm_state(pm_state, lsm, ltsm, up)) begin
         fail($sformatf(
              "die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d", die[d].name, what, up, lsm, ltsm));
       end
@@ -62,10 +62,6 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
       expect_power(d, MB_ON, what);
     end
   endtask
-
-  function bit in_power_state(int lsm, int ltsm, bit up);
-    return up && lsm == lsm_of(pm_state) && ltsm == ((pm_state == PM_L2) ? LTSM_L2 : LTSM_L1);
-  endfunction
 
   // Wait until both dies are in the power state and still there pm_settle_cycles later. LSM_STATE
   // alone is not enough: it shows L1 (L2) also in L1.WAKE (L2.WAKE). And an entry may be undone
@@ -93,7 +89,7 @@ class dnb_pm_l1_test extends dnb_regs_top_test_base;
       foreach (die[d]) begin
         reg_data_t s;
         read_lsm(d, lsm, ltsm, up);
-        if (!in_power_state(lsm, ltsm, up)) settled = 1'b0;
+        if (!in_pm_state(pm_state, lsm, ltsm, up)) settled = 1'b0;
         die[d].apb.read(REG_IRQ_STATUS, s);
         if (s[IRQ_PM_EXIT]) begin
           settled = 1'b0;

@@ -206,6 +206,13 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
          "die %s: %s: LSM state %0d at cycle %0d", die[d].name, what, lsm, die[DIE_A].cycles()), 0);
   endtask
 
+  // LINK_STATUS fields of a die in the power state pm (PM_L1 or PM_L2): link up, LSM and LTSM in
+  // the state (the LSM reports L1 or L2 also while it wakes, the LTSM does not).
+  function bit in_pm_state(int pm, int lsm, int ltsm, bit up);
+    return up && lsm == ((pm == PM_L2) ? LSM_L2 : LSM_L1) &&
+        ltsm == ((pm == PM_L2) ? LTSM_L2 : LTSM_L1);
+  endfunction
+
   // Poll both dies until LINK_STATUS shows the power state pm (PM_L1 or PM_L2) in the LSM and
   // the LTSM, with the link up: the LSM reports L1 or L2 also while it wakes (L1.WAKE, L2.WAKE),
   // the LTSM only while the mainband is in the power state. Fails after max_cycles.
@@ -218,10 +225,7 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
     foreach (die[d]) begin
       forever begin
         read_lsm(d, lsm, ltsm, up);
-        if (up && lsm == ((pm == PM_L2) ? LSM_L2 : LSM_L1) &&
-            ltsm == ((pm == PM_L2) ? LTSM_L2 : LTSM_L1)) begin
-          break;
-        end
+        if (in_pm_state(pm, lsm, ltsm, up)) break;
         if (die[DIE_A].cycles() > deadline) begin
           dump_status(die[d]);
           fail($sformatf(
