@@ -42,7 +42,14 @@ SYNTH_FLOW_bbdfe = units
 SYNTH_FLOW ?= $(SYNTH_FLOW_$(CONFIG))
 UNIT_JOBS ?= 1
 
-.PHONY: synth
+# Layout (make pnr CONFIG=rfctl): the units of PNR_UNITS one after the other, each synthesized as
+# in the unit-by-unit flow and taken through floorplan, placement, clock-tree synthesis and
+# routing (syn/pnr_units.sh); the table of syn/pnr_table.sh at the end, and a FAIL for any unit
+# with a negative slack at either corner, a router DRC violation or an unrouted net. Not part of
+# the per-landing CI (each unit takes up to about an hour).
+PNR_UNITS ?= $(SYNTH_UNITS)
+
+.PHONY: synth pnr
 
 synth:
 	@test -n "$(filter $(CONFIG),$(SYNTH_CONFIGS))" \
@@ -63,3 +70,10 @@ endif
 else
 	@echo "FAIL synth: SYNTH_FLOW must be whole or units"; exit 1
 endif
+
+pnr:
+	@test -n "$(filter $(CONFIG),$(SYNTH_CONFIGS))" \
+	  || { echo "FAIL pnr: CONFIG must be one of: $(SYNTH_CONFIGS)"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FAIL pnr: FLOW_HOME does not point to the ORFS flow folder"; exit 1; }
+	FLOW_HOME=$(FLOW_HOME) syn/pnr_units.sh $(CONFIG) $(BUILD) $(JOBS) $(PNR_UNITS)

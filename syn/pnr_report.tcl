@@ -1,0 +1,51 @@
+# Summary of one laid-out unit (OpenROAD, run by syn/pnr_units.sh through the flow's "run"
+# target after the final report). Reads the routed and filled design and writes
+# REPORTS_DIR/pnr_summary.rpt, one "key value" line each: cell count and area, core
+# utilization, worst setup slack and total negative setup slack per corner, worst hold slack per
+# corner, and the nets with two or more pins that have no routed wire. syn/pnr_table.sh reads it.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_1_fill.odb 6_1_fill.sdc
+
+set block [ord::get_db_block]
+set out [open $::env(REPORTS_DIR)/pnr_summary.rpt w]
+
+# Cells without fill, tap and decap cells (physical-only cells carry no logic).
+set cells 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP" || [$master getType] eq "CORE_SPACER"} {
+    continue
+  }
+  if {[string match "TAPCELL*" [$master getName]] || [string match "DECAP*" [$master getName]]} {
+    continue
+  }
+  incr cells
+}
+puts $out "cells $cells"
+set core [$block getCoreArea]
+set core_um2 [expr {double([$core dx]) * [$core dy] / \
+  ([$block getDbUnitsPerMicron] * [$block getDbUnitsPerMicron])}]
+puts $out "core_um2 [format %.1f $core_um2]"
+# rsz::design_area is in square metres.
+set area_um2 [expr {[rsz::design_area] * 1e12}]
+puts $out "area_um2 [format %.1f $area_um2]"
+puts $out "utilization_pct [format %.1f [expr {100.0 * $area_um2 / $core_um2}]]"
+
+foreach corner $::env(CORNERS) {
+  puts $out "wns_${corner}_ps [format %.1f [sta::worst_slack -corner $corner -max]]"
+  puts $out "tns_${corner}_ps [format %.1f [sta::total_negative_slack -corner $corner -max]]"
+  puts $out "hold_${corner}_ps [format %.1f [sta::worst_slack -corner $corner -min]]"
+}
+
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial]} { continue }
+  set sig [$net getSigType]
+  if {$sig eq "POWER" || $sig eq "GROUND"} { continue }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} { continue }
+  if {[$net getWire] eq "NULL"} { incr unrouted }
+}
+puts $out "unrouted_nets $unrouted"
+close $out
+puts "pnr_report: [file join $::env(REPORTS_DIR) pnr_summary.rpt] written"
