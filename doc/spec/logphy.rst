@@ -106,18 +106,19 @@ Word strobes and rates
 Transmit path
 -------------
 
-The transmit path has two pipeline stages, both enabled by ``afe_tx_strobe``:
-
-1. **T1, RDI to logical lanes.** Gearbox slice select, byte-to-lane striping, scrambling, and the
-   valid-lane code of the strobe. Output: one 16-bit word per logical lane (module ``m``, lane
-   ``i``) and one valid code per module.
-2. **T2, logical to physical lanes.** Pattern select (training patterns replace the T1 words), lane
-   map (placement, spare shift, reversal mirror), lane enables. Output: the registers that drive
-   ``afe_tx_data``, ``afe_tx_valid`` and ``afe_tx_track``.
+The transmit path has one pipeline stage, **T1**, enabled by ``afe_tx_strobe``: gearbox slice
+select, byte-to-lane striping and scrambling (one word per logical lane, module ``m``, lane ``i``),
+then the lane map (placement, spare shift, reversal mirror) onto the physical lanes, the pattern
+select (training patterns replace the mapped words), the valid-lane code and the lane enables.
+Output: the registers that drive ``afe_tx_data``, ``afe_tx_valid`` and ``afe_tx_track``. The
+scrambler words do not depend on the data: they come from the lane LFSR registers through one XOR
+level, so the data path from ``lp_data`` to the output registers is the striping select, one XOR,
+the lane-map selects and the pattern select, all one-hot AND-OR structures with registered or
+register-decoded selects.
 
 Latency: an RDI word accepted in strobe cycle *t* (``lp_valid & pl_trdy``) has its first slice on
-the AFE ports from the second strobe after *t*: 2 ``lclk`` cycles at 8 GT/s (chapter "Latency and
-throughput budget": logical PHY transmit 2). At 4 and 2 GT/s the latency is 2 strobe periods.
+the AFE ports from the first strobe after *t*: 1 ``lclk`` cycle at 8 GT/s (chapter "Latency and
+throughput budget": logical PHY transmit 1). At 4 and 2 GT/s the latency is 1 strobe period.
 
 Width gearbox and RDI ready
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -313,7 +314,7 @@ another pattern.
 Training patterns
 ~~~~~~~~~~~~~~~~~
 
-Patterns are applied per physical lane in T2, after the lane map (they bypass it). ``a`` is the
+Patterns are applied per physical lane after the lane map (they bypass it). ``a`` is the
 transmit physical lane, ``p`` the position in the ALIGN period.
 
 .. list-table::
@@ -463,13 +464,70 @@ earlier lanes wait in their deskew FIFO for the skew between them and the latest
 Bit alignment
 ~~~~~~~~~~~~~
 
-Each data, spare and valid lane has a bit offset ``o`` (0..15). With ``w_prev`` and ``w_cur`` the
+Each data, spare and valid lane has a bit offset ``o`` (1..16). With ``w_prev`` and ``w_cur`` the
 previous and current receive words of the lane, the aligned word is bits ``[o+15:o]`` of
-``{w_cur, w_prev}`` (``w_prev`` in the low half). ``o`` is found while a compare of mode
-``CMP_ALIGN`` or ``CMP_ALIGN_PRBS`` runs: the lane is **bit-locked** at offset ``o`` when the aligned
-word at ``o`` is ``ALIGN_MARK`` followed by ``ALIGN_SPACE``, and the same holds at the same offset
-again ``ALIGN_PERIOD`` (64) words later. ``o`` is then kept until the next such compare. The track
-lane is not aligned.
+``{w_cur, w_prev}`` (``w_prev`` in the low half): a lane whose words arrive without bit skew
+(``o = 16``) is read in the strobe that brings its word, and a lane with a skew of ``d`` bits is
+read ``ceil(d / 16)`` strobes after one without skew. ``o`` and the lane's ALIGN phase are found
+while a compare of mode ``CMP_ALIGN`` or ``CMP_ALIGN_PRBS`` runs, by the lock rule below, and are
+then kept until the next such compare. The track lane is not aligned.
+
+**Lock rule.** In every strobe the lane tests all 16 offsets for ``ALIGN_MARK`` (16 ones) and
+``ALIGN_SPACE`` (16 zeros). A *candidate* is an offset ``o`` and a phase ``f`` (the module's
+strobe count modulo 64 of the candidate's ``ALIGN_MARK`` word); the candidate's *marker words* are
+the aligned word at ``o`` in the strobes of count ``f`` (expected ``ALIGN_MARK``) and ``f + 1``
+(expected ``ALIGN_SPACE``) of every period, one *instance* per period.
+
+1. Without a candidate, the lowest offset whose aligned word is ``ALIGN_MARK`` becomes the
+   candidate with phase the strobe's count; failing that, the lowest offset showing
+   ``ALIGN_SPACE``, with phase the count minus one. The word that formed it is its first marker
+   word.
+2. Each marker word received as expected counts one.
+3. The lane is **bit-locked** when the candidate has counted ``ALIGN_LOCK_WORDS`` = 3 marker words
+   of which at least one is ``ALIGN_MARK`` and one ``ALIGN_SPACE`` (a lane stuck at 0 or 1 shows
+   one kind only and never locks).
+4. An instance in which neither marker word is received (a *miss*, decided at its
+   ``ALIGN_SPACE`` strobe) drops a candidate that has counted one word only, or that missed its
+   previous instance too; rule 1 may form the next candidate in the same strobe. Words at other
+   offsets or phases are ignored while a candidate stands.
+5. Once locked, the lane's position-1 word is the word at ``o`` in every strobe of count ``f + 1``,
+   whether or not it reads ``ALIGN_SPACE``: a marker corrupted in the deskew window does not cost
+   the lane its record.
+
+A clean lane locks at the ``ALIGN_MARK`` word of its second instance, 65 to 128 strobes after the
+start. The rule is "3 of the marker words of consecutive instances, both kinds", where the
+previous rule (two whole ``ALIGN_MARK``, ``ALIGN_SPACE`` pairs, and a position-1 word only where
+the pair is received) lost a lane whenever one of the four words of its two instances, or either
+word of the instance in the deskew window, was corrupted.
+
+*Lock failure*, with a word error rate ``p`` (each corrupted word has one bit flipped, words
+independent): a lane that is not locked when the other lanes are delays the deskew to its time
+bound, and the window then opens at the third or fourth instance after the start (below), so the
+lane has at least 6 marker words to lock by its record. Enumerating the 64 outcomes of 6 marker
+words under rules 1 to 5, the lane fails to lock in time with probability ``2.6e-4`` at ``p`` =
+4 %, ``4e-6`` at 1 % and ``4e-9`` at 0.1 % (8 marker words: ``8.6e-6``, ``3e-8``, ``3e-12``). The
+previous rule fails with ``8.4e-2``, ``2.0e-2`` and ``2.0e-3`` on 6 words: above all the window's
+own instance, which it needed whole.
+
+*False lock*, the lane locking at a wrong offset or phase:
+
+* On the ALIGN pattern the 16-one and the 16-zero runs occur once per period. A single bit flip
+  can make a marker word at a neighbouring offset (the bit before ``ALIGN_MARK`` or after
+  ``ALIGN_SPACE`` flipped lengthens a run; a flipped bit inside a run moves it), with probability
+  ``p / 16`` per word and wrong position; no flip can add a marker word at another phase. A false
+  lock needs 3 such words at one wrong offset and phase, both kinds, before the true candidate
+  forms or after it is dropped: at most about ``8 * C(6, 3) * (p / 16)^3`` = ``2.5e-6`` per
+  alignment at ``p`` = 4 %, ``3.8e-11`` at ``p`` = 1e-3, and far less in practice because the
+  true candidate forms at the lane's first clean marker word and wrong words are then ignored.
+* On random data (a lane hunting before the ALIGN pattern arrives, scrambled or PRBS words) a
+  16-bit window is all ones or all zeros with probability ``2^-15``: a candidate forms in about
+  one strobe in 2,000, and it needs 2 more marker words at its own offset and phase within
+  consecutive instances, ``2^-30`` on random data, while the ALIGN pattern drops it at the next
+  instance: below ``5e-13`` per lane and strobe of random data.
+
+A false lock makes the lane's words wrong in the data phase (flit CRC errors, replay, retrain);
+it is not detected in training, because the PRBS compare is self-synchronizing and does not use
+the offset.
 
 Deskew FIFOs and module alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -478,6 +536,8 @@ Each data, spare and valid lane of each module has a FIFO of ``D = cfg.deskew_de
 written at every strobe of its module (``afe_rx_strobe[m]``) and read at every read strobe. Skew
 limit: ``Dlim = min(D, 32) - 4`` word strobes between the earliest and the latest lane of the whole
 link (all modules). Baseband-DFE: 12 words (24 ns at 8 GT/s, 96 ns at 2 GT/s); RF-control: 4 words.
+A bit skew of up to ``16 * Dlim`` UI between two lanes is at most ``Dlim`` words between their
+aligned words (bit alignment reads a lane ``ceil(d / 16)`` strobes after a lane without skew).
 
 Deskew, after every expected lane is bit-locked (the data and spare lanes of the active modules
 that are not in ``rx_fail``, and their valid lanes) or ``ALIGN_HUNT_STROBES`` = ``2 * 64 + 8`` read
@@ -485,21 +545,22 @@ strobes after the compare start, whichever is first. Every lane that can lock ha
 whatever its skew it sees one marker instance per period, so its first whole instance after the
 start arrives within 64 strobes and the confirming one 64 strobes later. The bound keeps a lane
 that never locks (stuck, or not connected) from delaying the deskew: the window below then opens
-at most ``64 + Dlim`` strobes after that point and closes ``Dlim`` later, so alignment ends at most
-``200 + 2 * Dlim`` (224 at Baseband-DFE) read strobes after the start, within the
+at most ``64 + Dlim`` strobes after that point and closes ``Dlim + 1`` later, so alignment ends at
+most ``201 + 2 * Dlim`` (225 at Baseband-DFE) read strobes after the start, within the
 ``ALIGN_TX_PERIODS`` (4) periods of 64 that MBTRAIN.DATATRAIN sends after the receiver's
 ``START_RSP`` and its compare start. The end of ALIGN must come after alignment, or the receiver
 misses the scrambler reload.
 
 1. The first ``ALIGN_SPACE`` word (position 1) written into any bit-locked lane after that point
    *and after a quiet run* of ``Dlim + 2`` read strobes in which no bit-locked lane wrote a
-   position-1 word opens a window of ``Dlim`` strobes. The quiet run makes the window open at the
-   earliest lane of one marker instance: a compare may start, or the lanes may finish locking,
-   while one instance is still arriving across the lanes, and a window opened by a late lane of
-   that instance would close before the early lanes show their next position-1 word. The spread
-   of one instance over the lanes is at most ``Dlim`` strobes and the gap between two instances
-   at least ``64 - Dlim``, more than ``Dlim + 2`` for every allowed ``D``, so the run is found
-   between every two instances and never inside one.
+   position-1 word opens a window of ``Dlim + 1`` strobes (that one and ``Dlim`` more: a lane
+   ``Dlim`` words behind the earliest shows its position-1 word in the last of them). The quiet
+   run makes the window open at the earliest lane of one marker instance: a compare may start,
+   or the lanes may finish locking, while one instance is still arriving across the lanes, and a
+   window opened by a late lane of that instance would close before the early lanes show their
+   next position-1 word. The spread of one instance over the lanes is at most ``Dlim`` strobes
+   and the gap between two instances at least ``64 - Dlim - 1``, more than ``Dlim + 2`` for every
+   allowed ``D``, so the run is found between every two instances and never inside one.
 2. Each bit-locked lane records the FIFO write slot of its first position-1 word inside the window.
 3. At the first read strobe after the window closes, every lane's read pointer is set to its
    recorded slot; from then on all lanes advance together, one slot per read strobe, so the
@@ -580,7 +641,7 @@ within 4 cycles of a select change; a selection outside the configuration reads 
 Loopback
 --------
 
-With ``LINK_CTRL.LOOPBACK = 1`` (changed only while ``LINK_EN = 0``) the T2 outputs of module ``m``
+With ``LINK_CTRL.LOOPBACK = 1`` (changed only while ``LINK_EN = 0``) the T1 outputs of module ``m``
 (data, spare, valid, track lanes) enter the receive path of module ``m`` in place of
 ``afe_rx_data``, with ``afe_tx_strobe`` as every module's receive strobe and clock lock taken as 1;
 the AFE ports are still driven. The sideband controller loops its bytes the same way (chapter
@@ -595,9 +656,9 @@ Latency summary
    * - Path
      - 8 GT/s
      - 4 GT/s, 2 GT/s
-   * - RDI accept to lane word on ``afe_tx_data`` (T1, T2)
-     - 2 cycles
-     - 2 strobe periods (4, 8 cycles)
+   * - RDI accept to lane word on ``afe_tx_data`` (T1)
+     - 1 cycle
+     - 1 strobe period (2, 4 cycles)
    * - Receive strobe of the latest lane to ``pl_valid`` (bit align and FIFO write; read, unmap,
        descramble, de-stripe, output register), ``G = 1``
      - 2 cycles

@@ -20,19 +20,20 @@ Structure
 
 ::
 
-                  stage T1 (strobe t)                         stage T2 (strobe t+1)
-   RDI lp_data -> slice select -> striping mux -> XOR -> T1    -> spare shift (S+1:1)
-     lp_valid  |  (lp_data at    (per lane byte,   ^    lane      region placement (0, N/4, N/2)
-     pl_trdy <-+   slice 0, else  one input per    |    words     reversal mirror
-               |   hold register) combination)     |              pattern mux --> afe_tx_data
-   tx_pattern -+-> dnb_phy_tx_ctrl: pattern, ALIGN |              valid code ---> afe_tx_valid
-   tx_data_en      position, block, slice, valid --|--> pat1,     track word ---> afe_tx_track
-   width,          code, scrambler reload, PRBS    |    pos1,     lane enables -> afe_tx_lane_en
-   module_active      |                            |    vcode1        ^
-                      +-> lane LFSR bank (NM x P) -+  (PRBS: T1 word  |
-                          scramblers and PRBS         of lane a)      |
+                    stage T1 (strobe t): one register stage
+   RDI lp_data -> slice select -> striping mux -> XOR -> spare shift (S+1:1)
+     lp_valid  |  (lp_data at    (per lane byte,   ^    region placement (0, N/4, N/2)
+     pl_trdy <-+   slice 0, else  one input per    |    reversal mirror
+               |   hold register) combination)     |    pattern mux ------> afe_tx_data
+   tx_pattern -+-> dnb_phy_tx_ctrl: pattern,       |    valid code -------> afe_tx_valid
+   tx_data_en      ALIGN position, block, slice, --|--> track word -------> afe_tx_track
+   width,          valid code, scrambler reload,   |    lane enables -----> afe_tx_lane_en
+   module_active   PRBS strobe                     |      ^
+                      |                            |      |
+                      +-> lane LFSR bank (NM x P) -+------+ (PRBS: LFSR word of lane a)
+                          scramblers and PRBS
    tx_fail, tx_half_upper --> dnb_phy_lane_sel (4 cycles) --> sel, used, hsel
-   afe_tx_strobe: enable of every T1 and T2 register and of the LFSR bank
+   afe_tx_strobe: enable of the output, control and holding registers and of the LFSR bank
 
 .. list-table:: Modules
    :header-rows: 1
@@ -51,8 +52,9 @@ Structure
        and ``pl_trdy``, valid-lane code, scrambler reload, PRBS strobe; gearbox ratio and striping
        combination from ``width`` and ``module_active``; ``tx_pattern_cur``, ``tx_align_wrap``
    * - ``dnb_phy_tx_stripe``
-     - T1 datapath: slice source (``lp_data`` or the holding register), striping mux, scrambling,
-       T1 register (the data lanes' words, and in ``PAT_PRBS`` every lane's LFSR word)
+     - first half of T1: slice source (``lp_data`` or the holding register), striping mux,
+       scrambling (the data lanes' words, and in ``PAT_PRBS`` every lane's LFSR word),
+       combinational
    * - ``dnb_phy_lfsr_bank``
      - a bank of 23-bit LFSRs (x^23 + x^18 + 1), one per lane, seed ``scr_seed`` of the lane's
        index (``64*m + a`` for data lanes, ``256 + 72*m + a`` for spare lanes); here ``NM x P``
@@ -64,7 +66,7 @@ Structure
        select per placed lane, receive lanes used; the receive unit uses the same module on
        ``rx_fail``
    * - ``dnb_phy_tx_lane_map``
-     - T2: spare shift, region placement, reversal mirror, training patterns,
+     - second half of T1: spare shift, region placement, reversal mirror, training patterns,
        valid and track lanes, lane enables, output registers
 
 Ports
@@ -99,7 +101,7 @@ Ports
 Pipeline and latency
 --------------------
 
-Both stages advance only in cycles with ``afe_tx_strobe``.
+The unit has one register stage, T1, which advances only in cycles with ``afe_tx_strobe``.
 
 .. list-table::
    :header-rows: 1
@@ -111,21 +113,20 @@ Both stages advance only in cycles with ``afe_tx_strobe``.
      - ``dnb_phy_tx_ctrl`` decides the strobe's pattern, ALIGN position, block position and slice
        from ``tx_pattern`` and its registers; ``pl_trdy`` is high at slice 0 of a data strobe; the
        word accepted (``lp_valid & pl_trdy``) gives slice 0 straight from ``lp_data`` and loads
-       the holding register with the rest; the slice is striped, XORed with the scrambler words
-       and registered with the pattern, position and valid code (in ``PAT_PRBS`` every lane's
-       LFSR word alone)
-   * - t+1 (T2)
-     - the T1 lane words are mapped onto the physical lanes; a training pattern replaces them per
-       physical lane; valid and track words and the lane enables are formed; output registers
-   * - from t+2
+       the holding register with the rest; the slice is striped and XORed with the scrambler
+       words (in ``PAT_PRBS`` every lane's LFSR word alone), the lane words are mapped onto the
+       physical lanes, a training pattern replaces them per physical lane, valid and track words
+       and the lane enables are formed, and all go into the output registers with the strobe's
+       pattern and position
+   * - from t+1
      - the lane words of slice 0 are on ``afe_tx_data``
    * - t+1 .. t+G-1
      - slices 1 .. G-1 of the word, one per strobe, from the holding register
 
-Latency: an RDI word accepted in strobe cycle t is on the AFE ports from the second strobe after
-t: 2 lclk cycles at 8 GT/s, 2 strobe periods (4, 8 cycles) at 4 and 2 GT/s, as the chapter
-"Logical PHY" gives (budget: logical PHY transmit 2 of the chapter "Latency and throughput
-budget"). ``tx_pattern_cur`` follows a change of ``tx_pattern`` two strobes after the strobe that
+Latency: an RDI word accepted in strobe cycle t is on the AFE ports from the first strobe after
+t: 1 lclk cycle at 8 GT/s, 1 strobe period (2, 4 cycles) at 4 and 2 GT/s, as the chapter
+"Logical PHY" gives (budget: logical PHY transmit 1 of the chapter "Latency and throughput
+budget"). ``tx_pattern_cur`` follows a change of ``tx_pattern`` one strobe after the strobe that
 takes it. The registered gearbox ratio, combination and masks follow ``width``,
 ``module_active`` and ``blk_words_log2`` in 1 cycle, the lane-map selects follow ``tx_fail``,
 ``tx_half_upper``, ``width`` and ``module_active`` in 4 cycles (within ``MAP_SETTLE_CYCLES``, 8).
@@ -135,9 +136,9 @@ Throughput: one RDI word every ``G`` strobes (``pl_trdy`` at most every G-th str
 Control: patterns, blocks, gearbox
 ----------------------------------
 
-Per strobe, ``dnb_phy_tx_ctrl`` keeps the T1 pattern and ALIGN position, the block position
-``blk`` (position of the next strobe in its block of ``Sb = G * blk_words`` strobes, 0 = none),
-whether the word in the gearbox was accepted, and the T2 pattern and position.
+Per strobe, ``dnb_phy_tx_ctrl`` keeps the pattern and ALIGN position on the lanes (those of the
+output registers), the block position ``blk`` (position of the next strobe in its block of
+``Sb = G * blk_words`` strobes, 0 = none) and whether the word in the gearbox was accepted.
 
 * Pattern of the strobe: a block in progress stays ``PAT_DATA``; an ALIGN period in progress
   stays ``PAT_ALIGN`` up to position 63; otherwise ``tx_pattern`` (a reserved encoding acts as
@@ -148,9 +149,9 @@ whether the word in the gearbox was accepted, and the T2 pattern and position.
   ``VALID_FIRST`` at block position 0, else ``VALID_DATA``; a block always runs ``Sb`` strobes.
   A word boundary inside a block without an accepted word sends a zero word (scrambled zeros,
   framed as data). Any other strobe is idle: ``VALID_IDLE``, scrambled zeros.
-* Scrambler reload: the strobe in T1 that holds ALIGN position 63 reloads every LFSR with its
-  seed, so the strobe after it uses the seed. ``scr_init`` holds every LFSR at its seed except in
-  a strobe whose T1 pattern is ``PAT_PRBS`` (``prbs_strobe``).
+* Scrambler reload: the strobe that sends ALIGN position 63 reloads every LFSR with its seed, so
+  the strobe after it uses the seed. ``scr_init`` holds every LFSR at its seed except in a strobe
+  whose pattern is ``PAT_PRBS`` (``prbs_strobe``).
 * Gearbox ratio ``log2 G = log2(NM) - log2(M) + width`` (M from the count of ``module_active``),
   clipped at 3; the one-hot striping combination ``k = width * (log2 NM + 1) + log2 M``.
 
@@ -160,13 +161,13 @@ Datapath
 Striping. Byte ``j`` of logical lane ``i`` of module ``m`` is slice byte ``i + L*m + L*M*j``
 (``L = N >> width``), the rule of the chapter "Logical PHY", "Byte-to-lane striping". Each lane
 byte is an AND-OR over the combinations that use it (at most ``3 * (log2 NM + 1)`` inputs: 6 at
-Baseband-DFE, 3 at RF-control); lanes a combination does not use carry don't-care words that T2
-never maps. Slice 0 is ``lp_data``; the holding register (``R - R/8`` bytes) takes the source
-shifted down by ``Bs = R / G`` bytes at every data strobe, so slice ``g`` is its low bytes.
+Baseband-DFE, 3 at RF-control); lanes a combination does not use carry don't-care words that the
+lane map never selects. Slice 0 is ``lp_data``; the holding register (``R - R/8`` bytes) takes the
+source shifted down by ``Bs = R / G`` bytes at every data strobe, so slice ``g`` is its low bytes.
 
-Scrambling and PRBS. The T1 word of data lane ``i`` is ``(striped & data_valid) ^ (LFSR word &
+Scrambling and PRBS. The word of data lane ``i`` is ``(striped & data_valid) ^ (LFSR word &
 (scr_en | prbs_strobe))``; in a ``PAT_PRBS`` strobe ``data_valid`` is 0, so it is the LFSR word
-alone, and the T1 word of spare lane ``a`` is its LFSR word. The bank (``dnb_phy_lfsr_bank``)
+alone, and the word of spare lane ``a`` is its LFSR word. The bank (``dnb_phy_lfsr_bank``)
 holds one LFSR per physical lane index ``(m, a)``: for data lanes the scrambler of logical lane
 ``(m, a)``, seed ``scr_seed(64*m + a)``, for spare lanes seed ``scr_seed(256 + 72*m + a)``. Every
 LFSR advances one word per strobe in every pattern, held at its seed while ``scr_init`` outside
@@ -178,7 +179,7 @@ state slices: the sequence bits ``u = S[17:2] ^ S[22:7]`` (word bit ``j`` is ``u
 next state ``{S[6:0], u}``, one XOR2 per word bit shared by the word and the step. The bank is
 written as one procedural loop over per-lane array elements.
 
-Lane map (T2). ``dnb_phy_lane_sel`` works in placed numbering ``q = x - H`` of the receive
+Lane map. ``dnb_phy_lane_sel`` works in placed numbering ``q = x - H`` of the receive
 physical lanes ``x``: the mask is first moved to the region base (``H`` = N/2 at half width with
 ``half_upper``, N/4 at quarter width with ``half_upper``, else 0; lanes past the end count as
 failed); the inclusive count of failed lanes, saturating at ``spares + 1`` in thermometer code, is
@@ -190,7 +191,7 @@ applies the shift (``spares + 1`` inputs), the placement (receive lane ``x`` tak
 ``x - H``) and the mirror (transmit lane ``a`` takes receive position ``P - 1 - a`` when
 ``tx_reversed``). A lane that carries no logical lane sends 0 in ``PAT_DATA``.
 
-Patterns (T2, per transmit physical lane ``a``, bypassing the map):
+Patterns (per transmit physical lane ``a``, bypassing the map):
 
 .. list-table::
    :header-rows: 1
@@ -217,12 +218,12 @@ Patterns (T2, per transmit physical lane ``a``, bypassing the map):
      - 0
      - ``TRACK_WORD``
    * - ``PAT_PRBS``
-     - the T1 word of lane index ``a``: the word of LFSR ``(m, a)`` of the bank (seed
+     - the stripe word of lane index ``a``: the word of LFSR ``(m, a)`` of the bank (seed
        ``scr_seed(64*m + a)``, spare lanes ``scr_seed(256 + 72*m + a)``), not mapped
      - 0
      - ``TRACK_WORD``
    * - ``PAT_DATA``
-     - mapped T1 word
+     - mapped, scrambled lane word
      - framing code
      - ``TRACK_WORD``
 
@@ -242,32 +243,29 @@ ports") used as an enable. Storage is flops:
    * - Register
      - Baseband-DFE
      - RF-control
-   * - T1 lane words (``NM * N * 16``)
-     - 2,048
-     - 256
    * - holding register (``(R - R/8) * 8``)
      - 1,792
      - 224
-   * - T1 PRBS words of the spare lanes (``NM * S * 16``)
-     - 128
-     - 32
    * - lane LFSRs (``NM * P * 23``: scramblers and PRBS)
      - 3,128
      - 414
-   * - T2 outputs (data, valid, track, enables)
+   * - outputs (data, valid, track, enables)
      - 2,376
      - 338
 
 Timing for 500 MHz
 ------------------
 
-* T1: ``lp_data`` (the adapter's output register) through a 2:1 slice select, the striping AND-OR
-  (up to 6 inputs), the data-valid AND and the scrambler XOR into the T1 register; the LFSR word
-  is one XOR2 from the LFSR register.
+* T1 is the whole data path: ``lp_data`` (the adapter's output register) through a 2:1 slice
+  select, the striping AND-OR (up to 6 inputs), the data-valid AND, the scrambler XOR, the spare
+  shift AND-OR (``spares + 1`` inputs), the one-hot 3:1 placement, the 2:1 mirror, the pattern
+  select and the module gating into the output registers. The LFSR word is one XOR2 from the
+  LFSR register and reaches the XOR long before the striped data; every select is a register or
+  decoded from registers (the lane-map selects, the combination, the mirror) except the
+  strobe's pattern and ``data_valid``, a few gates from ``tx_pattern``, ``lp_valid`` and the
+  control registers, which fan out to every lane bit.
 * ``pl_trdy`` is combinational from ``afe_tx_strobe`` and registers (a few gates) and goes to the
   adapter, whose transmit ready depends on it.
-* T2: from the registered selects, an AND-OR of ``spares + 1`` inputs, a one-hot 3:1 placement,
-  a 2:1 mirror, the pattern select and the module gating into the output registers.
 * The lane-map selects are computed over four register stages (mask placement, half of the
   prefix levels, the other half, select decode), so no wide prefix count sits in one cycle.
 

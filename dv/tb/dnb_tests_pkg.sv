@@ -61,6 +61,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_common/dnb_train_test_base.svh"
   `include "dv/tests/top/train_repair_stuck_rfctl/dnb_train_repair_stuck_rfctl_test.svh"
   `include "dv/tests/top/train_repair_noisy_rfctl/dnb_train_repair_noisy_rfctl_test.svh"
+  `include "dv/tests/top/train_lane_ber_rfctl/dnb_train_lane_ber_rfctl_test.svh"
   `include "dv/tests/top/train_repair_spares_rfctl/dnb_train_repair_spares_rfctl_test.svh"
   `include "dv/tests/top/train_repair_half_rfctl/dnb_train_repair_half_rfctl_test.svh"
   `include "dv/tests/top/train_repair_over_rfctl/dnb_train_repair_over_rfctl_test.svh"
@@ -281,6 +282,10 @@ package dnb_tests_pkg;
         dnb_train_repair_noisy_rfctl_test t = new();
         test = t;
       end
+      "train_lane_ber_rfctl": begin
+        dnb_train_lane_ber_rfctl_test t = new();
+        test = t;
+      end
       "train_repair_spares_rfctl": begin
         dnb_train_repair_spares_rfctl_test t = new();
         test = t;
@@ -427,7 +432,8 @@ package dnb_tests_pkg;
       " train_repair_half_bbdfe train_reversal_bbdfe train_eq_presets_rfctl",
       " train_sb_delay_rfctl train_late_reset_rfctl train_mixed train_sb_stale_rfctl",
       " train_cmd_retrain_rfctl train_half_degrade_rfctl train_half_repair_rfctl",
-      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp"
+      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp",
+      " train_lane_ber_rfctl"
     };
   endfunction
 

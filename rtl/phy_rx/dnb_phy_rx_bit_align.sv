@@ -1,18 +1,22 @@
 // dnb_phy_rx_bit_align: bit alignment and bit-lock hunt of one receive lane (data, spare, valid).
 //
 // Function: the aligned word is bits [o+15:o] of {w_cur, w_prev} (w_prev: previous receive word
-//   of the lane), o = 0..15. For every offset the lane detects ALIGN_MARK followed by ALIGN_SPACE
-//   (sixteen ones, then sixteen zeros, in time order): the ones of each offset are registered at
-//   a strobe (sliding-window ANDs shared across offsets) and combined with the zeros of the next
-//   strobe. While hunt_en, a detection at the candidate offset exactly ALIGN_PERIOD strobes
-//   (module strobe count modulo 64) after the candidate's locks the lane; any other detection
-//   becomes the new candidate (lowest offset). After lock o is kept until hunt_start. pos1 marks
-//   the strobe whose aligned word at the locked offset is the position-1 word (ALIGN_SPACE after
-//   ALIGN_MARK), including the detection that locks the lane.
+//   of the lane), o = 1..16 (offset_q = o - 1): a lane without bit skew reads w_cur itself. For
+//   every offset the lane detects ALIGN_MARK (sixteen ones) and ALIGN_SPACE (sixteen zeros) with
+//   sliding-window ANDs shared across offsets, registered at the strobe. While hunt_en, the
+//   candidate (offset, phase: module strobe count of its MARK word, modulo ALIGN_PERIOD) collects
+//   marker words: the MARK word at its phase and the SPACE word at phase + 1; ALIGN_LOCK_WORDS
+//   words, both kinds among them (a stuck lane shows one kind only), lock the lane; an instance
+//   with neither word drops a candidate of one word, or one that missed the instance before
+//   too. Without a candidate, the lowest
+//   offset showing MARK (else SPACE) becomes the candidate with one word. After lock o and the
+//   phase are kept until hunt_start, and pos1 marks every strobe at phase + 1 (the position-1
+//   word), whether or not the marker is received there, including the strobe that locks.
 // Latency: aligned is combinational from the receive word (written into the deskew FIFO at the
-//   strobe). The detection vector is registered at the strobe and evaluated in the next cycle
+//   strobe). The detection vectors are registered at the strobe and evaluated in the next cycle
 //   (stb_d1); pos1 is registered then, so it is high in the cycle after stb_d1.
-// Handshakes: none; strobe qualifies raw, stb_d1 and cnt_d1 come from the module.
+// Handshakes: none; strobe qualifies raw; stb_d1, cnt_d1 and cnt_d1_prev (cnt_d1 - 1) come from
+//   the module.
 module dnb_phy_rx_bit_align (
     // Clock and reset
     input  logic                                 clk,
@@ -20,9 +24,11 @@ module dnb_phy_rx_bit_align (
     // Receive word of the lane and its strobe
     input  logic                                 strobe,
     input  logic [  dnb_phy_pkg::PHY_WORD_W-1:0] raw,
-    // The module's strobe delayed by one cycle and the strobe count of that strobe
+    // The module's strobe delayed by one cycle, the strobe count of that strobe and the count
+    // before it
     input  logic                                 stb_d1,
     input  logic [dnb_phy_rx_pkg::STB_CNT_W-1:0] cnt_d1,
+    input  logic [dnb_phy_rx_pkg::STB_CNT_W-1:0] cnt_d1_prev,
     // Hunt control: clear the lock (pulse), hunt enable (level)
     input  logic                                 hunt_start,
     input  logic                                 hunt_en,
@@ -37,32 +43,43 @@ module dnb_phy_rx_bit_align (
   import dnb_phy_rx_pkg::*;
 
   localparam int W = PHY_WORD_W;
-  localparam int NOFF = W;  // offsets 0..15
+  localparam int NOFF = W;  // offsets 1..16, encoded 0..15
+  localparam int HITS_W = 2;
+  localparam logic [HITS_W-1:0] LOCK_WORDS = HITS_W'(ALIGN_LOCK_WORDS);
+
+  if (ALIGN_LOCK_WORDS < 2 || ALIGN_LOCK_WORDS > 3) begin : g_bad_lock_words
+    $error("dnb_phy_rx_bit_align: ALIGN_LOCK_WORDS must be 2 or 3");
+  end
 
   logic [        W-1:0] w_prev_q;
-  logic [      2*W-1:0] window;  // bit 31 (the newest bit) starts no offset 0..15
+  logic [      2*W-2:0] window;  // bits [31:1] of {raw, w_prev}: bit k starts offset k + 1
   logic [     NOFF-1:0] ones;  // aligned word at offset o is ALIGN_MARK
   logic [     NOFF-1:0] zeros;  // aligned word at offset o is ALIGN_SPACE
-  logic [     NOFF-1:0] mark_q;  // ones of the previous strobe
-  logic [     NOFF-1:0] mark_space_q;  // MARK then SPACE at offset o, registered at the strobe
+  logic [     NOFF-1:0] ones_q;  // registered at the strobe
+  logic [     NOFF-1:0] zeros_q;
   logic [          3:0] offset_q;
-  logic [STB_CNT_W-1:0] stamp_q;
+  logic [STB_CNT_W-1:0] phase_q;  // strobe count of the candidate's MARK word
+  logic [   HITS_W-1:0] hits_q;  // marker words of the candidate
+  logic                 mark_seen_q;  // the MARK word of the current instance was received
+  logic                 got_mark_q;  // the candidate has received a MARK word
+  logic                 got_space_q;  // the candidate has received a SPACE word
+  logic                 missed_q;  // the candidate's previous instance had neither word
   logic                 cand_q;
   logic                 locked_q;
   logic                 pos1_q;
 
-  assign window  = {raw, w_prev_q};
+  assign window  = {raw, w_prev_q[W-1:1]};
 
   // Aligned word: a 16:1 mux per bit on the registered offset.
   assign aligned = window[{1'b0, offset_q}+:W];
 
-  // Sliding-window AND and NOR of 16 bits at offsets 0..15, sharing 2-, 4- and 8-bit windows.
+  // Sliding-window AND and NOR of 16 bits at the 16 offsets, sharing 2-, 4- and 8-bit windows.
   for (genvar pol = 0; pol < 2; pol++) begin : g_pol
     logic [2*W-2:0] b;
     logic [2*W-3:0] and2;
     logic [2*W-5:0] and4;
     logic [2*W-9:0] and8;
-    assign b = (pol == 0) ? window[2*W-2:0] : ~window[2*W-2:0];
+    assign b = (pol == 0) ? window : ~window;
     for (genvar k = 0; k < 2 * W - 2; k++) begin : g_and2
       assign and2[k] = b[k] & b[k+1];
     end
@@ -84,48 +101,106 @@ module dnb_phy_rx_bit_align (
   // Datapath registers of the strobe (no reset: consumed only while hunting or when locked)
   always_ff @(posedge clk) begin
     if (strobe) begin
-      w_prev_q     <= raw;
-      mark_q       <= ones;
-      mark_space_q <= mark_q & zeros;
+      w_prev_q <= raw;
+      ones_q   <= ones;
+      zeros_q  <= zeros;
     end
   end
 
-  // Lock hunt, evaluated in the cycle after the strobe.
-  logic       hit_cand;
-  logic       any_hit;
-  logic [3:0] lowest_hit;
+  // Lock hunt, evaluated in the cycle after the strobe (stb_d1) on the registered vectors.
+  logic              at_mark;  // the strobe is the candidate's MARK strobe
+  logic              at_space;  // the strobe is the candidate's SPACE strobe (position 1)
+  logic              mark_hit;
+  logic              space_hit;
+  logic              miss;  // an instance of the candidate without either marker word
+  logic              drop;  // the miss ends the candidate
+  logic              lock_now;
+  logic              take_new;
+  logic [HITS_W-1:0] hits_sum;  // saturating: a stuck-at-one lane keeps adding MARK words
+  logic [  HITS_W:0] hits_wide;
+  logic              any_ones;
+  logic              any_zeros;
+  logic [       3:0] lowest_ones;
+  logic [       3:0] lowest_zeros;
 
+  assign at_mark = (cnt_d1 == phase_q);
+  assign at_space = (cnt_d1_prev == phase_q);
+  assign mark_hit = at_mark && ones_q[offset_q];
+  assign space_hit = at_space && zeros_q[offset_q];
+  assign miss = cand_q && at_space && !space_hit && !mark_seen_q;
+  assign drop = miss && (missed_q || hits_q == HITS_W'(1));
+  assign hits_wide = {1'b0, hits_q} + (HITS_W + 1)'(mark_hit) + (HITS_W + 1)'(space_hit);
+  assign hits_sum = hits_wide[HITS_W] ? '1 : hits_wide[HITS_W-1:0];
+  assign lock_now = cand_q && !drop && (hits_sum >= LOCK_WORDS) && (got_mark_q || mark_hit) &&
+      (got_space_q || space_hit);
+  assign take_new = (!cand_q || drop) && (any_ones || any_zeros);
+
+  // Lowest offset showing MARK and lowest showing SPACE (candidates of a new hunt)
   always_comb begin
-    hit_cand = cand_q && mark_space_q[offset_q] && (stamp_q == cnt_d1);
-    any_hit = |mark_space_q;
-    lowest_hit = '0;
+    any_ones = |ones_q;
+    any_zeros = |zeros_q;
+    lowest_ones = '0;
+    lowest_zeros = '0;
     for (int o = NOFF - 1; o >= 0; o--) begin
-      if (mark_space_q[o]) begin
-        lowest_hit = o[3:0];
+      if (ones_q[o]) begin
+        lowest_ones = o[3:0];
+      end
+      if (zeros_q[o]) begin
+        lowest_zeros = o[3:0];
       end
     end
   end
 
+  // Lock state and position-1 event
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      offset_q <= '0;
-      stamp_q  <= '0;
-      cand_q   <= 1'b0;
       locked_q <= 1'b0;
       pos1_q   <= 1'b0;
     end else if (hunt_start) begin
-      cand_q   <= 1'b0;
       locked_q <= 1'b0;
       pos1_q   <= 1'b0;
     end else begin
-      pos1_q <= stb_d1 && mark_space_q[offset_q] && (locked_q || (hunt_en && hit_cand));
-      if (stb_d1 && hunt_en && !locked_q) begin
-        if (hit_cand) begin
-          locked_q <= 1'b1;
-        end else if (any_hit) begin
-          offset_q <= lowest_hit;
-          stamp_q  <= cnt_d1;
-          cand_q   <= 1'b1;
+      pos1_q <= stb_d1 && at_space && (locked_q || (hunt_en && lock_now));
+      if (stb_d1 && hunt_en && !locked_q && lock_now) begin
+        locked_q <= 1'b1;
+      end
+    end
+  end
+
+  // Candidate: offset, phase, marker words of the hunt
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_q    <= '0;
+      phase_q     <= '0;
+      hits_q      <= '0;
+      mark_seen_q <= 1'b0;
+      got_mark_q  <= 1'b0;
+      got_space_q <= 1'b0;
+      missed_q    <= 1'b0;
+      cand_q      <= 1'b0;
+    end else if (hunt_start) begin
+      cand_q <= 1'b0;
+    end else if (stb_d1 && hunt_en && !locked_q) begin
+      if (take_new) begin
+        cand_q      <= 1'b1;
+        hits_q      <= HITS_W'(1);
+        mark_seen_q <= any_ones;
+        got_mark_q  <= any_ones;
+        got_space_q <= !any_ones;
+        missed_q    <= 1'b0;
+        offset_q    <= any_ones ? lowest_ones : lowest_zeros;
+        phase_q     <= any_ones ? cnt_d1 : cnt_d1_prev;
+      end else if (drop) begin
+        cand_q <= 1'b0;
+      end else if (cand_q) begin
+        hits_q <= hits_sum;
+        got_mark_q <= got_mark_q || mark_hit;
+        got_space_q <= got_space_q || space_hit;
+        if (at_space) begin
+          missed_q <= miss;
+        end
+        if (at_mark) begin
+          mark_seen_q <= mark_hit;
         end
       end
     end

@@ -5,8 +5,9 @@
 //   or ALIGN_HUNT_STROBES (2 periods and a margin) after the start, the deskew is armed: the
 //   first position-1 word of a bit-locked lane after a quiet run of Dlim + 2 read strobes without
 //   one (so never while one marker instance is still arriving across the lanes) opens a window
-//   of Dlim = min(D, 32) - 4 read strobes, in which every bit-locked lane records the slot of its
-//   first position-1 word. After the window, at one read strobe (measure) the least age over the
+//   of Dlim + 1 read strobes (Dlim = min(D, 32) - 4), in which every bit-locked lane records the
+//   slot of its first position-1 word: a lane Dlim words behind the earliest records in the last
+//   of them. After the window, at one read strobe (measure) the least age over the
 //   modules' latest records (words written since) is taken, and at the next (set) every recorded
 //   lane's read pointer is set to its slot plus that age plus 2, the slot the lane reads at the
 //   following read strobe: all lanes then read the same word, the latest lane the word it writes
@@ -53,13 +54,15 @@ module dnb_phy_rx_deskew #(
   import dnb_phy_rx_pkg::*;
 
   localparam int DLIM = deskew_limit(CFG.deskew_depth);
+  // Read strobes of the window after the one that opens it: the position-1 words of one marker
+  // instance arrive over Dlim + 1 read strobes (skew limit Dlim words).
   localparam int WIN_W = $clog2(DLIM + 1);
-  localparam logic [WIN_W-1:0] WIN_LAST = WIN_W'(unsigned'(DLIM - 1));
+  localparam logic [WIN_W-1:0] WIN_LAST = WIN_W'(unsigned'(DLIM));
   localparam logic [PERIOD_CNT_W-1:0] HUNT_END = PERIOD_CNT_W'(unsigned'(ALIGN_HUNT_STROBES));
   localparam logic [PERIOD_CNT_W-1:0] GIVEUP = PERIOD_CNT_W'(unsigned'(ALIGN_GIVEUP_STROBES));
   localparam logic [ALIGN_POS_W-1:0] POS_AFTER_SET = ALIGN_POS_W'(3'd3);
   // Read strobes without a position-1 word before a window may open: more than the spread of one
-  // marker instance over the lanes (Dlim), less than the gap between instances (64 - Dlim).
+  // marker instance over the lanes (Dlim), less than the gap between instances (64 - Dlim - 1).
   localparam int QUIET = DLIM + 2;
   localparam int QUIET_W = $clog2(QUIET + 1);
   localparam logic [QUIET_W-1:0] QUIET_V = QUIET_W'(unsigned'(QUIET));
@@ -67,7 +70,7 @@ module dnb_phy_rx_deskew #(
   if (DLIM < 1) begin : g_bad_depth
     $error("dnb_phy_rx_deskew: deskew_depth too small for a skew limit");
   end
-  if (QUIET >= ALIGN_PERIOD - DLIM) begin : g_bad_quiet
+  if (QUIET >= ALIGN_PERIOD - DLIM - 1) begin : g_bad_quiet
     $error("dnb_phy_rx_deskew: the quiet run does not fit between two ALIGN marker instances");
   end
 

@@ -62,6 +62,7 @@ module dnb_phy_rx_frontend #(
   logic [STB_CNT_W-1:0] cnt_q;
   logic                 stb_d1_q;
   logic [STB_CNT_W-1:0] cnt_d1_q;
+  logic [STB_CNT_W-1:0] cnt_d1_prev;
   logic [    PTR_W-1:0] slot_d1_q;
   logic [    PTR_W-1:0] slot_d2_q;
   logic [    PTR_W-1:0] last_slot_q;
@@ -88,6 +89,9 @@ module dnb_phy_rx_frontend #(
       slot_d2_q <= slot_d1_q;
     end
   end
+
+  // Count of the strobe before the delayed one (the lanes' SPACE-strobe test), shared
+  assign cnt_d1_prev = cnt_d1_q - 1'b1;
 
   // Records of the deskew window: every record of one cycle comes from the same strobe.
   always_comb begin
@@ -138,18 +142,19 @@ module dnb_phy_rx_frontend #(
       logic [W-1:0] w_prev;
 
       dnb_phy_rx_bit_align u_align (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .strobe    (strobe),
-          .raw       (lane_data[l]),
-          .stb_d1    (stb_d1_q),
-          .cnt_d1    (cnt_d1_q),
-          .hunt_start(hunt_start),
-          .hunt_en   (hunt_en),
-          .aligned   (aligned),
-          .w_prev    (w_prev),
-          .locked    (locked[l]),
-          .pos1      (pos1[l])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .strobe     (strobe),
+          .raw        (lane_data[l]),
+          .stb_d1     (stb_d1_q),
+          .cnt_d1     (cnt_d1_q),
+          .cnt_d1_prev(cnt_d1_prev),
+          .hunt_start (hunt_start),
+          .hunt_en    (hunt_en),
+          .aligned    (aligned),
+          .w_prev     (w_prev),
+          .locked     (locked[l]),
+          .pos1       (pos1[l])
       );
 
       dnb_phy_rx_lane_fifo #(
@@ -190,18 +195,19 @@ module dnb_phy_rx_frontend #(
       vinfo_t         vinfo_rd;
 
       dnb_phy_rx_bit_align u_align (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .strobe    (strobe),
-          .raw       (valid_data),
-          .stb_d1    (stb_d1_q),
-          .cnt_d1    (cnt_d1_q),
-          .hunt_start(hunt_start),
-          .hunt_en   (hunt_en),
-          .aligned   (aligned),
-          .w_prev    (w_prev_unused),
-          .locked    (locked[l]),
-          .pos1      (pos1[l])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .strobe     (strobe),
+          .raw        (valid_data),
+          .stb_d1     (stb_d1_q),
+          .cnt_d1     (cnt_d1_q),
+          .cnt_d1_prev(cnt_d1_prev),
+          .hunt_start (hunt_start),
+          .hunt_en    (hunt_en),
+          .aligned    (aligned),
+          .w_prev     (w_prev_unused),
+          .locked     (locked[l]),
+          .pos1       (pos1[l])
       );
 
       always_comb begin

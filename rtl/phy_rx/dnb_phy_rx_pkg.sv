@@ -19,6 +19,10 @@ package dnb_phy_rx_pkg;
   // Armed at the end of the hunt inside one marker instance, the window opens at the next
   // instance after a quiet run: up to two periods more.
   localparam int ALIGN_GIVEUP_STROBES = ALIGN_HUNT_STROBES + 2 * ALIGN_PERIOD;  // 264
+  // Bit lock: marker words (ALIGN_MARK at the candidate's phase, ALIGN_SPACE one strobe later)
+  // received at one offset and phase before the lane locks; an ALIGN period in which the
+  // candidate shows neither word drops it (chapter "Logical PHY", "Bit alignment").
+  localparam int ALIGN_LOCK_WORDS = 3;
   localparam int POPCNT16_W = 5;  // ones in one valid word, 0..16
 
   // Valid-lane FIFO entry: the classification of the aligned valid word (the deskewed valid

@@ -1,17 +1,17 @@
 // dnb_phy_tx: logical PHY transmit unit (RDI words to AFE lane words).
 //
-// Function: chapter "Logical PHY", transmit path. Stage T1 (dnb_phy_tx_ctrl, dnb_phy_tx_stripe):
-//   pattern and gearbox decision, slice select (G = 1, 2, 4 or 8 strobes per RDI word), byte-to-
-//   lane striping over the active lanes and modules, scrambling with one LFSR per logical lane
-//   (seed scr_seed(64*m + i), reloaded after each ALIGN period), valid-lane code. Stage T2
-//   (dnb_phy_tx_lane_map): spare shift, region placement and reversal mirror of the lane map
+// Function: chapter "Logical PHY", transmit path, one stage T1 that advances only in cycles with
+//   afe_tx_strobe: pattern and gearbox decision (dnb_phy_tx_ctrl), slice select (G = 1, 2, 4 or
+//   8 strobes per RDI word), byte-to-lane striping over the active lanes and modules, scrambling
+//   with one LFSR per logical lane (seed scr_seed(64*m + i), reloaded after each ALIGN period)
+//   (dnb_phy_tx_stripe); spare shift, region placement and reversal mirror of the lane map
 //   (selects from dnb_phy_lane_sel, recomputed within 4 cycles of a map change), training
-//   patterns, lane enables. Both stages advance only in cycles with afe_tx_strobe. One LFSR bank
+//   patterns, valid-lane code, lane enables, output registers (dnb_phy_tx_lane_map). One LFSR bank
 //   (dnb_phy_lfsr_bank, a 23-bit LFSR per physical lane) serves both the scrambler and PAT_PRBS:
 //   the PRBS word of lane a is the word of LFSR (m, a), which runs in PRBS strobes even while
 //   scr_init holds the others at their seeds.
 // Latency: an RDI word accepted in strobe cycle t has its first slice on afe_tx_data from the
-//   second strobe after t (2 lclk cycles at 8 GT/s, 2 strobe periods at 4 and 2 GT/s).
+//   first strobe after t (1 lclk cycle at 8 GT/s, 1 strobe period at 4 and 2 GT/s).
 // Handshakes: RDI transmit lp_valid/pl_trdy; pl_trdy is combinational from afe_tx_strobe,
 //   ctrl.tx_data_en, ctrl.tx_pattern and registers, high at most every G-th strobe.
 module dnb_phy_tx #(
@@ -59,7 +59,7 @@ module dnb_phy_tx #(
     $error("dnb_phy_tx: data lanes must be a multiple of 4");
   end
 
-  // Stage T1 control
+  // Controls of the strobe
   logic                             slice0;
   logic                             data_valid;
   logic                             hold_en;
@@ -67,9 +67,9 @@ module dnb_phy_tx #(
   logic                             prbs_strobe;
   logic           [    LOG2G_W-1:0] log2g;
   logic           [     NCOMBO-1:0] combo;
-  train_pattern_e                   pat1;
-  logic           [ALIGN_POS_W-1:0] pos1;
-  vcode_e                           vcode1;
+  train_pattern_e                   pat_strobe;
+  logic           [ALIGN_POS_W-1:0] pos_strobe;
+  vcode_e                           vcode_strobe;
 
   dnb_phy_tx_ctrl #(
       .CFG(CFG)
@@ -91,9 +91,9 @@ module dnb_phy_tx #(
       .prbs_strobe   (prbs_strobe),
       .log2g         (log2g),
       .combo         (combo),
-      .pat1          (pat1),
-      .pos1          (pos1),
-      .vcode1        (vcode1),
+      .pat_strobe    (pat_strobe),
+      .pos_strobe    (pos_strobe),
+      .vcode_strobe  (vcode_strobe),
       .tx_pattern_cur(ctrl.tx_pattern_cur),
       .tx_align_wrap (ctrl.tx_align_wrap)
   );
@@ -120,14 +120,13 @@ module dnb_phy_tx #(
       .word     (scr_seq)
   );
 
-  // Stage T1 datapath
+  // Striping and scrambling (combinational)
   logic [NM-1:0][P-1:0][W-1:0] lane_word;
 
   dnb_phy_tx_stripe #(
       .CFG(CFG)
   ) u_stripe (
       .clk        (clk),
-      .strobe     (afe_tx_strobe),
       .lp_data    (rdi.lp_data),
       .slice0     (slice0),
       .data_valid (data_valid),
@@ -159,7 +158,7 @@ module dnb_phy_tx #(
       .hsel         (map_hsel)
   );
 
-  // Stage T2
+  // Lane map, patterns and output registers
   dnb_phy_tx_lane_map #(
       .CFG(CFG)
   ) u_lane_map (
@@ -167,9 +166,9 @@ module dnb_phy_tx #(
       .rst_n         (rst_n),
       .strobe        (afe_tx_strobe),
       .lane_word     (lane_word),
-      .pat1          (pat1),
-      .pos1          (pos1),
-      .vcode1        (vcode1),
+      .pat_strobe    (pat_strobe),
+      .pos_strobe    (pos_strobe),
+      .vcode_strobe  (vcode_strobe),
       .sel           (map_sel),
       .used          (map_used),
       .hsel          (map_hsel),

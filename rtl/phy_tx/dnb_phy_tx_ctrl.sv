@@ -9,8 +9,9 @@
 //   boundary inside a block without an accepted word sends a zero word (data_valid 0);
 //   prbs_strobe marks a strobe of PAT_PRBS (the lane LFSRs then run even while scr_init). Also
 //   derives the gearbox ratio and the striping combination from width and module_active.
-// Latency: the decision is combinational in the strobe cycle (stage T1 input); pat1/pos1/vcode1
-//   are the T1 registers and tx_pattern_cur/tx_align_wrap describe the T2 registers (the lanes).
+// Latency: the decision is combinational in the strobe cycle (pat_strobe, pos_strobe,
+//   vcode_strobe: the input of the transmit stage's output registers); tx_pattern_cur and
+//   tx_align_wrap describe the output registers (the lanes).
 // Handshakes: pl_trdy depends on strobe, tx_data_en, tx_pattern and registers, never on lp_valid.
 module dnb_phy_tx_ctrl #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -31,7 +32,7 @@ module dnb_phy_tx_ctrl #(
     // RDI handshake
     input  logic                                                       lp_valid,
     output logic                                                       pl_trdy,
-    // Stage T1 controls of the strobe (valid in strobe cycles)
+    // Controls of the strobe (valid in strobe cycles)
     output logic                                                       slice0,
     output logic                                                       data_valid,
     output logic                                                       hold_en,
@@ -40,11 +41,11 @@ module dnb_phy_tx_ctrl #(
     // Configuration derived from width and module_active (registered)
     output logic                        [ dnb_phy_tx_pkg::LOG2G_W-1:0] log2g,
     output logic                        [                  NCOMBO-1:0] combo,
-    // T1 registers: pattern, ALIGN position and valid code of the strobe in stage T1
-    output dnb_phy_pkg::train_pattern_e                                pat1,
-    output logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0] pos1,
-    output dnb_phy_tx_pkg::vcode_e                                     vcode1,
-    // T2 (lanes): pattern now on the lanes, and the strobe that sends ALIGN position 63
+    // Pattern, ALIGN position and valid code of the strobe (into the output registers)
+    output dnb_phy_pkg::train_pattern_e                                pat_strobe,
+    output logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0] pos_strobe,
+    output dnb_phy_tx_pkg::vcode_e                                     vcode_strobe,
+    // Lanes: pattern now on the lanes, and the strobe that sends ALIGN position 63
     output dnb_phy_pkg::train_pattern_e                                tx_pattern_cur,
     output logic                                                       tx_align_wrap
 );
@@ -73,14 +74,11 @@ module dnb_phy_tx_ctrl #(
   logic           [          2:0] gmask_d;
   logic           [BLK_CNT_W-1:0] sb_mask_d;
 
-  // Pipeline control state
+  // Pipeline control state: pattern and ALIGN position on the lanes (the output registers)
   train_pattern_e                 pat1_q;
   logic           [    POS_W-1:0] pos1_q;
-  vcode_e                         vcode1_q;
   logic           [BLK_CNT_W-1:0] blk_q;  // position of the next strobe in its block; 0: none
   logic                           word_valid_q;  // the word in the gearbox was accepted (not zero)
-  train_pattern_e                 pat2_q;
-  logic           [    POS_W-1:0] pos2_q;
 
   // Decision of the strobe
   train_pattern_e                 pat_req;
@@ -168,7 +166,7 @@ module dnb_phy_tx_ctrl #(
   // Gearbox and RDI ready: slice 0 when the block position is a multiple of G.
   always_comb begin
     slice0 = ((blk_q[2:0] & gmask_q) == '0);
-    pl_trdy = strobe && tx_data_en && (pat_eff == PAT_DATA) && (pat2_q == PAT_DATA) && slice0;
+    pl_trdy = strobe && tx_data_en && (pat_eff == PAT_DATA) && (pat1_q == PAT_DATA) && slice0;
     accept = pl_trdy && lp_valid;
     data_strobe = (pat_eff == PAT_DATA) && (in_block || accept);
     data_valid = slice0 ? accept : word_valid_q;
@@ -192,28 +190,22 @@ module dnb_phy_tx_ctrl #(
     if (!rst_n) begin
       pat1_q       <= PAT_QUIET;
       pos1_q       <= '0;
-      vcode1_q     <= VCODE_IDLE;
       blk_q        <= '0;
       word_valid_q <= 1'b0;
-      pat2_q       <= PAT_QUIET;
-      pos2_q       <= '0;
     end else if (strobe) begin
       pat1_q       <= pat_eff;
       pos1_q       <= pos_eff;
-      vcode1_q     <= vcode_eff;
       blk_q        <= blk_d;
       word_valid_q <= data_valid;
-      pat2_q       <= pat1_q;
-      pos2_q       <= pos1_q;
     end
   end
 
   assign log2g          = log2g_q;
   assign combo          = combo_q;
-  assign pat1           = pat1_q;
-  assign pos1           = pos1_q;
-  assign vcode1         = vcode1_q;
-  assign tx_pattern_cur = pat2_q;
-  assign tx_align_wrap  = strobe && (pat2_q == PAT_ALIGN) && (pos2_q == ALIGN_LAST);
+  assign pat_strobe     = pat_eff;
+  assign pos_strobe     = pos_eff;
+  assign vcode_strobe   = vcode_eff;
+  assign tx_pattern_cur = pat1_q;
+  assign tx_align_wrap  = strobe && (pat1_q == PAT_ALIGN) && (pos1_q == ALIGN_LAST);
 
 endmodule

@@ -1,16 +1,20 @@
-// dnb_phy_tx_lane_map: stage T2 of the logical PHY transmitter: lane map, patterns, lane outputs.
+// dnb_phy_tx_lane_map: lane map, patterns and output registers of the logical PHY transmitter
+//   (second half of the transmit stage).
 //
-// Function: per module, places the T1 logical lane words onto physical lanes: the spare shift
+// Function: per module, places the logical lane words of dnb_phy_tx_stripe onto physical lanes: the spare shift
 //   (one-hot mux of spares + 1 inputs per lane, selects of dnb_phy_lane_sel), the placement mux
 //   of the region base (0, N/4 or N/2) and the reversal mirror (physical lane a takes receive
 //   lane P - 1 - a when tx_reversed). Lanes that carry no logical lane send 0 with their enable
 //   low. The training patterns then replace the mapped words per physical lane (they bypass the
 //   map): ALIGN (MARK, SPACE, FILL by position) on data, spare and valid lanes, the lane ID word
-//   of the transmit lane, and in PAT_PRBS the T1 word of the same lane index a (the word of LFSR
+//   of the transmit lane, and in PAT_PRBS the stripe word of the same lane index a (the word of LFSR
 //   (m, a) of the lane bank, unmapped). The valid lane carries the framing code in PAT_DATA; the
 //   track lane TRACK_WORD in every pattern but PAT_QUIET. Modules outside module_active send 0
 //   with every enable low.
-// Latency: one strobe (the output registers, enabled by the strobe).
+// Latency: one strobe (the output registers, enabled by the strobe): with the striping before it,
+//   an RDI word reaches the lanes one strobe after its acceptance. The path from lp_data is the
+//   striping AND-OR, the scrambler XOR, the spare shift, placement and mirror AND-ORs and the
+//   pattern select; the selects are registers or decoded from registers.
 // Handshakes: none; the AFE takes the outputs in strobe cycles.
 module dnb_phy_tx_lane_map #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -25,12 +29,12 @@ module dnb_phy_tx_lane_map #(
     input  logic                                                                     rst_n,
     // Transmit word strobe
     input  logic                                                                     strobe,
-    // Stage T1: lane words (logical lanes, and the spare lanes' PRBS words) and the strobe's
+    // Lane words of the strobe (logical lanes, and the spare lanes' PRBS words) and the strobe's
     // pattern, ALIGN position and valid code
     input  logic                        [                      NM-1:0][P-1:0][W-1:0] lane_word,
-    input  dnb_phy_pkg::train_pattern_e                                              pat1,
-    input  logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0]               pos1,
-    input  dnb_phy_tx_pkg::vcode_e                                                   vcode1,
+    input  dnb_phy_pkg::train_pattern_e                                              pat_strobe,
+    input  logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0]               pos_strobe,
+    input  dnb_phy_tx_pkg::vcode_e                                                   vcode_strobe,
     // Lane map: selects (placed numbering) and receive lanes used from dnb_phy_lane_sel, region
     // base, reversal mirror, active modules
     input  logic                        [                      NM-1:0][P-1:0][  S:0] sel,
@@ -59,14 +63,14 @@ module dnb_phy_tx_lane_map #(
   logic [W-1:0] valid_code_word;
 
   always_comb begin
-    if (pos1 == POS_MARK) begin
+    if (pos_strobe == POS_MARK) begin
       align_word = ALIGN_MARK;
-    end else if (pos1 == POS_SPACE) begin
+    end else if (pos_strobe == POS_SPACE) begin
       align_word = ALIGN_SPACE;
     end else begin
       align_word = ALIGN_FILL;
     end
-    case (vcode1)
+    case (vcode_strobe)
       VCODE_FIRST: valid_code_word = VALID_FIRST;
       VCODE_DATA: valid_code_word = VALID_DATA;
       VCODE_IDLE: valid_code_word = VALID_IDLE;
@@ -127,7 +131,7 @@ module dnb_phy_tx_lane_map #(
       assign mapped = tx_reversed[m] ? placed[P-1-a] : placed[a];
       assign mapped_used = tx_reversed[m] ? used[m][P-1-a] : used[m][a];
       always_comb begin
-        case (pat1)
+        case (pat_strobe)
           PAT_DATA: data_d[m][a] = mapped;
           PAT_ALIGN: data_d[m][a] = align_word;
           PAT_LANEID: data_d[m][a] = LANE_ID;
@@ -138,18 +142,18 @@ module dnb_phy_tx_lane_map #(
         if (!module_active[m]) begin
           data_d[m][a] = '0;
         end
-        lane_en_d[m][a] = module_active[m] && ((pat1 != PAT_DATA) || mapped_used);
+        lane_en_d[m][a] = module_active[m] && ((pat_strobe != PAT_DATA) || mapped_used);
       end
     end
 
     always_comb begin
-      case (pat1)
+      case (pat_strobe)
         PAT_DATA: valid_d[m] = valid_code_word;
         PAT_ALIGN: valid_d[m] = align_word;
         PAT_QUIET, PAT_CLOCK, PAT_LANEID, PAT_PRBS: valid_d[m] = '0;
         default: valid_d[m] = '0;
       endcase
-      track_d[m] = (pat1 == PAT_QUIET) ? '0 : TRACK_WORD;
+      track_d[m] = (pat_strobe == PAT_QUIET) ? '0 : TRACK_WORD;
       if (!module_active[m]) begin
         valid_d[m] = '0;
         track_d[m] = '0;

@@ -1,4 +1,5 @@
-// dnb_phy_tx_stripe: stage T1 datapath of the logical PHY transmitter.
+// dnb_phy_tx_stripe: striping and scrambling of the logical PHY transmitter (first half of the
+//   transmit stage).
 //
 // Function: takes the slice of the strobe (slice 0 straight from lp_data, slices 1..G-1 from the
 //   holding register, which is loaded with the RDI word shifted down by Bs bytes at every gearbox
@@ -6,11 +7,14 @@
 //   logical lane i of module m is slice byte i + L*m + L*M*j: one AND-OR mux per lane byte over
 //   the striping combinations (active width, module count) that use the lane, at most 3 * (log2
 //   NM + 1) inputs. A strobe without accepted data (idle, or a zero word inside a block) sends
-//   the scrambler word alone (scrambled zeros). T1 words of lanes a combination does not use are
-//   don't-care: stage T2 sends no logical lane there. In a PAT_PRBS strobe (prbs_strobe) every
-//   lane's T1 word is its LFSR word, whatever scr_en: the PRBS pattern of physical lane a is the
-//   sequence of LFSR (m, a) of the lane bank, so the spare lanes (a >= N) have T1 words too.
-// Latency: one strobe (the T1 register, enabled by the strobe).
+//   the scrambler word alone (scrambled zeros). Words of lanes a combination does not use are
+//   don't-care: the lane map sends no logical lane there. In a PAT_PRBS strobe (prbs_strobe) every
+//   lane's word is its LFSR word, whatever scr_en: the PRBS pattern of physical lane a is the
+//   sequence of LFSR (m, a) of the lane bank, so the spare lanes (a >= N) have words too. The
+//   scrambler word comes from the LFSR state register through one XOR level, long before the
+//   striped data, so the scrambling adds one XOR to the data path.
+// Latency: combinational (the lane map registers the result); the holding register is loaded at
+//   gearbox strobes.
 // Handshakes: none (the controller decides slice, data_valid and hold_en).
 module dnb_phy_tx_stripe #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -23,8 +27,6 @@ module dnb_phy_tx_stripe #(
 ) (
     // Clock
     input  logic                                             clk,
-    // Transmit word strobe
-    input  logic                                             strobe,
     // RDI word (slice 0 of a word accepted in this strobe)
     input  logic [                    R*8-1:0]               lp_data,
     // Gearbox control from dnb_phy_tx_ctrl
@@ -37,7 +39,7 @@ module dnb_phy_tx_stripe #(
     // LFSR words of every lane (data lanes: the scramblers), and the scrambler enable
     input  logic [                     NM-1:0][P-1:0][W-1:0] scr_seq,
     input  logic                                             scr_en,
-    // T1 register: one word per logical lane (data lanes), and the PRBS words of the spare lanes
+    // One word per logical lane (data lanes), and the PRBS words of the spare lanes
     output logic [                     NM-1:0][P-1:0][W-1:0] lane_word
 );
 
@@ -50,7 +52,7 @@ module dnb_phy_tx_stripe #(
   logic [HOLD_W-1:0]               hold_d;
   logic [   R*8-1:0]               slice_src;
   logic [    NM-1:0][N-1:0][W-1:0] striped;
-  logic [    NM-1:0][P-1:0][W-1:0] lane_word_q;
+  logic [    NM-1:0][P-1:0][W-1:0] lane_word_d;
   logic                            lfsr_on;
 
   // Slice source: the RDI word at slice 0, else the holding register.
@@ -96,23 +98,21 @@ module dnb_phy_tx_stripe #(
     end
   end
 
-  // T1 register: data (or zeros) XOR the scrambler word; the LFSR word alone in PAT_PRBS
-  // (data_valid is 0 there). Spare lanes carry a word only in PAT_PRBS.
+  // Data (or zeros) XOR the scrambler word; the LFSR word alone in PAT_PRBS (data_valid is 0
+  // there). Spare lanes carry a word only in PAT_PRBS.
   assign lfsr_on = scr_en || prbs_strobe;
 
-  always_ff @(posedge clk) begin
-    if (strobe) begin
-      for (int m = 0; m < NM; m++) begin
-        for (int i = 0; i < N; i++) begin
-          lane_word_q[m][i] <= (striped[m][i] & {W{data_valid}}) ^ (scr_seq[m][i] & {W{lfsr_on}});
-        end
-        for (int a = N; a < P; a++) begin
-          lane_word_q[m][a] <= scr_seq[m][a];
-        end
+  always_comb begin
+    for (int m = 0; m < NM; m++) begin
+      for (int i = 0; i < N; i++) begin
+        lane_word_d[m][i] = (striped[m][i] & {W{data_valid}}) ^ (scr_seq[m][i] & {W{lfsr_on}});
+      end
+      for (int a = N; a < P; a++) begin
+        lane_word_d[m][a] = scr_seq[m][a];
       end
     end
   end
 
-  assign lane_word = lane_word_q;
+  assign lane_word = lane_word_d;
 
 endmodule

@@ -13,7 +13,7 @@
 //                   first strobe that tx_pattern_cur reports as PAT_PRBS, the same sequences
 //                   from their seeds, for as long as it stays PAT_PRBS.
 //   MON_LANEID:     data and spare lane a = {~a, a}; valid lanes 0.
-//   MON_DATA:       PAT_DATA: the strobe's word is the RDI word accepted two strobes earlier (or
+//   MON_DATA:       PAT_DATA: the strobe's word is the RDI word accepted one strobe earlier (or
 //                   idle), striped over the logical lanes, scrambled with the LFSR of (m, i)
 //                   when scr_en is 1, placed by the lane map (failed lanes, region, reversal
 //                   mirror); unused lanes 0 with their enable 0; valid lane VALID_FIRST for a data
@@ -62,6 +62,8 @@ module dnb_phy_tx_port_mon #(
 );
   import dnb_phy_ref_pkg::*;
 
+  // Strobes from the RDI accept to the lanes (chapter "Logical PHY", transmit path: one stage)
+  localparam int TX_STROBES = 1;
   localparam logic [2:0] MON_OFF = 3'd0;
   localparam logic [2:0] MON_ALIGN = 3'd1;
   localparam logic [2:0] MON_ALIGN_PRBS = 3'd2;
@@ -333,7 +335,7 @@ module dnb_phy_tx_port_mon #(
         end
         if (s_mode == MON_DATA) begin
           for (int m = 0; m < NM; m++) begin
-            exp = dec_v[2] ? W_VALID_FIRST : W_VALID_IDLE;
+            exp = dec_v[TX_STROBES] ? W_VALID_FIRST : W_VALID_IDLE;
             if (vlane(m) !== exp) begin
               report($sformatf("PAT_DATA: valid lane %0d = %h, expected %h", m, vlane(m), exp));
             end
@@ -345,14 +347,15 @@ module dnb_phy_tx_port_mon #(
                 exp = 16'h0;
                 en_exp = 1'b0;
               end else begin
-                exp = dec_v[2] ? stripe_word(rdi_t'(dec_d[2]), 0, m, i, NM, N) : 16'h0;
+                exp = dec_v[TX_STROBES] ? stripe_word(rdi_t'(dec_d[TX_STROBES]), 0, m, i, NM, N) :
+                    16'h0;
                 if (s_scr_en) exp ^= word_of(scr[m][i]);
                 en_exp = 1'b1;
               end
               if (lane(m, a) !== exp) begin
                 report($sformatf(
                        "PAT_DATA %s: lane %0d.%0d = %h, expected %h (logical %0d)",
-                       dec_v[2] ? "data" : "idle",
+                       dec_v[TX_STROBES] ? "data" : "idle",
                        m,
                        a,
                        lane(
@@ -368,7 +371,7 @@ module dnb_phy_tx_port_mon #(
               end
             end
           end
-          if (dec_v[2]) data_checked++;
+          if (dec_v[TX_STROBES]) data_checked++;
           else idle_checked++;
         end
         // Every LFSR advances at every strobe unless scr_init holds it at its seed.

@@ -15,7 +15,7 @@
 // Checks: compare results and per-lane error counters (exact expected counts), the received RDI
 // stream equals the accepted one (order, no loss, no extra word, no framing error), and the
 // transmit lane words (dnb_phy_tx_port_mon: patterns, striping, scrambler, valid framing), the
-// RDI-accept-to-pl_valid latency against the chapter's budget (transmit 2 strobes, receive 2
+// RDI-accept-to-pl_valid latency against the chapter's budget (transmit 1 strobe, receive 2
 // cycles) plus the channel, and the checker dnb_phy_sva on both units.
 // Parameter RF selects the RF-control configuration (default Baseband-DFE).
 module dnb_tb_phy_pair_skew #(
@@ -42,6 +42,8 @@ module dnb_tb_phy_pair_skew #(
   localparam logic [2:0] MON_PRBS = 3'd5;
   // Budget of chapter "Latency and throughput budget": logical PHY receive, lane words to RDI word
   localparam int RX_LATENCY_CYCLES = 2;
+  // Logical PHY transmit, RDI accept to lane words, in strobes
+  localparam int TX_LATENCY_STROBES = 1;
 
   // Set by its declaration, before any process runs: an assignment at time 0 could make a
   // falling edge at time 0 that some processes see and others do not.
@@ -870,11 +872,12 @@ module dnb_tb_phy_pair_skew #(
     if (mon_laneid < 100) report($sformatf("only %0d LANEID strobes checked", mon_laneid));
     $display("sent %0d received %0d; port: data %0d idle %0d align %0d prbs %0d laneid %0d",
              words_sent, words_recvd, mon_data, mon_idle, mon_align, mon_prbs, mon_laneid);
-    // Latency budget: transmit 2 strobes (chapter "Logical PHY"), the channel model (1 cycle,
-    // the latest lane's whole words plus the word its last bit completes, and, with a lagging
-    // module strobe, up to one strobe period until the next read strobe), receive 2 cycles.
-    lat_bound = 2 * period + 1 + (maxd / 16 + 1) * period + ((chan_lag != '0) ? period : 0) +
-        RX_LATENCY_CYCLES;
+    // Latency budget: transmit 1 strobe (chapter "Logical PHY"), the channel model (1 cycle,
+    // the latest lane's delay rounded up to whole words: the aligner reads a word in the strobe
+    // that completes it, and, with a lagging module strobe, up to one strobe period until the
+    // next read strobe), receive 2 cycles.
+    lat_bound = TX_LATENCY_STROBES * period + 1 + ((maxd + 15) / 16) * period +
+        ((chan_lag != '0) ? period : 0) + RX_LATENCY_CYCLES;
     $display("LATENCY RDI accept to pl_valid %0d..%0d cycles, budget %0d (receive %0d cycles)",
              lat_min, lat_max, lat_bound, RX_LATENCY_CYCLES);
     if (lat_max > unsigned'(lat_bound)) begin
