@@ -495,10 +495,10 @@ the aligned word at ``o`` in the strobes of count ``f`` (expected ``ALIGN_MARK``
    the lane its record.
 
 A clean lane locks at the ``ALIGN_MARK`` word of its second instance, 65 to 128 strobes after the
-start. The rule is "3 of the marker words of consecutive instances, both kinds", where the
-previous rule (two whole ``ALIGN_MARK``, ``ALIGN_SPACE`` pairs, and a position-1 word only where
-the pair is received) lost a lane whenever one of the four words of its two instances, or either
-word of the instance in the deskew window, was corrupted.
+start. The rule is "3 of the marker words of consecutive instances, both kinds". A stricter rule,
+two whole ``ALIGN_MARK``, ``ALIGN_SPACE`` pairs at one offset and a position-1 word only where the
+pair is received, loses a lane whenever one of the four words of its two instances, or either word
+of the instance in the deskew window, is corrupted.
 
 *Lock failure*, with a word error rate ``p`` (each corrupted word has one bit flipped, words
 independent): a lane that is not locked when the other lanes are delays the deskew to its time
@@ -506,8 +506,12 @@ bound, and the window then opens at the third or fourth instance after the start
 lane has at least 6 marker words to lock by its record. Enumerating the 64 outcomes of 6 marker
 words under rules 1 to 5, the lane fails to lock in time with probability ``2.6e-4`` at ``p`` =
 4 %, ``4e-6`` at 1 % and ``4e-9`` at 0.1 % (8 marker words: ``8.6e-6``, ``3e-8``, ``3e-12``). The
-previous rule fails with ``8.4e-2``, ``2.0e-2`` and ``2.0e-3`` on 6 words: above all the window's
-own instance, which it needed whole.
+stricter rule fails with ``8.4e-2``, ``2.0e-2`` and ``2.0e-3`` on 6 words, above all through the
+window's own instance, which it needs whole. A lane that hunts through a run of zero words before
+the ALIGN pattern arrives (the data lanes of ``PAT_CLOCK`` and ``PAT_QUIET``) forms an
+``ALIGN_SPACE`` candidate there that takes up to two periods to drop; the compare sequence of
+chapter "Link training state machine" starts the compare once the partner sends the pattern, so
+the hunt normally starts inside the ALIGN pattern.
 
 *False lock*, the lane locking at a wrong offset or phase:
 

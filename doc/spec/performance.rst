@@ -47,18 +47,24 @@ Stream beat, F256, no credit stall, every buffer empty (bypass paths in use), ``
      - 2
      - header and CRC stage 1; CRC stage 2 and output
    * - Logical PHY TX: RDI word to lane words
-     - 2
-     - striping and scrambling; lane map
+     - 1
+     - striping, scrambling and lane map in one stage (the scrambler words come from the LFSR
+       registers, off the data path)
    * - Channel (testbench model)
      - 6
      - fixed by the target
+   * - Receiver clock phase
+     - 1
+     - the dies' link clocks have the same frequency and any phase: a word that leaves the
+       channel between two receiver edges is taken at the next one
    * - Logical PHY RX: lane words to RDI word
      - 2
-     - deskew FIFO at minimum depth, descrambling, de-striping
+     - bit alignment reads a lane without bit skew in the strobe that brings its word; deskew
+       FIFO at minimum depth (write bypass), unmap; descrambling, de-striping
    * - Adapter RX: RDI word to RX FDI ``pl_valid``
      - 2
      - CRC check stages, sequence check
-   * - **FDI to FDI** (sum of the five rows above)
+   * - **FDI to FDI** (sum of the six rows above)
      - **14**
      - target 14
    * - Flit unpacker: FDI beat to ingress buffer output

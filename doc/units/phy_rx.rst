@@ -54,8 +54,9 @@ Structure
      - one module: bit alignment and checks per lane, deskew FIFOs written at the module's strobe,
        deskew records (slot of the first position-1 word per lane, age of the latest record)
    * - ``dnb_phy_rx_bit_align``
-     - one lane: offset select, MARK-then-SPACE detection at all 16 offsets, lock hunt, position-1
-       event
+     - one lane: offset select (offsets 1 to 16), MARK and SPACE detection at all 16 offsets,
+       lock hunt (3 marker words at one offset and phase), position-1 event from the locked
+       phase
    * - ``dnb_phy_rx_lane_fifo``
      - deskew FIFO of one lane (flops), shared write pointer of the module, own read pointer,
        over- and underflow flags
@@ -163,14 +164,20 @@ Alignment and deskew
 --------------------
 
 Bit alignment. Per data, spare and valid lane the aligned word is bits ``[o+15:o]`` of
-``{w_cur, w_prev}`` (a 16:1 mux per bit on the registered offset). For all 16 offsets at once,
-sliding-window ANDs shared across offsets (2-, 4-, 8- and 16-bit windows of ones and of zeros)
-detect ``ALIGN_MARK``; the ones of one strobe and the zeros of the next make the MARK-then-SPACE
-vector, registered at the strobe. While hunting, a detection at the candidate offset exactly 64
-module strobes (a 6-bit strobe stamp) after the candidate locks the lane; any other detection
-becomes the new candidate (the lowest offset). ``pos1`` marks the strobe whose aligned word at the
-locked offset is the position-1 word. The offset is kept until the next alignment start. The
-track lane is not aligned.
+``{w_cur, w_prev}``, ``o`` = 1..16 (a 16:1 mux per bit on the registered offset, encoded
+``o - 1``), so a lane without bit skew is read in the strobe that brings its word. For all 16
+offsets at once, sliding-window ANDs shared across offsets (2-, 4-, 8- and 16-bit windows of ones
+and of zeros) detect ``ALIGN_MARK`` and ``ALIGN_SPACE``; both vectors are registered at the strobe
+and the hunt runs in the next cycle (``stb_d1``). The lock rule is the chapter's: the candidate
+(offset, phase = the 6-bit module strobe count of its MARK word) takes the lowest offset showing
+MARK, else SPACE (phase one less), when there is none; it counts its MARK word at its phase and its
+SPACE word one strobe later in every period (a 2-bit saturating count and a flag per kind); 3
+words with both kinds lock the lane (``ALIGN_LOCK_WORDS``, ``dnb_phy_rx_pkg``); a period without
+either word (decided at the SPACE strobe) drops a one-word candidate, or one that missed the period
+before too (one more flag). ``pos1`` marks every strobe at the locked phase plus one, the
+position-1 word, whether or not it is received as ``ALIGN_SPACE``. The offset and phase are kept
+until the next alignment start. The module passes the strobe count of the delayed strobe and the
+count before it (one decrement per module) to every lane. The track lane is not aligned.
 
 Deskew FIFOs. One FIFO of ``D = deskew_depth`` words per data and spare lane, and one for the
 valid lane that holds the 8-bit class of the aligned valid word (``vinfo_t``: ones count,
@@ -206,7 +213,7 @@ Deskew controller (``deskew_state_e``):
    * - ``DS_WINDOW``
      - every locked lane records the FIFO slot of its first position-1 word; each module keeps
        the age (words written since) of its latest record
-     - MEASURE after ``Dlim`` read strobes
+     - MEASURE after ``Dlim + 1`` read strobes (the one that opened it and ``Dlim`` more)
    * - ``DS_MEASURE``
      - the least age over the modules that recorded is taken (a module that writes at this
        read strobe counts the word it writes)
@@ -384,8 +391,9 @@ counts (bit errors injected on chosen lanes in REVERSAL and REPAIRMB, a forwarde
 in REPAIRCLK), the counter clear, and that the received RDI stream equals the accepted one (order,
 no loss, no extra word, no framing error) across per-lane skew up to the deskew limit; it prints
 the measured RDI-accept-to-``pl_valid`` latency and fails when it exceeds the budget computed from
-the chapter (transmit 2 strobes, the channel model's delay of the latest lane, receive 2 cycles):
-the bound is exact, so a receive path of 3 cycles fails it. ``dv/tests/phy/phy_align_phase_rfctl``
+the chapter (transmit 1 strobe, the channel model's delay of the latest lane rounded up to whole
+words, receive 2 cycles): the bound is exact, so a receive path of 3 cycles, or an aligner that
+reads a lane without bit skew a strobe late, fails it. ``dv/tests/phy/phy_align_phase_rfctl``
 runs the RF-control test with every compare started 68 strobes after the pattern change, while
 the second ALIGN marker instance is crossing the lanes. One DATATRAIN runs with a dead lane (reads
 0) that is not in ``rx_fail``: the deskew arms on its time bound, and the test requires that lane
@@ -400,9 +408,10 @@ The unit is part of ``dnb_d2d_top`` and runs inside the top-level tests (``dv/te
 What was run
 ------------
 
-On the committed tree, Verilator 5.052 with assertions on and random initial values, through
-``python3 scripts/run_tests.py --build <folder> -j 3 dv/tests/phy`` and the RF-control top-level
-tests named below:
+On commit bdad3b6 (one transmit stage, bit alignment at offsets 1 to 16, the lock rule of 3 marker
+words, the window of ``Dlim + 1`` strobes), Verilator 5.052 with assertions on and random initial
+values, through ``make test JOBS=4 TESTS="phy perf_stream wr_4k_throughput bringup train_ repair
+train_reversal train_retrain"`` (the pair tests' seeds also straight from their executables):
 
 .. list-table::
    :header-rows: 1
@@ -413,25 +422,28 @@ tests named below:
      - Result (rate, measured RDI accept to ``pl_valid`` against the computed budget)
    * - ``phy_pair_skew``
      - 1, 2, 3
-     - pass: 8 GT/s 17 of 17 cycles, 4 GT/s 33 of 33, 2 GT/s 63 of 63
+     - pass: 8 GT/s 16 of 16 cycles, 4 GT/s 31 of 31, 2 GT/s 59 of 59 (17, 33 and 63 before:
+       transmit one strobe less, and the latest lane read in the strobe that completes its word)
    * - ``phy_pair_skew_rfctl``
      - 1, 2, 3
-     - pass: 4 GT/s 15 of 15, 4 GT/s 15 of 15, 2 GT/s 27 of 27
+     - pass: 4 GT/s 13 of 13, 4 GT/s 13 of 13, 2 GT/s 23 of 23 (15, 15, 27 before)
    * - ``phy_align_phase_rfctl``
      - 1, 2, 3
-     - pass: 15, 15, 27 cycles
-   * - ``bringup_rfctl``; ``train_repair_stuck_rfctl``, ``train_repair_noisy_rfctl``,
-       ``train_reversal_rfctl``, ``train_reversal_repair_rfctl``, ``train_retrain_repair_rfctl``,
-       ``train_sb_delay_rfctl``, ``train_sb_stale_rfctl``
-     - 1, 2, 3; 1, 2
-     - pass (``train_sb_stale_rfctl`` failed its retrain before the deskew arming bound of
-       section "Alignment and deskew" was shortened)
+     - pass: 13, 13, 23 cycles
+   * - ``train_lane_ber_rfctl`` (4 % word errors on one lane toward die A)
+     - 1 to 12
+     - see the README's known issues for the seeds that fail; with the previous lock rule seeds
+       5, 6 and 9 failed (the lane repaired)
 
-The latency equals the budget in every seed, so the receive path takes the 2 cycles of the
-chapter "Latency and throughput budget". With the test's edge processes rewritten as ``forever``
-loops (a scratch copy, not committed) both pair tests gave the same lines (channel, lane map,
-counts, latency) for seeds 1 to 3 as the committed ``always`` form. A scratch copy with the
-earlier arming bound (4 periods after the start) failed the dead-lane DATATRAIN of
-``phy_pair_skew_rfctl`` in seeds 1 to 6, every lane failing, as ``train_sb_stale_rfctl`` did.
-The Baseband-DFE two-die
-tests (``bringup_bbdfe`` and others) were not run on this tree.
+The latency equals the budget in every seed. Before the deskew window had ``Dlim + 1`` strobes,
+the offsets 1 to 16 alone failed ``phy_pair_skew_rfctl`` seed 3 (2 GT/s): the lanes at the skew
+limit were locked but not recorded (``cmp_lane_skew``), since at 4 and 2 GT/s the window of
+``Dlim`` read strobes held the position-1 words of ``Dlim`` strobes only; at 8 GT/s the two-cycle
+delay of ``pos1`` let it hold one more. A first form of the lock rule that counted ``ALIGN_SPACE``
+words alone locked the dead lane of the DATATRAIN pass (a lane at 0 shows ``ALIGN_SPACE`` at every
+offset), which the rule's "both kinds" condition excludes. A bit-level model of the lock rule (a
+scratch script, not committed: ALIGN stream, random bit skew and hunt start, one flipped bit in 4 %
+of the words) left 2 of 6,000 lanes unlocked by the third whole instance after the start and none
+by the fourth, with no false lock; with a run of zero words before the ALIGN pattern (as after
+``PAT_CLOCK``) and the hunt started inside it, 17 of 3,000 by the third instance (the zero run
+forms an ``ALIGN_SPACE`` candidate that takes two periods to drop).

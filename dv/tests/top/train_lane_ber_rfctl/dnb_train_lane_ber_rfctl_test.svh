@@ -10,8 +10,9 @@
 // error counter of that lane (the last compare, MBTRAIN.DATATRAIN) is at most the limit; then the
 // errors stop and random AXI4 writes pass the scoreboard in both directions.
 // With the previous lock rule (two whole MARK, SPACE pairs at one offset, and a position-1 word
-// only where the pair arrived) this test failed seeds 1 ... (see the seed list of test.cfg): the
-// lane missed its record in an alignment and was repaired.
+// only where the pair arrived) seeds 5, 6 and 9 of the twelve failed (the RTL before the rule
+// changed, with this test added): the lane missed its record in an alignment and die A repaired
+// it (LANE_REPAIR.M0 = 1, REPAIR_MAP_M0 entry 0 = lane 6).
 class dnb_train_lane_ber_rfctl_test extends dnb_train_test_base;
 
   localparam int BER_LANE = 6;

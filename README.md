@@ -186,14 +186,6 @@ test).
 
 ## Known issues
 
-- **FDI-to-FDI latency missed: 16 link-clock cycles against the target of 14** (`perf_stream`,
-  Baseband-DFE, 6-cycle channel; best figure 16). Measured stage by stage: adapter TX 2, logical
-  PHY TX 2, channel 6 plus the phase between the two dies' link clocks (0.35 and 0.65 of a
-  cycle, counted as one receiver edge), logical PHY RX 3, adapter RX 2. The bit aligner reads a
-  lane without bit skew one strobe late (offsets 0 to 15 over the current and previous word);
-  moving the offsets to 1 to 16 gave 15 but failed the deskew limit in the PHY pair tests, so it
-  needs a deskew window one word larger first. The budget of chapter "Performance" has no row for
-  the receiver clock phase. The AXI-to-AXI target (32) is met with this latency.
 - **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
   45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
   tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
