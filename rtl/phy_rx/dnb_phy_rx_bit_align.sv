@@ -128,7 +128,7 @@ module dnb_phy_rx_bit_align (
   assign mark_hit = at_mark && ones_q[offset_q];
   assign space_hit = at_space && zeros_q[offset_q];
   assign miss = cand_q && at_space && !space_hit && !mark_seen_q;
-  assign drop = miss && (missed_q || hits_q == HITS_W'(1));
+  assign drop = miss && (missed_q || hits_q == HITS_W'(1'b1));
   assign hits_wide = {1'b0, hits_q} + (HITS_W + 1)'(mark_hit) + (HITS_W + 1)'(space_hit);
   assign hits_sum = hits_wide[HITS_W] ? '1 : hits_wide[HITS_W-1:0];
   assign lock_now = cand_q && !drop && (hits_sum >= LOCK_WORDS) && (got_mark_q || mark_hit) &&

@@ -12,7 +12,9 @@
 // With the previous lock rule (two whole MARK, SPACE pairs at one offset, and a position-1 word
 // only where the pair arrived) seeds 5, 6 and 9 of the twelve failed (the RTL before the rule
 // changed, with this test added): the lane missed its record in an alignment and die A repaired
-// it (LANE_REPAIR.M0 = 1, REPAIR_MAP_M0 entry 0 = lane 6).
+// it (LANE_REPAIR.M0 = 1, REPAIR_MAP_M0 entry 0 = lane 6). With the rule of the chapter, seed 5
+// still fails the same way (dv/tests/known_failing.txt): the lane does not lock in the 4 GT/s
+// MBTRAIN.DATATRAIN alignment.
 class dnb_train_lane_ber_rfctl_test extends dnb_train_test_base;
 
   localparam int BER_LANE = 6;

@@ -186,6 +186,15 @@ test).
 
 ## Known issues
 
+- **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing):
+  with 4 % word errors on one data lane toward die A, that lane is neither bit-locked nor
+  recorded at the end of the 4 GT/s MBTRAIN.DATATRAIN alignment (seen with a scratch build that
+  prints every compare result) and is repaired. The lock rule of chapter "Logical PHY" ("3 of
+  the marker words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to
+  1, but a bit-level model of the rule leaves about 3e-4 of such lanes unlocked by the third
+  marker instance, far fewer than this; a run of zero words in front of the ALIGN pattern during
+  the hunt (which delays the lock by up to two periods) or fewer marker instances before the
+  deskew window at the top level are the suspects, not yet checked.
 - **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
   45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
   tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
