@@ -509,9 +509,8 @@ words under rules 1 to 5, the lane fails to lock in time with probability ``2.6e
 stricter rule fails with ``8.4e-2``, ``2.0e-2`` and ``2.0e-3`` on 6 words, above all through the
 window's own instance, which it needs whole. A lane that hunts through a run of zero words before
 the ALIGN pattern arrives (the data lanes of ``PAT_CLOCK`` and ``PAT_QUIET``) forms an
-``ALIGN_SPACE`` candidate there that takes up to two periods to drop; the compare sequence of
-chapter "Link training state machine" starts the compare once the partner sends the pattern, so
-the hunt normally starts inside the ALIGN pattern.
+``ALIGN_SPACE`` candidate there that takes up to two periods to drop (three if the run lasts a
+period and the candidate collects a second word), and the figures above do not cover that case.
 
 *False lock*, the lane locking at a wrong offset or phase:
 

@@ -432,8 +432,14 @@ train_reversal train_retrain"`` (the pair tests' seeds also straight from their 
      - pass: 13, 13, 23 cycles
    * - ``train_lane_ber_rfctl`` (4 % word errors on one lane toward die A)
      - 1 to 12
-     - see the README's known issues for the seeds that fail; with the previous lock rule seeds
-       5, 6 and 9 failed (the lane repaired)
+     - 11 pass; seed 5 fails (the lane does not lock in the 4 GT/s MBTRAIN.DATATRAIN alignment
+       and is repaired; known-failing, README known issues). The RTL before this lock rule
+       failed seeds 5, 6 and 9 the same way
+   * - ``bringup_bbdfe``, ``bringup_rfctl``, ``perf_stream``, ``wr_4k_throughput``, every
+       ``train_*`` and ``retrain_traffic*`` test, ``ltsm_bringup``
+     - as in their ``test.cfg``
+     - pass (91 seeds in all with the PHY tests); ``perf_stream`` FDI to FDI 14 cycles idle and
+       under load (target 14, now enforced), AXI to AXI 25.06 and 25.54 idle
 
 The latency equals the budget in every seed. Before the deskew window had ``Dlim + 1`` strobes,
 the offsets 1 to 16 alone failed ``phy_pair_skew_rfctl`` seed 3 (2 GT/s): the lanes at the skew

@@ -188,13 +188,16 @@ test).
 
 - **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing):
   with 4 % word errors on one data lane toward die A, that lane is neither bit-locked nor
-  recorded at the end of the 4 GT/s MBTRAIN.DATATRAIN alignment (seen with a scratch build that
-  prints every compare result) and is repaired. The lock rule of chapter "Logical PHY" ("3 of
-  the marker words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to
-  1, but a bit-level model of the rule leaves about 3e-4 of such lanes unlocked by the third
-  marker instance, far fewer than this; a run of zero words in front of the ALIGN pattern during
-  the hunt (which delays the lock by up to two periods) or fewer marker instances before the
-  deskew window at the top level are the suspects, not yet checked.
+  recorded at the end of the 4 GT/s MBTRAIN.DATATRAIN alignment and is repaired (a scratch build
+  printing every compare result: die A's REPAIRVAL and DATATRAIN alignments of seeds 1 to 8 all
+  locked the lane but that one). The lock rule of chapter "Logical PHY" ("3 of the marker
+  words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to 1, but a
+  bit-level model of the rule leaves only about 3e-4 of such lanes unlocked by the third marker
+  instance. Suspected cause, not yet checked: a run of zero words on the lanes when the hunt
+  starts (after the speed change) forms an `ALIGN_SPACE` candidate (a zero word shows
+  `ALIGN_SPACE` at every offset), which collects a second word if the run lasts a period and
+  then takes two periods to drop. Proposed fix: count a marker word only where the bit before it differs from it (a zero run
+  then forms no candidate); it needs the model, the spec's figures and the tests run again.
 - **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
   45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
   tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
