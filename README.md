@@ -193,11 +193,10 @@ test).
   locked the lane but that one). The lock rule of chapter "Logical PHY" ("3 of the marker
   words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to 1, but a
   bit-level model of the rule leaves only about 3e-4 of such lanes unlocked by the third marker
-  instance. Suspected cause, not yet checked: a run of zero words on the lanes when the hunt
-  starts (after the speed change) forms an `ALIGN_SPACE` candidate (a zero word shows
-  `ALIGN_SPACE` at every offset), which collects a second word if the run lasts a period and
-  then takes two periods to drop. Proposed fix: count a marker word only where the bit before it differs from it (a zero run
-  then forms no candidate); it needs the model, the spec's figures and the tests run again.
+  instance. Cause not found: a scratch build that counts a marker word only where the bit
+  before it differs from it (so that a run of zero words ahead of the ALIGN pattern forms no
+  candidate) failed seed 5 the same way, so that is not it. Next step: trace the lane's hunt
+  (candidate, phase, marker words) and the deskew state in that alignment.
 - **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
   45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
   tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
