@@ -189,7 +189,7 @@ test).
 - **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing):
   with 4 % word errors on one data lane toward die A, that lane is neither bit-locked nor
   recorded at the end of the 4 GT/s MBTRAIN.DATATRAIN alignment and is repaired (a scratch build
-  printing every compare result: die A's REPAIRVAL and DATATRAIN alignments of seeds 1 to 8 all
+  printing every compare result: die A's REPAIRVAL and DATATRAIN alignments of seeds 1 to 16 all
   locked the lane but that one). The lock rule of chapter "Logical PHY" ("3 of the marker
   words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to 1, but a
   bit-level model of the rule leaves only about 3e-4 of such lanes unlocked by the third marker
