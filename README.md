@@ -186,14 +186,17 @@ test).
 
 ## Known issues
 
-- **FDI-to-FDI latency missed: 16 link-clock cycles against the target of 14** (`perf_stream`,
-  Baseband-DFE, 6-cycle channel; best figure 16). Measured stage by stage: adapter TX 2, logical
-  PHY TX 2, channel 6 plus the phase between the two dies' link clocks (0.35 and 0.65 of a
-  cycle, counted as one receiver edge), logical PHY RX 3, adapter RX 2. The bit aligner reads a
-  lane without bit skew one strobe late (offsets 0 to 15 over the current and previous word);
-  moving the offsets to 1 to 16 gave 15 but failed the deskew limit in the PHY pair tests, so it
-  needs a deskew window one word larger first. The budget of chapter "Performance" has no row for
-  the receiver clock phase. The AXI-to-AXI target (32) is met with this latency.
+- **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing):
+  with 4 % word errors on one data lane toward die A, that lane is neither bit-locked nor
+  recorded at the end of the 4 GT/s MBTRAIN.DATATRAIN alignment and is repaired (a scratch build
+  printing every compare result: die A's REPAIRVAL and DATATRAIN alignments of seeds 1 to 16 all
+  locked the lane but that one). The lock rule of chapter "Logical PHY" ("3 of the marker
+  words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to 1, but a
+  bit-level model of the rule leaves only about 3e-4 of such lanes unlocked by the third marker
+  instance. Cause not found: a scratch build that counts a marker word only where the bit
+  before it differs from it (so that a run of zero words ahead of the ALIGN pattern forms no
+  candidate) failed seed 5 the same way, so that is not it. Next step: trace the lane's hunt
+  (candidate, phase, marker words) and the deskew state in that alignment.
 - **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
   45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
   tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
