@@ -19,3 +19,8 @@
 // and its view as units of 64 bits) are defined bit for bit by the language and used on purpose
 // for the message and flit unit views.
 -Wno-packed-array-conv
+// Casts of a configuration-sized vector to a fixed width (4'(module_mask) for the NM modules of a
+// configuration, a count to its counter width) adapt the width where the configuration is
+// smaller and are no-ops where it has the full width (four modules); the same source serves
+// every configuration of the parameter range.
+-Wno-useless-cast

@@ -4,6 +4,8 @@
 # Verible's format check on every .sv/.svh/.v file under rtl/, dv/ and lint/. Every check is a
 # job of its own; up to JOBS jobs run at once and the results are printed in the order of the
 # targets once all have finished. A check that cannot run (missing tool, file list or test) fails.
+# A target with the check "refused" names a configuration that must fail elaboration: slang
+# must stop on it with the cfg_error message of dnb_d2d_top.
 # Usage: scripts/lint.sh [BUILD_DIR [JOBS]]   (defaults: build, the number of cores)
 set -u
 cd "$(dirname "$0")/.."
@@ -112,6 +114,15 @@ while read -r name top flist checks extra; do
         ;;
       slang) add_slang "$name" lint/slang.f "$top" -f "$flist" ;;
       slang_tb) add_slang "$name" lint/slang_tb.f "$top" -f "$flist" ;;
+      refused)
+        # A configuration that elaboration must refuse: slang has to fail, with the message of
+        # dnb_d2d_top naming the cfg_error rule (an accepted configuration fails the check).
+        add "refused $name" "$out/$name.refused.log" '^REFUSED CHECK FAILED' \
+          'illegal configuration record, cfg_error rule [0-9]+: ' -- bash -c '
+          slang -f lint/slang.f --error-limit=0 --top "$1" -f "$2"
+          [ $? != 0 ] || echo "REFUSED CHECK FAILED: slang accepted the configuration"' \
+          refused "$top" "$flist"
+        ;;
       elab) ;;  # scripts/elab.sh
       *) pending+=("FAIL lint/targets.txt: $name: unknown check '$check'") ;;
     esac

@@ -265,9 +265,9 @@ all-zero F68 flit is 0xD5B6, not 0). The probability that a misaligned candidate
 2^-16 per test, and it must also carry the expected sequence number to be delivered.
 
 TG5. F256 flits are placed on the byte stream in 256-byte slots. With ``rdi_bytes = 256`` a word is
-one flit. Where ``rdi_bytes`` is smaller, one flit takes ``256 / rdi_bytes`` words; where it is
-larger (four modules), a word holds ``rdi_bytes / 256`` flits and slots without a flit carry NOP
-flits. F256 needs no PDS.
+one flit. Where ``rdi_bytes`` is smaller, one flit takes ``256 / rdi_bytes`` words. An RDI word is
+never wider than the FDI beat (``rdi_bytes <= fdi_bytes``, refused at elaboration otherwise:
+chapter "Parameters and configurations"). F256 needs no PDS.
 
 Raw bypass
 ----------
@@ -275,8 +275,7 @@ Raw bypass
 RW1. In Raw format the adapter adds and checks nothing: no header, CRC, sequence number, ack, NOP,
 PDS or retry. Transmit: each FDI beat is sent unchanged on the RDI: one word when ``fdi_bytes =
 rdi_bytes``, ``fdi_bytes / rdi_bytes`` words (low bytes first) when the FDI is wider (RF-control:
-two 32-byte words per 64-byte beat), or several beats per word, zero-filled when no beat waits, when
-the RDI is wider. ``pl_trdy`` follows the RDI ``pl_trdy`` at beat granularity. Receive: RDI words
+two 32-byte words per 64-byte beat); the RDI is never wider. ``pl_trdy`` follows the RDI ``pl_trdy`` at beat granularity. Receive: RDI words
 are regrouped into FDI beats from offset 0 after each entry to ACTIVE and delivered with
 ``pl_valid``, ``pl_proto_id = 0`` and ``pl_stack_id = LINK_CFG.LOCAL_STACK_ID``. Framing errors are
 counted and nothing else happens. Raw is selected only between dies of equal ``fdi_bytes``

@@ -25,7 +25,7 @@ functions of ``dnb_pkg`` (``rdi_bytes``, ``fdi_units``, ``data_units``, ``strb_u
      - mainband modules
      - 2
      - 1
-     - 1, 2, 4
+     - 1, 2, 4 (with ``rdi_bytes <= fdi_bytes``, see below)
    * - ``lanes``
      - data lanes per module
      - 64
@@ -157,13 +157,107 @@ Derived values:
   direction, one 256-byte RDI word per 500 MHz cycle; RF-control 16 lanes x 4 GT/s = 8 GB/s, one
   32-byte RDI word every second cycle.
 
+Legal combinations of modules, lanes and flit datapath
+-------------------------------------------------------
+
+Every field of the table may take any of its legal values, with two rules that join fields:
+F256 needs ``fdi_bytes = 256`` (rule 7), and the lane bytes of one RDI word must fit in one FDI
+beat, ``rdi_bytes <= fdi_bytes`` (rule 26). The second rule follows from the adapter (chapter
+"Die-to-die adapter", TG5 and RW1): it sends each FDI beat, a whole flit or a Raw beat, as
+``fdi_bytes / rdi_bytes`` whole RDI words, and never packs two beats into one word; the FDI moves
+one beat per cycle, so a wider RDI word could not be filled at the top rate either. Spare lanes
+(0..4) and the rate ladder are free: with no spares a failed lane cannot be repaired and training
+degrades the link to half width instead (chapter "Link training state machine", repair verdicts).
+
+.. list-table:: RDI word bytes per strobe (``num_modules * lanes * 2``) and legal flit datapaths
+   :header-rows: 1
+
+   * - Modules x data lanes
+     - RDI word
+     - ``fdi_bytes = 64``
+     - ``fdi_bytes = 256``
+   * - 1 x 16
+     - 32 bytes
+     - legal (RF-control)
+     - legal
+   * - 2 x 16
+     - 64 bytes
+     - legal
+     - legal
+   * - 4 x 16
+     - 128 bytes
+     - refused (rule 26)
+     - legal
+   * - 1 x 64
+     - 128 bytes
+     - refused (rule 26)
+     - legal
+   * - 2 x 64
+     - 256 bytes
+     - refused (rule 26)
+     - legal (Baseband-DFE)
+   * - 4 x 64
+     - 512 bytes
+     - refused (rule 26)
+     - refused (rule 26)
+
+Four modules of 16 lanes at 8 GT/s, for instance, carry 4 x 16 lanes x 16 bits = 128 bytes per
+strobe: a 256-byte FDI beat (one F256 flit) takes two RDI words. Narrower active widths (training)
+divide the strobe further inside the logical PHY (its width gearbox, at most 8 strobes per RDI
+word; chapter "Logical PHY").
+
 Elaboration checks
 ------------------
 
-``dnb_pkg::cfg_error(CFG)`` returns 0 for a legal record and otherwise the number of the first
-failing rule (the order of the table above, and 24: the RDI word must be a whole number of 8-byte
-units). The top level and each unit stop elaboration with ``$error`` when it is not 0; each unit also
-checks the fields it depends on.
+``dnb_pkg::cfg_error(CFG)`` returns 0 for a legal record and otherwise the number of a failing rule
+(the highest, when several fail; the order of the table above, 24: the RDI word must be a whole
+number of 8-byte units, 25: the crossing queue depth, 26: ``rdi_bytes <= fdi_bytes``), and
+``dnb_pkg::cfg_error_text`` the rule in words. The top level stops elaboration with ``$error`` when
+``cfg_error`` is not 0, naming the rule number and its text (for instance ``dnb_d2d_top: illegal
+configuration record, cfg_error rule 26: the lane bytes of one RDI word (rdi_bytes) exceed the flit
+datapath (fdi_bytes)``); each unit also stops on it and checks the fields it depends on.
+
+Test configurations
+-------------------
+
+Three configurations that no shipped wrapper uses are defined in the testbench
+(``dv/tb/dnb_tb_cfgs_pkg.sv``, not shipped; chosen by a define), so that every module count, both
+lane widths and zero spares are linted, elaborated and run between two dies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name (define)
+     - Modules, lanes
+     - Package, top rate
+     - Flit datapath, formats
+     - AXI data
+     - Deskew FIFO
+   * - ``m4x16`` (``DNB_TB_M4X16``)
+     - 4 x (16 + 2 spares)
+     - standard, 8 GT/s
+     - 256 B; Raw, F68, F256 (RDI word 128 B)
+     - 1024 bits
+     - 16 words
+   * - ``m1x64`` (``DNB_TB_M1X64``)
+     - 1 x (64 + 4 spares)
+     - advanced, 8 GT/s
+     - 256 B; Raw, F68, F256 (RDI word 128 B)
+     - 512 bits
+     - 16 words
+   * - ``m2x16`` (``DNB_TB_M2X16``)
+     - 2 x 16, no spares
+     - standard, 8 GT/s
+     - 64 B; Raw, F68 (RDI word 64 B)
+     - 256 bits
+     - 16 words
+
+Each has a lint and elaboration target of the design alone (``lint/targets.txt``: ``m4x16``,
+``m1x64``, ``m2x16``, wrapper ``dnb_tb_cfg_dut`` with the shipped wrappers' ports) and of the
+two-die testbench (``tb_m4x16``, ...; file lists ``dv/tb/tb_m4x16.f``, ...), and top-level tests
+(``dv/tests/top/*_m4x16``, ``*_m1x64``, ``*_m2x16``). A fourth record, four 64-lane modules on a
+256-byte datapath (``DNB_TB_M4X64``), is the negative target ``refused_m4x64``: ``make lint``
+passes it only when slang stops on it with the rule-26 message above.
 
 Mixed pairs
 -----------

@@ -1,7 +1,8 @@
 // dnb_tb_pkg: base layer of the class-based test environment of the two-die testbench.
 // Holds the configurations of the two dies (selected at compile time: no define gives two
 // Baseband-DFE dies, DNB_TB_RFCTL two RF-control dies, DNB_TB_MIXED a Baseband-DFE die A and an
-// RF-control die B), the widths of the testbench interfaces (the larger of the two dies, so one
+// RF-control die B, DNB_TB_M4X16, DNB_TB_M1X64 and DNB_TB_M2X16 two dies of that test
+// configuration of dnb_tb_cfgs_pkg), the widths of the testbench interfaces (the larger of the two dies, so one
 // virtual interface type serves both), the virtual interface types, the register map constants
 // the tests use (typed in from the specification chapter "Register map", independently of the
 // design's packages), and the base classes: log, knobs (dnb_tb_cfg), component base class
@@ -20,6 +21,18 @@ package dnb_tb_pkg;
   localparam dnb_pkg::cfg_t TB_CFG_A = dnb_pkg::CFG_BASEBAND_DFE;
   localparam dnb_pkg::cfg_t TB_CFG_B = dnb_pkg::CFG_RF_CONTROL;
   localparam string TB_PAIR_NAME = "Baseband-DFE and RF-control (mixed pair)";
+`elsif DNB_TB_M4X16
+  localparam dnb_pkg::cfg_t TB_CFG_A = dnb_tb_cfgs_pkg::SEL_CFG;
+  localparam dnb_pkg::cfg_t TB_CFG_B = dnb_tb_cfgs_pkg::SEL_CFG;
+  localparam string TB_PAIR_NAME = "pair of four 16-lane modules (test configuration)";
+`elsif DNB_TB_M1X64
+  localparam dnb_pkg::cfg_t TB_CFG_A = dnb_tb_cfgs_pkg::SEL_CFG;
+  localparam dnb_pkg::cfg_t TB_CFG_B = dnb_tb_cfgs_pkg::SEL_CFG;
+  localparam string TB_PAIR_NAME = "pair of one 64-lane module (test configuration)";
+`elsif DNB_TB_M2X16
+  localparam dnb_pkg::cfg_t TB_CFG_A = dnb_tb_cfgs_pkg::SEL_CFG;
+  localparam dnb_pkg::cfg_t TB_CFG_B = dnb_tb_cfgs_pkg::SEL_CFG;
+  localparam string TB_PAIR_NAME = "pair of two 16-lane modules, no spares (test configuration)";
 `else
   localparam dnb_pkg::cfg_t TB_CFG_A = dnb_pkg::CFG_BASEBAND_DFE;
   localparam dnb_pkg::cfg_t TB_CFG_B = dnb_pkg::CFG_BASEBAND_DFE;

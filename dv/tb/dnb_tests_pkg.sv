@@ -91,6 +91,11 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_mixed_degrade/dnb_train_mixed_degrade_test.svh"
   `include "dv/tests/top/train_retrain_repair_bbdfe/dnb_train_retrain_repair_bbdfe_test.svh"
   `include "dv/tests/top/pm_late_rsp/dnb_pm_late_rsp_test.svh"
+  `include "dv/tests/top/range_common/dnb_bringup_cfg_test.svh"
+  `include "dv/tests/top/range_common/dnb_train_retrain_lane_cfg_test.svh"
+  `include "dv/tests/top/train_repair_m4x16/dnb_train_repair_m4x16_test.svh"
+  `include "dv/tests/top/train_skew_m4x16/dnb_train_skew_m4x16_test.svh"
+  `include "dv/tests/top/train_reversal_m4x16/dnb_train_reversal_m4x16_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -401,6 +406,26 @@ package dnb_tests_pkg;
         dnb_pm_late_rsp_test t = new();
         test = t;
       end
+      "bringup_cfg": begin
+        dnb_bringup_cfg_test t = new();
+        test = t;
+      end
+      "train_retrain_lane_cfg": begin
+        dnb_train_retrain_lane_cfg_test t = new();
+        test = t;
+      end
+      "train_repair_m4x16": begin
+        dnb_train_repair_m4x16_test t = new();
+        test = t;
+      end
+      "train_skew_m4x16": begin
+        dnb_train_skew_m4x16_test t = new();
+        test = t;
+      end
+      "train_reversal_m4x16": begin
+        dnb_train_reversal_m4x16_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -427,7 +452,9 @@ package dnb_tests_pkg;
       " train_repair_half_bbdfe train_reversal_bbdfe train_eq_presets_rfctl",
       " train_sb_delay_rfctl train_late_reset_rfctl train_mixed train_sb_stale_rfctl",
       " train_cmd_retrain_rfctl train_half_degrade_rfctl train_half_repair_rfctl",
-      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp"
+      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp",
+      " bringup_cfg train_retrain_lane_cfg train_repair_m4x16 train_skew_m4x16",
+      " train_reversal_m4x16"
     };
   endfunction
 

@@ -11,6 +11,7 @@ dv/if/dnb_tb_axi_mst_drive.sv
 dv/if/dnb_tb_axi_slv_drive.sv
 dv/if/dnb_tb_axis_mst_drive.sv
 dv/if/dnb_tb_axis_slv_drive.sv
+dv/tb/dnb_tb_cfgs_pkg.sv
 dv/env/dnb_tb_pkg.sv
 dv/agents/dnb_axi_agent_pkg.sv
 dv/model/dnb_ref_model_pkg.sv

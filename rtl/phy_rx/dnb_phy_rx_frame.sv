@@ -116,6 +116,13 @@ module dnb_phy_rx_frame #(
     end
   end
 
+  // A combination whose gearbox ratio exceeds 8 (four modules, one of them active, at quarter
+  // width) is never selected, since training refuses it: its bit of combo_q stays 0, unread.
+  logic [NCOMBO-1:0] combo_unused;
+  for (genvar k = 0; k < NCOMBO; k++) begin : g_combo_unused
+    assign combo_unused[k] = combo_valid(NM, k) ? 1'b0 : combo_q[k];
+  end
+
   // Framing decision of the strobe
   logic [BLK_CNT_W-1:0] blk_q;
   logic [BLK_CNT_W-1:0] blk_d;

@@ -73,6 +73,13 @@ module dnb_phy_tx_stripe #(
     end
   end
 
+  // A combination whose gearbox ratio exceeds 8 (four modules, one of them active, at quarter
+  // width) is never selected, since training refuses it: its select bit is not read.
+  logic [NCOMBO-1:0] combo_unused;
+  for (genvar k = 0; k < NCOMBO; k++) begin : g_combo_unused
+    assign combo_unused[k] = dnb_phy_pkg::combo_valid(NM, k) ? 1'b0 : combo[k];
+  end
+
   // Striping mux: per logical lane byte, one input per combination that uses the lane.
   for (genvar m = 0; m < NM; m++) begin : g_mod
     for (genvar i = 0; i < N; i++) begin : g_lane

@@ -273,7 +273,47 @@ package dnb_pkg;
     // Crossing queues: a power of 2 that keeps the top rate (xing_min_depth), at most 64.
     if (cfg.xing_depth < xing_min_depth(cfg) || cfg.xing_depth > 64) err = 25;
     if ((cfg.xing_depth & (cfg.xing_depth - 1)) != 0) err = 25;
+    // The lane bytes of one RDI word (all lanes of all modules, one strobe) must fit in one FDI
+    // beat: the adapter sends a flit or Raw beat as one or more whole RDI words, and never packs
+    // several beats into one word. Refuses four 64-lane modules (512 bytes) on any datapath and
+    // more than 64 lane bytes (two 64-lane modules, one 64-lane or four 16-lane modules) on a
+    // 64-byte datapath.
+    if (rdi_bytes(cfg) > cfg.fdi_bytes) err = 26;
     return err;
+  endfunction
+
+  // The rule of cfg_error's result, for the elaboration message of a refused configuration.
+  function automatic string cfg_error_text(int err);
+    case (err)
+      0: return "legal";
+      1: return "num_modules must be 1, 2 or 4";
+      2: return "lanes must be 16 or 64";
+      3: return "spares must be 0 to 4";
+      4: return "word_w must be 16";
+      5: return "max_rate must be 2, 4 or 8 GT/s";
+      6: return "fdi_bytes must be 64 or 256";
+      7: return "F256 needs fdi_bytes = 256";
+      8: return "formats must not be empty";
+      9: return "axi_data_w must be 256, 512 or 1024";
+      10: return "axi_addr_w must be 32 to 64";
+      11: return "axi_id_w must be 1 to 8";
+      12: return "axi_user_w must be 1 to 16";
+      13: return "axis_id_w must be 1 to 8";
+      14: return "axis_dest_w must be 1 to 8";
+      15: return "axis_user_w must be 1 to 32";
+      16: return "wr_tags must be a power of 2, 2 to 256";
+      17: return "rd_tags must be a power of 2, 2 to 256";
+      18: return "retry_flits must be a power of 2, 4 to 128";
+      19: return "deskew_depth must be a power of 2, 4 to 64";
+      20: return "sb_word_w must be 8";
+      21: return "seq_explicit_max must be 1 to 16";
+      22: return "every receive pool must be 1 to 255";
+      23: return "wdb_beats and rob_beats must be at least 2";
+      24: return "the RDI word must be a whole number of 8-byte units";
+      25: return "xing_depth must be a power of 2, xing_min_depth to 64";
+      26: return "the lane bytes of one RDI word (rdi_bytes) exceed the flit datapath (fdi_bytes)";
+      default: return "unknown rule";
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------------------------

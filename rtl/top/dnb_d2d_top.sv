@@ -193,7 +193,9 @@ module dnb_d2d_top #(
 );
 
   if (dnb_pkg::cfg_error(CFG) != 0) begin : g_bad_cfg
-    $error("dnb_d2d_top: illegal configuration record (dnb_pkg::cfg_error)");
+    localparam int RULE = dnb_pkg::cfg_error(CFG);
+    localparam string RULE_TEXT = dnb_pkg::cfg_error_text(RULE);
+    $error("dnb_d2d_top: illegal configuration record, cfg_error rule %0d: %s", RULE, RULE_TEXT);
   end
   if (dnb_phy_pkg::phy_cfg_error(CFG) != 0) begin : g_bad_phy_cfg
     $error("dnb_d2d_top: configuration not supported by the PHY (dnb_phy_pkg::phy_cfg_error)");
