@@ -96,6 +96,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_repair_m4x16/dnb_train_repair_m4x16_test.svh"
   `include "dv/tests/top/train_skew_m4x16/dnb_train_skew_m4x16_test.svh"
   `include "dv/tests/top/train_reversal_m4x16/dnb_train_reversal_m4x16_test.svh"
+  `include "dv/tests/top/train_degrade_m2x16/dnb_train_degrade_m2x16_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -426,6 +427,10 @@ package dnb_tests_pkg;
         dnb_train_reversal_m4x16_test t = new();
         test = t;
       end
+      "train_degrade_m2x16": begin
+        dnb_train_degrade_m2x16_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -454,7 +459,7 @@ package dnb_tests_pkg;
       " train_cmd_retrain_rfctl train_half_degrade_rfctl train_half_repair_rfctl",
       " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp",
       " bringup_cfg train_retrain_lane_cfg train_repair_m4x16 train_skew_m4x16",
-      " train_reversal_m4x16"
+      " train_reversal_m4x16 train_degrade_m2x16"
     };
   endfunction
 
