@@ -469,6 +469,53 @@ SPEEDCHANGE, the stall handshake, equalization presets from EQ_PRESET_M<m> per r
 covergroups (states, transitions, rate x width x format, spare used, narrower width, speed
 degrade, reversal).
 
+Parameter range at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test configurations of chapter "Parameters and configurations" ("Test configurations":
+four 16-lane modules, one 64-lane module, two 16-lane modules without spares) each have one
+testbench build (``dv/tb/tb_m4x16.f``, ``tb_m1x64.f``, ``tb_m2x16.f``) and reuse the test classes
+of the shipped configurations where those take the configuration from the dies
+(``mixed_both``), with classes of their own in ``dv/tests/top/range_common`` where the expected
+values depend on the configuration. Two seeds each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test (``dv/tests/top/``)
+     - Stimulus
+     - Checks
+   * - ``bringup_m4x16``, ``bringup_m1x64``, ``bringup_m2x16``
+     - class ``bringup_cfg``: bring-up with lane skew as ``bringup_bbdfe``
+     - as ``bringup_bbdfe``, expected values from the configuration record (its top rate, best
+       format, all modules, all lanes)
+   * - ``mixed_both_m4x16``, ``mixed_both_m1x64``, ``mixed_both_m2x16``
+     - ``mixed_both``: writes, reads and stream transfers both ways
+     - scoreboard, as ``mixed_both``
+   * - ``train_retrain_lane_m4x16``, ``train_retrain_lane_m1x64``, ``train_retrain_lane_m2x16``
+     - class ``train_retrain_lane_cfg``: lane 6 of the last module toward B sticks at 0 in ACTIVE
+       under writes both ways
+     - RETRAIN back to ACTIVE at the same rate: with spares lane 6 on a spare and ``LATENCY
+       retrain_repair`` within 4,000 cycles; without spares (``m2x16``) half width on both dies;
+       nothing lost or duplicated; CNT_RETRAIN
+   * - ``train_degrade_m2x16``
+     - no spares; module 0 lane 3 toward A stuck at 0, module 1 lane 12 toward B stuck at 1
+     - WIDTH verdict: half width on both dies, 8 GT/s, F68, nothing repaired; writes both ways
+   * - ``train_repair_m4x16``
+     - four modules; failures in every module but one direction's module 0 (stuck at 0 and 1,
+       two in one module, noisy lanes), in both directions at once
+     - REPAIR in every module: full width, LANE_REPAIR and REPAIR_MAP_M0..M3 per die; writes
+   * - ``train_skew_m4x16``
+     - four modules, a delay per module (toward A 3, 0, 6, 1 cycles; toward B 0, 4, 1, 7) and a
+       random bit skew per lane, 191 bits between the earliest and the latest lane
+       (``16 * (Dlim - 1) + 15``, the range of ``phy/phy_pair_skew``)
+     - full width on four modules, 8 GT/s, F256, nothing repaired; writes both ways
+   * - ``train_reversal_m4x16``
+     - four modules; modules 1 and 3 reversed toward A, 0 and 2 toward B; stuck lanes in a
+       reversed and a straight module toward B, a noisy lane in a reversed module toward A
+     - TRAIN_STATUS.REVERSED 0b1010 (A) and 0b0101 (B), the three lanes repaired; writes
+
 Unit level
 ~~~~~~~~~~
 
