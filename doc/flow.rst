@@ -6,8 +6,9 @@ Make targets
 
 ``make lint``
   Verilator ``--lint-only -Wall`` and slang (all warnings as errors) on every target of
-  ``lint/targets.txt`` (the shipped configurations, the common cells, the two-die testbench in
-  each configuration and the mixed pair, and the unit-test benches of the folders listed), then
+  ``lint/targets.txt`` (the shipped configurations, the test configurations of the parameter
+  range, the common cells, the two-die testbench in each configuration and the mixed pair, the
+  unit-test benches of the folders listed, and one configuration that slang must refuse), then
   Verible's format check on every ``.sv``, ``.svh`` and ``.v`` file under ``rtl/``, ``dv/`` and
   ``lint/``. The checks run in parallel, ``JOBS`` at a time, the two-die ones first; unit tests
   that share a build (same ``TOP``, ``FILES`` and ``VFLAGS``) share one slang check, named after
