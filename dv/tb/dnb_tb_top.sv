@@ -6,7 +6,8 @@
 // The test named by +TEST=<name> is created from the registry (dnb_tests_pkg) and run; a cycle
 // watchdog (+WATCHDOG_CYCLES, die A link-clock cycles) fails a hung test with
 // "TEST FAILED: watchdog". The configurations are chosen at compile time in dnb_tb_pkg
-// (defines DNB_TB_RFCTL, DNB_TB_MIXED); the parameters must match them, since the test classes
+// (defines DNB_TB_RFCTL, DNB_TB_MIXED, and DNB_TB_M4X16, DNB_TB_M1X64, DNB_TB_M2X16 for the
+// test configurations of dnb_tb_cfgs_pkg); the parameters must match them, since the test classes
 // are compiled for those widths. Knob defaults: dnb_tb_cfg (plusargs).
 module dnb_tb_top
   import dnb_tb_pkg::*;
