@@ -516,6 +516,12 @@ values depend on the configuration. Two seeds each.
        reversed and a straight module toward B, a noisy lane in a reversed module toward A
      - TRAIN_STATUS.REVERSED 0b1010 (A) and 0b0101 (B), the three lanes repaired; writes
 
+Run on this tree, one configuration at a time (``make test TESTS=m4x16``, ``TESTS=m1x64``,
+``TESTS=m2x16``, 3 jobs, a loaded machine): 26 seeds passed, none failed. Figures printed:
+``LATENCY retrain_repair`` 3,667 cycles on four 16-lane modules and 2,735 to 2,736 on one 64-lane
+module (target 4,000); ``LATENCY retrain_degrade`` 2,939 to 2,940 cycles on two 16-lane modules
+without spares (no target). Not run here: the whole suite with these tests in it.
+
 Unit level
 ~~~~~~~~~~
 
