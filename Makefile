@@ -2,6 +2,9 @@
 #   make lint    Verilator -Wall, slang and Verible format check (scripts/lint.sh)
 #   make test    build and run every test under dv/tests (scripts/run_tests.py)
 #   make elab    Yosys elaboration check: latches, loops, undriven and multiply driven nets
+#   make formal  SymbiYosys proofs of the small control blocks (dv/formal, scripts/formal.py)
+#   make mutants planted one-line RTL faults, each run against its test (dv/mutants,
+#                scripts/mutants.py)
 #   make all     lint test elab
 #   make synth   synthesis of one configuration with the OpenROAD flow (CONFIG=rfctl or bbdfe;
 #                syn/synth.mk, syn/README.rst)
@@ -13,7 +16,7 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 PYTHON ?= python3
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab formal mutants clean
 
 all: lint test elab
 
@@ -27,6 +30,12 @@ test:
 
 elab:
 	scripts/elab.sh $(BUILD) $(JOBS)
+
+formal:
+	$(PYTHON) scripts/formal.py --build $(BUILD) --jobs $(JOBS)
+
+mutants:
+	$(PYTHON) scripts/mutants.py --build $(BUILD) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
