@@ -26,6 +26,17 @@ Make targets
   kept, every module instance is checked on its own, so a net that two modules drive through
   their ports fails. ``JOBS`` Yosys runs at a time.
 
+``make formal``
+  SymbiYosys proofs of the small control blocks (``scripts/formal.py``, section "Formal proofs"):
+  every task of every ``dv/formal/*.sby``, ``JOBS`` at a time, one line per proof with ``PASS``
+  or ``FAIL``, its wall time and log; ``scripts/formal.py NAME`` runs the proofs whose name
+  contains ``NAME``.
+
+``make mutants``
+  The planted one-line RTL faults of ``dv/mutants/mutants.tsv``, each in a copy of the tree and
+  run against its test (``scripts/mutants.py``, section "Mutants"); ``scripts/mutants.py ID...``
+  runs some of them.
+
 ``make synth CONFIG=rfctl`` (or ``CONFIG=bbdfe``)
   Synthesis of one shipped configuration with the OpenROAD flow scripts on ASAP7 and its
   post-synthesis timing report (``syn/synth.mk``; settings, constraints and results in
@@ -36,10 +47,12 @@ Make targets
 
 ``make lint`` and ``make elab`` print one ``PASS`` or ``FAIL`` line per check with its log path
 (failures followed by the first lines of the log) and close with ``lint: PASS (...)`` or
-``lint: FAIL (N of M checks failed)`` (likewise ``elab:``); they exit 1 on any failure.
+``lint: FAIL (N of M checks failed)`` (likewise ``elab:``, ``formal:`` and ``mutants:``); they
+exit 1 on any failure.
 
 Variables: ``BUILD`` (build folder, default ``build/`` in the repository, ignored by git) and
-``JOBS`` (processes at a time of ``make lint``, ``make test`` and ``make elab``; default the
+``JOBS`` (processes at a time of ``make lint``, ``make test``, ``make elab``, ``make formal`` and
+``make mutants``; default the
 number of cores this process may run on, so ``taskset -c 0,1 make ...`` runs two). CI runs
 ``.ci/run``, which installs the Debian packages it needs, checks that the tools are on the path and
 runs the command of the "Test" section of ``README.md``.
@@ -216,6 +229,108 @@ runs took 91 s (flat) and 98 s (hierarchy kept) of CPU time each, about a third 
 They run in parallel, the Baseband-DFE ones first (their order in ``lint/targets.txt``); each
 reads the design once, in its own mode, so nothing runs twice.
 
+Formal proofs
+-------------
+
+``dv/formal/`` holds one harness (``dnb_<block>_formal.sv``) and one SymbiYosys file
+(``dnb_<block>.sby``) per block; a ``.sby`` file's tasks are the parameter sets, each a proof of
+its own. Every proof runs in ``prove`` mode: k-induction (``smtbmc yices``) or property-directed
+reachability (``abc pdr``); no proof is a bounded check alone. Yosys reads the RTL and the
+harness with ``read_slang``, whose formal flow takes immediate assertions and assumptions only:
+every property is one expression in an immediate ``assert`` (in an ``always_comb`` guarded by the
+reset), and the same property is a concurrent SVA in the block's bound checker
+(``dv/assertions/``), which every simulation with the checkers compiled in runs. ``read_slang``
+has no ``$anyconst``: a value fixed for a run (the tracked requester or entry) is a register that
+loads itself and so keeps its free initial value. Assertions named ``l_*`` are strengthening
+lemmas of the induction (relations between the design's registers and the harness's model);
+they are proved like the others. Every harness starts in reset; the single-clock harnesses let
+reset come again at any cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Proof (harness)
+     - Parameters, engine
+     - Properties
+   * - ``dnb_rr_arb``
+     - N 2, 3 (the shipped uses), 5; PDR
+     - grant one-hot or zero, only to a requester, non-zero with a request; fairness: a
+       requester that keeps requesting sees at most N - 1 used grants of others
+   * - ``dnb_wrr_arb``
+     - N 3 with 8-bit weights (the packer's use), k-induction; N 4 with 3-bit weights, PDR
+     - as ``dnb_rr_arb``, weights free and changing at any cycle; fairness bound
+       (N - 1) * (2**WEIGHT_W - 1) used grants of others
+   * - ``dnb_fifo_sync``
+     - DEPTH 2 and 8 (shipped), 5 (pointer wrap below a power of 2), 4-bit words; PDR
+     - occupancy within 0..DEPTH, no write when full, no read when empty, ``wr_ready`` whenever
+       not full, ``count`` equal to the occupancy, read side held, order of a tracked word
+   * - ``dnb_skid_buffer``
+     - 4-bit words; PDR
+     - at most two words, ``in_ready`` and ``out_valid`` exact, output held, order of a tracked
+       word
+   * - ``dnb_credit_counter``
+     - WIDTH 8 with MAX_CONSUME 1 (shipped) and 2; k-induction
+     - ``available`` equal to an integer model (never below zero, never above the pool) and
+       ``error`` equal to the model's flag; in non-saturate mode a correct caller is assumed
+   * - ``dnb_fifo_async``
+     - DEPTH 4, 2 synchronizer stages (RF-control's crossings); two free clocks
+       (``multiclock on``); k-induction
+     - each gray pointer changes by at most one bit per edge of its clock; each synchronized copy
+       lags its pointer by no more than the stored words or the free entries; ``wr_ready`` only
+       with a free entry and ``rd_valid`` only with a stored word (neither flag wrong in the
+       unsafe direction); order of a tracked write
+   * - ``dnb_retry_tx_ctrl``
+     - RF-control (16 flits) and Baseband-DFE (64); k-induction
+     - against a sequence-space model from chapter "Die-to-die adapter": at most retry_flits
+       outstanding, writes only with a free entry and at entry next mod retry_flits, never a
+       write and a read in one cycle, reads only of outstanding entries, ``retry_empty`` exact,
+       and a tracked entry holding an unacknowledged flit never written; the one environment
+       rule is a flit format fixed between link resets (NONE during one)
+
+``scripts/formal.py`` runs ``sby -f -d BUILD/formal/<proof>`` per proof and passes a proof only
+if sby exits 0 and its status file says ``PASS``. ``FAIL``, ``UNKNOWN`` (an induction that did
+not close), ``ERROR``, a time-out (``--timeout``, 900 s of wall time per proof) or a missing tool
+fails it and the run; a run that finds no proof fails. It closes with ``formal: PASS (N proofs;
+wall ..., cpu ...)``. Each harness was checked to fail on a planted fault of its block (a binary
+instead of a gray pointer, a wrong full pattern, a write accepted while full, a mask that never
+moves, a turn one use too long, a retry write with the buffer full): every one gave ``FAIL`` or
+``UNKNOWN``.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is the one table of planted faults: one-line changes to RTL lines drawn
+once with ``shuf`` (the command and seed are in the table's header), half of them in control
+logic (conditions and assignments with a logical, comparison or select operator), half in other
+assignments. Each row names the test that catches it and the seed. These faults are deliberate
+bugs planted in a copy under the build folder, never in the product.
+
+For each row ``scripts/mutants.py``:
+
+- finds the old text: the line whose text, without leading and trailing blanks, equals the old
+  text, nearest the recorded line within 60 lines; none, or two at the same distance, is an error
+  (the table no longer matches the RTL), and so is a row whose new text equals its old text;
+- copies ``rtl/``, ``dv/`` and ``sw/`` to ``BUILD/mutants/<id>/tree`` by hard links and writes
+  the mutated file anew there (the tree itself is never written);
+- builds the test's bench as ``scripts/run_tests.py`` does (same Verilator and compiler options,
+  ``test.cfg``'s ``TOP``, ``FILES`` and ``VFLAGS``): unit benches as one compile unit; two-die
+  benches incrementally, from an unmutated build of the same bench made once per run in
+  ``BUILD/mutants/base/`` (one compile unit per generated file, kept while ``rtl/``, ``dv/`` and
+  ``sw/`` are unchanged), into which only the generated files that the mutant changes are copied
+  before ``make``;
+- runs the one seed (which must be one of the test's ``SEEDS``, so that ``make test`` runs it
+  unmutated) with the runner's plusargs and the test's ``TIMEOUT``.
+
+A mutant is killed when the seed fails as ``make test`` judges a seed: a non-zero exit code, a
+line with ``TEST FAILED``, ``%Error`` or ``%Fatal`` (the testbench's cycle watchdog and every bound
+checker end that way), or no ``TEST PASSED`` line. A build failure, a wall-clock time-out or an
+old text not found is an error, never a kill. A survivor fails the run unless its row says
+``waived: <reason>``; more than two waivers fail it too. The run prints one line per mutant
+(``KILLED``, ``SURVIVED``, ``WAIVED`` or ``ERROR``, the line, test, seed, wall time and the
+failure the test reported) and closes with ``mutants: PASS (...)`` or ``mutants: FAIL (...)``
+with the wall and CPU time of the run.
+
 What the checks do not check
 ----------------------------
 
@@ -224,5 +339,8 @@ What the checks do not check
 - Elaboration does not synthesize, map or time the design, and treats the RAM macros as black
   boxes. It reports a continuous ``'x`` assignment as an undriven net.
 - Tests check what their testbenches assert; the runner only judges the exit code, the markers
-  in the log and the time-out. Coverage, formal proofs and mutation runs are not part of these
-  targets.
+  in the log and the time-out. Coverage is not part of these targets.
+- The formal proofs cover the blocks and properties of section "Formal proofs" at the parameters
+  listed there, not every parameter value, and no proof models metastability.
+- A killed mutant shows that its one test fails on it with its one seed, not that every fault of
+  that line is caught.

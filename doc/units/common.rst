@@ -12,7 +12,7 @@ Files: ``rtl/common/*.sv`` (one module per file), the ASAP7 mapping of the RAM w
 ``slang -f`` and ``yosys read_slang -f``. The file list needs no ``+define``: the mapping files are
 always listed, and the choice between flops and macros is made inside the wrappers (section "RAM
 wrappers"). Bound checkers: ``dv/assertions/dnb_<cell>_sva.sv``, listed in
-``dv/assertions/common_sva.f``. Macro and cell models for simulation: ``dv/models/asap7/``, listed
+``dv/assertions/common_sva.f``. Formal harnesses: ``dv/formal/``. Macro and cell models for simulation: ``dv/models/asap7/``, listed
 in ``dv/models/asap7/asap7_models.f``. Unit tests: ``dv/tests/common/<cell>/``.
 
 .. list-table:: Cells
@@ -418,11 +418,13 @@ and use immediate assertions.
      - Checks
    * - ``dnb_fifo_sync_sva``
      - full blocks a write, ``wr_ready`` whenever not full, ``rd_valid`` exactly when not empty,
-       ``count`` within 0..``DEPTH`` and moving by exactly the transfers of the cycle, read side
-       held until taken, write side held until accepted, data order
+       ``count`` within 0..``DEPTH``, equal to the shadow queue's size and moving by exactly the
+       transfers of the cycle, no write with ``DEPTH`` words stored, read side held until taken,
+       write side held until accepted, data order
    * - ``dnb_fifo_async_sva``
      - gray pointers change by at most one bit per clock, no write with ``DEPTH`` words stored, no
-       read with none stored, both sides held until the transfer, data order
+       read with none stored, ``wr_ready`` only with a free entry and ``rd_valid`` only with a
+       stored word, both sides held until the transfer, data order
    * - ``dnb_skid_buffer_sva``
      - output held until taken, input held until accepted, at most two words stored, ``in_ready``
        low only with two stored, ``out_valid`` exactly when a word is stored, data order
@@ -434,13 +436,16 @@ and use immediate assertions.
        answers a source pulse
    * - ``dnb_rr_arb_sva``
      - grant one-hot or zero, only to a requester, non-zero whenever there is a request,
-       ``advance`` only with a grant
+       ``advance`` only with a grant, a requester that keeps requesting waits for at most
+       ``N`` - 1 used grants of others
    * - ``dnb_wrr_arb_sva``
-     - as ``dnb_rr_arb_sva``, plus holder one-hot or zero, round-robin mask equal to the positions
-       above the holder, remaining uses below the largest weight
+     - as ``dnb_rr_arb_sva`` (the waiting bound being ``(N - 1) * (2**WEIGHT_W - 1)``), plus
+       holder one-hot or zero, round-robin mask equal to the positions above the holder,
+       remaining uses below the largest weight
    * - ``dnb_credit_counter_sva``
      - ``consume`` at most ``MAX_CONSUME``; in non-saturate mode no underflow and no overflow;
-       ``available`` never above the pool; a clip sets ``error``; ``error`` sticky until ``load``
+       ``available`` never above the pool; a clip sets ``error``; ``error`` sticky until ``load``;
+       ``available`` and ``error`` equal to an integer model of the pool (no wrap below zero)
 
 The synchronizers, the reset synchronizer, the clock gate and the RAM wrappers have no handshake,
 FIFO, credit or one-hot select and no checker; their tests check them directly.
@@ -531,5 +536,11 @@ What was run
   Yosys with the macro Liberty files, which confirmed the macro counts of the table. The clock
   gate's cell path elaborates with the ASAP7 sequential Liberty file.
 
-Not run: formal proofs (SymbiYosys), synthesis with timing of the cells, layout, gate-level
+- Formal proofs: ``make formal`` proves the arbiters, ``dnb_fifo_sync``, ``dnb_skid_buffer``,
+  ``dnb_credit_counter`` and the gray pointers and flags of ``dnb_fifo_async`` (with two free
+  clocks) with SymbiYosys; the properties and parameters are listed in chapter "Build and check
+  flow", section "Formal proofs". Each property is also a concurrent SVA of the cell's checker
+  above.
+
+Not run: formal proofs of the other cells, synthesis with timing of the cells, layout, gate-level
 simulation, and any metastability model.

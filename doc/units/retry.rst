@@ -456,3 +456,12 @@ The unit is linted and elaborated as part of both shipped configurations (``make
 elab``) with its bound checker ``dnb_retry_engine_sva``. Its unit test, written from the
 specification, is in ``dv/tests/retry/`` (test plan, "Retry engine"); the top-level tests run it
 inside the adapter.
+
+``make formal`` proves the retry buffer's pointer logic in ``dnb_retry_tx_ctrl`` with SymbiYosys
+(``dv/formal/dnb_retry_tx_ctrl.sby``, RF-control and Baseband-DFE), with every input free but the
+flit format, which is fixed between link resets: at most ``retry_flits`` flits outstanding, a
+write only with a free entry and to entry ``next_seq`` mod ``retry_flits``, never a write and a
+read in one cycle, reads only of outstanding entries, ``retry_empty`` exact, and no write to an
+entry that holds an unacknowledged flit (chapter "Build and check flow", section "Formal
+proofs"). The bound checker asserts the same properties in every simulation, the last one per
+entry (``a_no_overwrite_entry``).

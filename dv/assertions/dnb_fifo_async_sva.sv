@@ -4,7 +4,10 @@
 //   crossing relies on); a write is accepted only with fewer than DEPTH words stored and a read
 //   is offered only with a word stored (counted across both domains); rd_valid and rd_data held
 //   until the read transfer; wr_valid and wr_data held by the writer until accepted; data leaves
-//   in the order it entered (shadow ring of 2 * DEPTH words indexed by transfer counts).
+//   in the order it entered (shadow ring of 2 * DEPTH words indexed by transfer counts). The flag
+//   and order checks are also concurrent properties: wr_ready only with fewer than DEPTH words
+//   stored, rd_valid only with a word stored, read data the ring's head (the properties that
+//   dv/formal/dnb_fifo_async.sby proves).
 // Assumes both sides are reset in the same reset event (see dnb_rst_sync).
 // Attached to every dnb_fifo_async by the bind at the end of this file.
 module dnb_fifo_async_sva #(
@@ -66,7 +69,22 @@ module dnb_fifo_async_sva #(
   // Transfer counts of each domain (each written in its own domain only) and a shadow ring.
   int unsigned             wr_count;
   int unsigned             rd_count;
-  logic        [WIDTH-1:0] ring     [RING];
+  logic        [WIDTH-1:0] ring      [RING];
+
+  logic        [WIDTH-1:0] ring_head;
+  assign ring_head = ring[rd_count[RING_W-1:0]];
+
+  a_full_safe :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n)
+                   wr_ready |-> (wr_count - rd_count < DEPTH));
+
+  a_empty_safe :
+  assert property (
+      @(posedge rd_clk) disable iff (!rd_rst_n || !wr_rst_n) rd_valid |-> (rd_count < wr_count));
+
+  a_order :
+  assert property (
+      @(posedge rd_clk) disable iff (!rd_rst_n || !wr_rst_n) rd_fire |-> (rd_data == ring_head));
 
   always @(posedge wr_clk) begin
     if (!wr_rst_n) begin

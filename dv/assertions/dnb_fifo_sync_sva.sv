@@ -3,7 +3,9 @@
 // Checks: no write accepted when full and no read offered when empty (as seen on ready/valid);
 //   count within 0..DEPTH and moving by exactly the transfers of the cycle; rd_valid and rd_data
 //   held until the read transfer; wr_valid and wr_data held by the writer until accepted (the
-//   project's valid/ready rule); data leaves in the order it entered (shadow queue).
+//   project's valid/ready rule); data leaves in the order it entered (shadow queue), and never a
+//   write with DEPTH words or a read with none in the shadow queue (the properties that
+//   dv/formal/dnb_fifo_sync.sby proves, in the concurrent form of this checker).
 // Attached to every dnb_fifo_sync by the bind at the end of this file.
 module dnb_fifo_sync_sva #(
     parameter int unsigned WIDTH = 32,
@@ -68,8 +70,25 @@ module dnb_fifo_sync_sva #(
       wr_data
   )));
 
-  // Data order: a shadow queue of accepted words.
-  logic [WIDTH-1:0] shadow[$];
+  // Data order: a shadow queue of accepted words; its head and size feed the concurrent checks.
+  logic        [WIDTH-1:0] shadow      [$];
+  logic        [WIDTH-1:0] shadow_head;
+  int unsigned             shadow_size;
+
+  always_comb begin
+    shadow_size = shadow.size();
+    shadow_head = (shadow.size() > 0) ? shadow[0] : '0;
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_fire |-> ((shadow_size > 0) && (rd_data == shadow_head)));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> (shadow_size < DEPTH));
+
+  a_count_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == shadow_size);
 
   always @(posedge clk) begin
     if (!rst_n) begin

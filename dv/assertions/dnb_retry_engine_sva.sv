@@ -1,7 +1,9 @@
 // dnb_retry_engine_sva: bound checker of dnb_retry_engine.
 //
 // Checks: the retry buffer is written only while an entry is free (never over an unacknowledged
-//   flit) and never read and written in one cycle; reads happen only during a replay and return
+//   flit: also per entry, against the sequence number each entry was last written with), only at
+//   entry next_seq mod retry_flits, and never read and written in one cycle; retry_empty exactly
+//   when nothing is outstanding (the properties that dv/formal/dnb_retry_tx_ctrl.sby proves); reads happen only during a replay and return
 //   the flit numbered as requested; at most retry_flits flits are outstanding; pl_trdy only while
 //   ACTIVE, not held, with a free entry and no replay; the FDI transmit beat and the transmit flit
 //   hold until taken; payload flits are delivered with strictly consecutive sequence numbers from
@@ -43,6 +45,8 @@ module dnb_retry_engine_sva #(
     input logic                                           escalate_linkerror,
     // Retry buffer port and transmit state
     input logic                                           buf_wr_en,
+    input logic               [               ADDR_W-1:0] buf_wr_addr,
+    input logic                                           retry_empty,
     input logic                                           buf_rd_en,
     input logic               [               ADDR_W-1:0] buf_rd_addr,
     input logic               [       dnb_pkg::SEQ_W-1:0] rd_entry_seq,
@@ -78,6 +82,39 @@ module dnb_retry_engine_sva #(
   // A write goes to entry next_seq mod retry_flits; it is free only while out < retry_flits.
   a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> (out < SEQ_DEPTH));
+
+  a_write_addr :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) buf_wr_en |-> (buf_wr_addr == next_seq[ADDR_W-1:0]));
+
+  a_retry_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_empty == (out == '0));
+
+  // Per entry: the number of the flit it holds and whether it has been written since link reset.
+  // The entry holds an unacknowledged flit while that number is inside [una, next_seq).
+  logic [SEQ_W-1:0] entry_seq_q   [CFG.retry_flits];
+  logic             entry_live_q  [CFG.retry_flits];
+  logic [SEQ_W-1:0] wr_entry_seq;
+  logic             wr_entry_live;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < CFG.retry_flits; i++) begin
+      if (!rst_n || link_reset) begin
+        entry_live_q[i] <= 1'b0;
+      end else if (buf_wr_en && (buf_wr_addr == ADDR_W'(i))) begin
+        entry_live_q[i] <= 1'b1;
+        entry_seq_q[i]  <= next_seq;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_entry_seq  = entry_seq_q[buf_wr_addr];
+    wr_entry_live = entry_live_q[buf_wr_addr] && ((wr_entry_seq - una) < out);
+  end
+
+  a_no_overwrite_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> !wr_entry_live);
 
   a_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(buf_wr_en && buf_rd_en));
@@ -295,6 +332,8 @@ bind dnb_retry_engine dnb_retry_engine_sva #(
     .escalate_retrain    (escalate_retrain),
     .escalate_linkerror  (escalate_linkerror),
     .buf_wr_en           (buf_wr_en),
+    .buf_wr_addr         (buf_wr_addr),
+    .retry_empty         (retry_empty),
     .buf_rd_en           (buf_rd_en),
     .buf_rd_addr         (buf_rd_addr),
     .rd_entry_seq        (rd_entry[ENTRY_W-1-:dnb_pkg::SEQ_W]),

@@ -2,7 +2,9 @@
 //
 // Checks: out_valid and out_data held until the output transfer; in_valid and in_data held by the
 //   sender until accepted (the project's valid/ready rule); at most two words stored; in_ready low
-//   only with two words stored; data leaves in order, none lost or duplicated (shadow queue).
+//   only with two words stored; data leaves in order, none lost or duplicated (shadow queue). The
+//   occupancy and order checks are also concurrent properties over the shadow queue's size and
+//   head (the properties that dv/formal/dnb_skid_buffer.sby proves).
 // Attached to every dnb_skid_buffer by the bind at the end of this file.
 module dnb_skid_buffer_sva #(
     parameter int unsigned WIDTH = 32
@@ -34,7 +36,27 @@ module dnb_skid_buffer_sva #(
       in_data
   )));
 
-  logic [WIDTH-1:0] shadow[$];
+  logic        [WIDTH-1:0] shadow      [$];
+  logic        [WIDTH-1:0] shadow_head;
+  int unsigned             shadow_size;
+
+  always_comb begin
+    shadow_size = shadow.size();
+    shadow_head = (shadow.size() > 0) ? shadow[0] : '0;
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_fire |-> ((shadow_size > 0) && (out_data == shadow_head)));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> (shadow_size < 2));
+
+  a_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (shadow_size < 2));
+
+  a_valid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (shadow_size != 0));
 
   always @(posedge clk) begin
     if (!rst_n) begin

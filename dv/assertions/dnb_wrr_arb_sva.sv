@@ -3,7 +3,9 @@
 // Checks: grant one-hot or zero; grant only to a requester; some grant whenever a request is
 //   present (work-conserving); advance only in a cycle with a grant; the turn holder one-hot or
 //   zero; the round-robin mask always the positions above the holder; the remaining uses of a turn
-//   below the largest weight.
+//   below the largest weight; fairness: a requester that keeps requesting sees at most
+//   (N - 1) * (2**WEIGHT_W - 1) used grants of others before its own (the bound that
+//   dv/formal/dnb_wrr_arb.sby proves).
 // Attached to every dnb_wrr_arb by the bind at the end of this file.
 module dnb_wrr_arb_sva #(
     parameter int unsigned N = 4,
@@ -50,6 +52,26 @@ module dnb_wrr_arb_sva #(
 
   a_remaining_bound :
   assert property (@(posedge clk) disable iff (!rst_n) remaining != '1);
+
+  // Fairness: per requester, the used grants of others since it started waiting (it requests and
+  // its own grant was not used); cleared when it stops requesting or its grant is used.
+  localparam int unsigned BOUND = (N - 1) * ((1 << WEIGHT_W) - 1);
+  localparam int unsigned WAIT_W = $clog2(BOUND + 2) + 1;
+
+  for (genvar i = 0; i < N; i++) begin : g_wait
+    logic [WAIT_W-1:0] wait_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !req[i] || (advance && gnt[i])) begin
+        wait_q <= '0;
+      end else if (advance && (gnt != '0)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    a_fairness :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) <= BOUND);
+  end
 
 endmodule
 

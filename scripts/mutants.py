@@ -1,0 +1,420 @@
+#!/usr/bin/env python3
+"""Run the planted one-line RTL faults of dv/mutants/mutants.tsv against their tests (make mutants).
+
+Each mutant is applied to a copy of rtl/, dv/ and sw/ under BUILD/mutants/<id>/ (hard links, the
+mutated file written anew), never to the tree itself. Its line is found by its old text within
+WINDOW lines of the recorded line. The test's bench is built with the options of
+scripts/run_tests.py and one seed is run. A mutant is killed when the seed fails (exit code,
+"TEST FAILED", "%Error" or "%Fatal", or no "TEST PASSED"; the testbench's cycle watchdog is such
+a failure). A build error, a wall-clock time-out or an old text not found is an error, never a
+kill. Two-die benches are built once unmutated (BUILD/mutants/base/) and each mutant recompiles
+only the generated files that differ. The run fails on any survivor not waived, any error or
+more than two waivers. See doc/flow.rst, "Mutants".
+  scripts/mutants.py [--build B] [--jobs N] [ids...]
+  scripts/mutants.py --candidates CONTROL ASSIGNMENT   (the candidate lines the table was drawn from)
+"""
+
+import argparse
+import hashlib
+import os
+import re
+import resource
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402  (the runner's build options and test.cfg parser)
+
+WINDOW = 60  # lines around the recorded line searched for the old text
+MAX_WAIVED = 2
+TREE_FOLDERS = ("rtl", "dv", "sw")  # what a bench is built from
+COLUMNS = ["id", "class", "file", "line", "old", "new", "test", "seed", "verdict"]
+
+
+# ---- candidate lines ---------------------------------------------------------------------------
+def candidates(root, control_out, assignment_out):
+    """Write the candidate RTL statement lines, path:line:text, in two classes."""
+    lhs = r"[A-Za-z_][\w.]*(\[[^\]]*\])*(\.\w+)*(\[[^\]]*\])*"
+    assign_re = re.compile(r"^(assign\s+)?" + lhs + r"\s*(<=|=)\s*(?P<rhs>[^=].*);$")
+    cond_re = re.compile(r"^(end\s+)?(if|else\s+if)\s*\(.*\)\s*(begin)?$")
+    boolop = re.compile(r"&&|\|\||==|!=|<|>|!\s*[\w(]|\?")
+    const = re.compile(r"^\s*(\d*'[bdhBDH]?[0-9a-fA-FxX_]+|'[01]|[0-9]+|'\{.*\}|[A-Z][A-Z0-9_]*)\s*$")
+    control, assignment = [], []
+    files = sorted(p for p in (root / "rtl").glob("**/*.sv")
+                   if not p.relative_to(root).as_posix().startswith("rtl/pkg/")
+                   and "/tech/" not in p.as_posix())
+    for path in files:
+        rel = path.relative_to(root).as_posix()
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0].strip()
+            if not code or ": g_" in code or code.startswith("$"):
+                continue
+            match = assign_re.match(code)
+            if cond_re.match(code):
+                control.append(f"{rel}:{number}:{code}")
+            elif match and not const.match(match.group("rhs")):
+                target = control if boolop.search(match.group("rhs")) else assignment
+                target.append(f"{rel}:{number}:{code}")
+    Path(control_out).write_text("".join(line + "\n" for line in control))
+    Path(assignment_out).write_text("".join(line + "\n" for line in assignment))
+    print(f"{len(control)} control and {len(assignment)} assignment lines in {len(files)} files")
+
+
+# ---- table -------------------------------------------------------------------------------------
+def read_table(path):
+    rows, errors = [], []
+    header = None
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if header is None:
+            header = fields
+            if header != COLUMNS:
+                errors.append(f"{path}:{number}: header is not {' '.join(COLUMNS)}")
+                return rows, errors
+            continue
+        if len(fields) != len(COLUMNS):
+            errors.append(f"{path}:{number}: {len(fields)} columns, expected {len(COLUMNS)}")
+            continue
+        row = dict(zip(COLUMNS, fields))
+        try:
+            row["line"] = int(row["line"])
+            row["seed"] = int(row["seed"])
+        except ValueError:
+            errors.append(f"{path}:{number}: line and seed must be numbers")
+            continue
+        if row["verdict"] != "kill" and not row["verdict"].startswith("waived: "):
+            errors.append(f"{path}:{number}: verdict must be 'kill' or 'waived: <reason>'")
+            continue
+        if row["old"].strip() == row["new"].strip():
+            errors.append(f"{path}:{number}: new text equals old text")
+            continue
+        rows.append(row)
+    if header is None:
+        errors.append(f"{path}: no header line")
+    return rows, errors
+
+
+def locate(root, row):
+    """Return (line index, detail) of the old text nearest the recorded line, or (None, reason)."""
+    path = root / row["file"]
+    if not path.exists():
+        return None, f"{row['file']} does not exist"
+    lines = path.read_text().splitlines()
+    want = row["old"].strip()
+    recorded = row["line"] - 1
+    hits = [i for i in range(max(0, recorded - WINDOW), min(len(lines), recorded + WINDOW + 1))
+            if lines[i].strip() == want]
+    if not hits:
+        return None, f"old text not found within {WINDOW} lines of {row['file']}:{row['line']}"
+    hits.sort(key=lambda i: abs(i - recorded))
+    if len(hits) > 1 and abs(hits[0] - recorded) == abs(hits[1] - recorded):
+        return None, f"old text found twice at the same distance from line {row['line']}"
+    moved = "" if hits[0] == recorded else f" (found at line {hits[0] + 1})"
+    return hits[0], moved
+
+
+# ---- trees and builds --------------------------------------------------------------------------
+def make_tree(root, tree, row=None, index=None):
+    """Copy rtl/, dv/ and sw/ (the driver the testbench runs) by hard links; write the mutated
+    file anew (never through a link)."""
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for folder in TREE_FOLDERS:
+        subprocess.run(["cp", "-al", str(root / folder), str(tree / folder)], check=True)
+    if row is not None:
+        target = tree / row["file"]
+        lines = (root / row["file"]).read_text().split("\n")
+        old = lines[index]
+        lines[index] = old.replace(row["old"].strip(), row["new"].strip(), 1)
+        target.unlink()
+        target.write_text("\n".join(lines))
+
+
+def run_cmd(cmd, cwd, log, timeout, env=None):
+    """Run a command into a log; return its exit code, or None on a time-out."""
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(cmd) + "\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return None
+
+
+def verilate_cmd(cfg, mdir, incremental):
+    cmd = ["verilator", *run_tests.VERILATOR_FLAGS]
+    if incremental:
+        cmd += run_tests.SPLIT_FLAGS  # one compile unit per generated file: few recompile
+    cmd += ["--top-module", cfg["TOP"], "-Mdir", str(mdir), "-o", "sim",
+            *cfg.get("VFLAGS", "").split()]
+    for item in cfg["FILES"].split():
+        cmd += ["-f", item] if item.endswith(".f") else [item]
+    return cmd
+
+
+def make_cmd(cfg, mdir, incremental, jobs):
+    cmd = ["make", "-C", str(mdir), "-f", f"V{cfg['TOP']}.mk", *run_tests.MAKE_OPT,
+           f"-j{jobs}"]
+    if not incremental:
+        cmd.append("VM_PARALLEL_BUILDS=0")
+    return cmd
+
+
+def is_two_die(cfg):
+    return any(item.startswith("dv/tb/") for item in cfg["FILES"].split())
+
+
+def bench_key(cfg):
+    text = "\n".join((cfg["TOP"], cfg["FILES"], cfg.get("VFLAGS", "")))
+    return hashlib.sha1(text.encode()).hexdigest()[:10]
+
+
+def tree_digest(root):
+    """Digest of every file of TREE_FOLDERS (names and contents): an unmutated build made
+    from the same tree is reused."""
+    digest = hashlib.sha1()
+    for folder in TREE_FOLDERS:
+        for path in sorted((root / folder).glob("**/*")):
+            if path.is_file():
+                digest.update(path.relative_to(root).as_posix().encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def sync_changed(gen, obj):
+    """Copy into obj the generated files of gen that differ; keep the others' times."""
+    names_gen = {p.name for p in gen.iterdir() if p.is_file()}
+    names_obj = {p.name for p in obj.iterdir() if p.is_file() and p.suffix in (".cpp", ".h")}
+    changed = 0
+    for name in sorted(names_gen):
+        src, dst = gen / name, obj / name
+        if dst.exists() and src.read_bytes() == dst.read_bytes():
+            continue
+        shutil.copy2(src, dst)
+        os.utime(dst)
+        changed += 1
+    for name in names_obj - names_gen:  # a file Verilator no longer writes
+        (obj / name).unlink()
+        changed += 1
+    return changed
+
+
+def say(text):
+    print(text, flush=True)
+
+
+# ---- one mutant --------------------------------------------------------------------------------
+class Runner:
+    def __init__(self, root, build, jobs):
+        self.root = root
+        self.build = build
+        self.jobs = jobs
+        self.lock = threading.Lock()
+        self.bases = {}
+        self.digest = tree_digest(root)
+
+    def base(self, cfg, log):
+        """Unmutated build of a two-die bench: BUILD/mutants/base/<key>/obj (built once)."""
+        key = bench_key(cfg)
+        with self.lock:
+            event = self.bases.get(key)
+            owner = event is None
+            if owner:
+                event = self.bases[key] = threading.Event()
+                event.ok = False
+        where = self.build / "mutants" / "base" / key
+        stamp = where / "tree.sha1"
+        if owner and stamp.exists() and stamp.read_text() == self.digest and (
+                where / "obj" / "sim").exists():
+            say(f"BASE     {key}  reused ({cfg['TOP']} {cfg['FILES']}, same tree)")
+            event.ok = True
+            event.set()
+        elif owner:
+            begin = time.monotonic()
+            if stamp.exists():
+                stamp.unlink()
+            tree = where / "tree"
+            make_tree(self.root, tree)
+            obj = where / "obj"
+            if obj.exists():
+                shutil.rmtree(obj)
+            blog = where / "build.log"
+            blog.write_text("")
+            ok = (run_cmd(verilate_cmd(cfg, obj, True), tree, blog, run_tests.BUILD_TIMEOUT) == 0
+                  and run_cmd(make_cmd(cfg, obj, True, self.jobs), tree, blog,
+                              run_tests.BUILD_TIMEOUT) == 0)
+            if ok:
+                stamp.write_text(self.digest)
+            say(f"BASE     {key}  {'built' if ok else 'FAILED'} in "
+                f"{time.monotonic() - begin:.0f} s ({cfg['TOP']} {cfg['FILES']}), {blog}")
+            event.ok = ok
+            event.set()
+        event.wait()
+        return (where / "obj") if event.ok else None
+
+    def one(self, row):
+        """Return (status, detail, wall): status KILLED, SURVIVED or ERROR."""
+        start = time.monotonic()
+        work = self.build / "mutants" / row["id"]
+        index, detail = locate(self.root, row)
+        if index is None:
+            return "ERROR", detail, time.monotonic() - start
+        moved = detail
+        cfg_path = self.root / "dv" / "tests" / row["test"] / "test.cfg"
+        if not cfg_path.exists():
+            return "ERROR", f"no test dv/tests/{row['test']}", time.monotonic() - start
+        cfg, error = run_tests.parse_cfg(cfg_path)
+        if error:
+            return "ERROR", f"dv/tests/{row['test']}/test.cfg: {error}", time.monotonic() - start
+        if row["seed"] not in cfg["SEEDS"]:
+            return ("ERROR", f"seed {row['seed']} is not among the test's SEEDS (make test runs "
+                    "only those unmutated)", time.monotonic() - start)
+        tree = work / "tree"
+        make_tree(self.root, tree, row, index)
+        log = work / "build.log"
+        log.write_text("")
+        two_die = is_two_die(cfg)
+        obj = work / "obj"
+        if obj.exists():
+            shutil.rmtree(obj)
+        if two_die:
+            base = self.base(cfg, log)
+            if base is None:
+                return "ERROR", "the unmutated bench did not build", time.monotonic() - start
+            gen = work / "gen"
+            if gen.exists():
+                shutil.rmtree(gen)
+            rc = run_cmd(verilate_cmd(cfg, gen, True), tree, log, run_tests.BUILD_TIMEOUT)
+            if rc != 0:
+                return "ERROR", f"verilation failed ({rc}), {log}", time.monotonic() - start
+            subprocess.run(["cp", "-a", str(base), str(obj)], check=True)
+            changed = sync_changed(gen, obj)
+            shutil.rmtree(gen)
+            moved += f" ({changed} generated files differ)"
+        else:
+            rc = run_cmd(verilate_cmd(cfg, obj, False), tree, log, run_tests.BUILD_TIMEOUT)
+            if rc != 0:
+                return "ERROR", f"verilation failed ({rc}), {log}", time.monotonic() - start
+        rc = run_cmd(make_cmd(cfg, obj, two_die, 1), tree, log, run_tests.BUILD_TIMEOUT)
+        if rc != 0:
+            return "ERROR", f"C++ build failed ({rc}), {log}", time.monotonic() - start
+        run_dir = work / f"seed{row['seed']}"
+        run_dir.mkdir(exist_ok=True)
+        seed_log = work / f"seed{row['seed']}.log"
+        seed_log.write_text("")
+        plusargs = cfg.get("ARGS", "").replace("{root}", str(tree)).split()
+        cmd = [str(obj / "sim"), *run_tests.RUN_FLAGS, f"+verilator+seed+{row['seed']}",
+               *plusargs]
+        rc = run_cmd(cmd, run_dir, seed_log, cfg["TIMEOUT"])
+        text = seed_log.read_text(errors="replace")
+        if rc is None:
+            return ("ERROR", f"wall-clock time-out after {cfg['TIMEOUT']} s (not a kill), "
+                    f"{seed_log}", time.monotonic() - start)
+        passed = (rc == 0 and any(line.startswith("TEST PASSED") for line in text.splitlines())
+                  and not any(marker in text for marker in run_tests.FAIL_MARKERS))
+        # keep the logs, drop the copy and the objects of a finished mutant
+        shutil.rmtree(tree, ignore_errors=True)
+        shutil.rmtree(obj, ignore_errors=True)
+        reason = next((line.strip() for line in text.splitlines()
+                       if any(m in line for m in run_tests.FAIL_MARKERS)), f"exit code {rc}")
+        if passed:
+            return "SURVIVED", f"test passed{moved}, {seed_log}", time.monotonic() - start
+        return "KILLED", f"{reason[:120]}{moved}", time.monotonic() - start
+
+
+def main():
+    here = Path(__file__).resolve().parent.parent
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("ids", nargs="*", help="run only these mutant ids")
+    parser.add_argument("--build", type=Path, default=here / "build")
+    cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count()
+    parser.add_argument("-j", "--jobs", type=int, default=cores or 1)
+    parser.add_argument("--candidates", nargs=2, metavar=("CONTROL", "ASSIGNMENT"))
+    args = parser.parse_args()
+    if args.candidates:
+        candidates(here, *args.candidates)
+        return 0
+    for tool in ("verilator", "make", "cp"):
+        if not shutil.which(tool):
+            print(f"mutants: FAIL ({tool} is not on PATH)")
+            return 1
+
+    rows, errors = read_table(here / "dv" / "mutants" / "mutants.tsv")
+    for error in errors:
+        print(f"ERROR {error}")
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("mutants: FAIL (no mutant to run)")
+        return 1
+    waived = [row for row in rows if row["verdict"] != "kill"]
+    if len(waived) > MAX_WAIVED:
+        errors.append(f"{len(waived)} waived mutants, at most {MAX_WAIVED}")
+        print(f"ERROR {errors[-1]}")
+
+    build = args.build.resolve()
+    (build / "mutants").mkdir(parents=True, exist_ok=True)
+    runner = Runner(here, build, max(1, args.jobs))
+    results = []
+    start = time.monotonic()
+
+    def one(row):
+        try:
+            status, detail, wall = runner.one(row)
+        except Exception as err:  # a script fault fails the mutant, never the whole report
+            status, detail, wall = "ERROR", f"script error: {err!r}", 0.0
+        if status == "SURVIVED" and row["verdict"] != "kill":
+            status = "WAIVED"
+            detail = f"{row['verdict'][len('waived: '):]}; {detail}"
+        with runner.lock:
+            results.append((row["id"], status))
+            where = f"{row['file']}:{row['line']}"
+            print(f"{status:<8} {row['id']}  {where:<42} {row['test']} seed {row['seed']}  "
+                  f"{wall:6.0f} s  {detail}", flush=True)
+
+    # The unmutated two-die builds start first, each as a task of its own; the unit-bench
+    # mutants fill the other slots meanwhile, and the two-die mutants come last.
+    bases = {}
+    for row in rows:
+        cfg_path = here / "dv" / "tests" / row["test"] / "test.cfg"
+        if cfg_path.exists():
+            cfg, error = run_tests.parse_cfg(cfg_path)
+            if not error and is_two_die(cfg):
+                bases.setdefault(bench_key(cfg), cfg)
+    order = sorted(rows, key=lambda row: row["test"].startswith("top/"))
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        waits = [pool.submit(runner.base, cfg, None) for cfg in bases.values()]
+        list(pool.map(one, order))
+        for wait in waits:
+            wait.result()
+
+    wall = time.monotonic() - start
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = usage.ru_utime + usage.ru_stime
+    count = {name: sum(1 for _, s in results if s == name)
+             for name in ("KILLED", "SURVIVED", "WAIVED", "ERROR")}
+    summary = (f"{len(results)} mutants: {count['KILLED']} killed, {count['SURVIVED']} survived, "
+               f"{count['WAIVED']} waived, {count['ERROR']} errors; wall {wall:.0f} s, "
+               f"cpu {cpu:.0f} s, {args.jobs} jobs")
+    if count["SURVIVED"] or count["ERROR"] or errors:
+        print(f"mutants: FAIL ({summary})")
+        return 1
+    print(f"mutants: PASS ({summary})")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
