@@ -591,6 +591,28 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``train_retrain_repair_bbdfe``, ``train_retrain_repair_rfctl``
      - met and enforced, see "What was run"
 
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys in prove mode (k-induction or PDR), the properties that
+chapter "Build and check flow", section "Formal proofs", lists for ``dnb_rr_arb``,
+``dnb_wrr_arb``, ``dnb_fifo_sync``, ``dnb_skid_buffer``, ``dnb_credit_counter``, the gray pointers
+and flags of ``dnb_fifo_async`` (two free clocks) and the retry buffer's pointer logic in
+``dnb_retry_tx_ctrl`` (the invariant "the retry buffer never overwrites an unacknowledged flit").
+Each property is also a concurrent SVA of the block's bound checker, so every test that
+instantiates the block checks it in simulation: the unit tests of ``dv/tests/common`` and the
+retry tests for the cells, every top-level test for all of them.
+
+Mutants
+-------
+
+``make mutants`` plants the 30 one-line faults of ``dv/mutants/mutants.tsv`` (lines drawn with
+``shuf``, 15 in control logic and 15 in other assignments, across the units), each in a copy of
+the tree, and runs the test that the table names for it, in the smallest bench that holds the
+line: a unit bench where one exists and its checks see the line's effect, otherwise the
+RF-control two-die bench. Every mutant must make its test fail (chapter "Build and check flow",
+section "Mutants").
+
 Not built yet
 -------------
 

@@ -56,28 +56,31 @@ module dnb_credit_counter_sva #(
   logic                      above_m;
 
   always_comb begin
-    next_m  = avail_m_q - MODEL_W'(consume) + (release_valid ? MODEL_W'(release_count) : '0);
-    below_m = (next_m < 0);
+    next_m = avail_m_q - $signed(MODEL_W'(consume)) +
+        (release_valid ? $signed(MODEL_W'(release_count)) : $signed(MODEL_W'(0)));
+    below_m = (next_m < $signed(MODEL_W'(0)));
     above_m = (next_m > pool_m_q);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pool_m_q  <= '0;
-      avail_m_q <= '0;
+      pool_m_q  <= $signed(MODEL_W'(0));
+      avail_m_q <= $signed(MODEL_W'(0));
       error_m_q <= 1'b0;
     end else if (load) begin
-      pool_m_q  <= MODEL_W'(load_value);
-      avail_m_q <= MODEL_W'(load_value);
+      pool_m_q  <= $signed(MODEL_W'(load_value));
+      avail_m_q <= $signed(MODEL_W'(load_value));
       error_m_q <= 1'b0;
     end else begin
-      avail_m_q <= (saturate && below_m) ? '0 : ((saturate && above_m) ? pool_m_q : next_m);
+      avail_m_q <= (saturate && below_m) ? $signed(
+          MODEL_W'(0)
+      ) : ((saturate && above_m) ? pool_m_q : next_m);
       error_m_q <= error_m_q || below_m || above_m;
     end
   end
 
   a_model_available :
-  assert property (@(posedge clk) disable iff (!rst_n) MODEL_W'(available) == avail_m_q);
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(MODEL_W'(available)) == avail_m_q);
 
   a_model_error :
   assert property (@(posedge clk) disable iff (!rst_n) error == error_m_q);

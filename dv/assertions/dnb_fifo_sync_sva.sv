@@ -76,7 +76,7 @@ module dnb_fifo_sync_sva #(
   int unsigned             shadow_size;
 
   always_comb begin
-    shadow_size = shadow.size();
+    shadow_size = unsigned'(shadow.size());
     shadow_head = (shadow.size() > 0) ? shadow[0] : '0;
   end
 

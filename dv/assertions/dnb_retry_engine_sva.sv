@@ -101,7 +101,7 @@ module dnb_retry_engine_sva #(
     for (int i = 0; i < CFG.retry_flits; i++) begin
       if (!rst_n || link_reset) begin
         entry_live_q[i] <= 1'b0;
-      end else if (buf_wr_en && (buf_wr_addr == ADDR_W'(i))) begin
+      end else if (buf_wr_en && (buf_wr_addr == ADDR_W'(unsigned'(i)))) begin
         entry_live_q[i] <= 1'b1;
         entry_seq_q[i]  <= next_seq;
       end

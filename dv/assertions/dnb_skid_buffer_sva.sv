@@ -41,7 +41,7 @@ module dnb_skid_buffer_sva #(
   int unsigned             shadow_size;
 
   always_comb begin
-    shadow_size = shadow.size();
+    shadow_size = unsigned'(shadow.size());
     shadow_head = (shadow.size() > 0) ? shadow[0] : '0;
   end
 

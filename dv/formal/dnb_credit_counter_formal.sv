@@ -63,9 +63,10 @@ module dnb_credit_counter_formal #(
 
   // Model of the next count before clipping.
   always_comb begin
-    next_m = avail_m_q - MODEL_W'(consume) + (release_valid ? MODEL_W'(release_count) : '0);
-    below  = (next_m < 0);
-    above  = (next_m > pool_m_q);
+    next_m = avail_m_q - $signed(MODEL_W'(consume)) +
+        (release_valid ? $signed(MODEL_W'(release_count)) : $signed(MODEL_W'(0)));
+    below = (next_m < $signed(MODEL_W'(0)));
+    above = (next_m > pool_m_q);
   end
 
   always_comb begin
@@ -77,27 +78,27 @@ module dnb_credit_counter_formal #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pool_m_q  <= '0;
-      avail_m_q <= '0;
+      pool_m_q  <= $signed(MODEL_W'(0));
+      avail_m_q <= $signed(MODEL_W'(0));
       error_m_q <= 1'b0;
     end else if (load) begin
-      pool_m_q  <= MODEL_W'(load_value);
-      avail_m_q <= MODEL_W'(load_value);
+      pool_m_q  <= $signed(MODEL_W'(load_value));
+      avail_m_q <= $signed(MODEL_W'(load_value));
       error_m_q <= 1'b0;
     end else begin
-      avail_m_q <= below ? '0 : (above ? pool_m_q : next_m);
+      avail_m_q <= below ? $signed(MODEL_W'(0)) : (above ? pool_m_q : next_m);
       error_m_q <= error_m_q || below || above;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      a_model_in_pool : assert ((avail_m_q >= 0) && (avail_m_q <= pool_m_q));
-      a_within_pool : assert (MODEL_W'(available) <= pool_m_q);
-      a_available : assert (MODEL_W'(available) == avail_m_q);
+      a_model_in_pool : assert ((avail_m_q >= $signed(MODEL_W'(0))) && (avail_m_q <= pool_m_q));
+      a_within_pool : assert ($signed(MODEL_W'(available)) <= pool_m_q);
+      a_available : assert ($signed(MODEL_W'(available)) == avail_m_q);
       a_error : assert (error == error_m_q);
       // Strengthening so that k-induction closes: the pool register is not an output.
-      l_pool : assert (MODEL_W'(u_dut.pool_q) == pool_m_q);
+      l_pool : assert ($signed(MODEL_W'(u_dut.pool_q)) == pool_m_q);
     end
   end
 
