@@ -218,10 +218,11 @@ def say(text):
 
 # ---- one mutant --------------------------------------------------------------------------------
 class Runner:
-    def __init__(self, root, build, jobs):
+    def __init__(self, root, build, jobs, base_jobs):
         self.root = root
         self.build = build
         self.jobs = jobs
+        self.base_jobs = base_jobs
         self.lock = threading.Lock()
         self.bases = {}
         self.digest = tree_digest(root)
@@ -249,13 +250,24 @@ class Runner:
             tree = where / "tree"
             make_tree(self.root, tree)
             obj = where / "obj"
-            if obj.exists():
-                shutil.rmtree(obj)
+            gen = where / "gen"
+            if gen.exists():
+                shutil.rmtree(gen)
             blog = where / "build.log"
             blog.write_text("")
-            ok = (run_cmd(verilate_cmd(cfg, obj, True), tree, blog, run_tests.BUILD_TIMEOUT) == 0
-                  and run_cmd(make_cmd(cfg, obj, True, self.jobs), tree, blog,
-                              run_tests.BUILD_TIMEOUT) == 0)
+            ok = run_cmd(verilate_cmd(cfg, gen, True), tree, blog, run_tests.BUILD_TIMEOUT) == 0
+            if ok:
+                # A build left by an earlier run (another tree) is updated, not rebuilt: only
+                # the generated files that differ are replaced, so make recompiles only those.
+                if obj.exists() and (obj / f"V{cfg['TOP']}.mk").exists():
+                    sync_changed(gen, obj)
+                    shutil.rmtree(gen)
+                else:
+                    if obj.exists():
+                        shutil.rmtree(obj)
+                    gen.rename(obj)
+                ok = run_cmd(make_cmd(cfg, obj, True, self.base_jobs), tree, blog,
+                             run_tests.BUILD_TIMEOUT) == 0
             if ok:
                 stamp.write_text(self.digest)
             say(f"BASE     {key}  {'built' if ok else 'FAILED'} in "
@@ -342,6 +354,8 @@ def main():
     parser.add_argument("--build", type=Path, default=here / "build")
     cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count()
     parser.add_argument("-j", "--jobs", type=int, default=cores or 1)
+    parser.add_argument("--base-jobs", type=int, default=0,
+                        help="compile jobs of an unmutated two-die build (default: --jobs)")
     parser.add_argument("--candidates", nargs=2, metavar=("CONTROL", "ASSIGNMENT"))
     args = parser.parse_args()
     if args.candidates:
@@ -367,7 +381,7 @@ def main():
 
     build = args.build.resolve()
     (build / "mutants").mkdir(parents=True, exist_ok=True)
-    runner = Runner(here, build, max(1, args.jobs))
+    runner = Runner(here, build, max(1, args.jobs), max(1, args.base_jobs or args.jobs))
     results = []
     start = time.monotonic()
 

@@ -466,8 +466,9 @@ partner with a module whose sideband never locks, slow with relock in MBINIT.CAL
 partner RDI word, limited by ``LINK_CFG``; checks the state sequence, the negotiated values, the
 relock floor, one send per request, no error report); ``ltsm_early_msg`` (messages ahead of the
 state wait and are acted on in their state, stale ones are discarded and counted, implied
-responses); ``ltsm_timeout`` (resend spacing and limit, state timeout, PLL relock failure,
-TRAINERROR report, notify, hold and restart). The headers of these tests name no scenario with
+responses); ``ltsm_timeout`` (resend spacing and limit, state timeout, PLL relock failure, a
+partner's MBINIT.REPAIRMB record of module 1 with verdict SPEED ending in ``ERR_LANE_REPAIR``
+with module 1 and the lane count in its context, TRAINERROR report, notify, hold and restart). The headers of these tests name no scenario with
 RETRAIN, L1, L2, MBTRAIN.REPAIR, SPEEDDEGRADE, a width degrade or reversed wiring. The unit runs
 inside the top-level tests (``dv/tests/top/*``), two dies training over a channel model.
 

@@ -357,7 +357,10 @@ class dnb_ltsm_partner;
     if (pattern_state(ps) && cmp_started && !res_sent && now >= cmp_due && !silent(SIL_ALL)) begin
       for (int k = 0; k < nres(); k++) begin
         if (per_module(ps)) begin
-          send({ps, TK_RESULT_REQ}, 40'(unsigned'(k)), 64'(dnb_ltsm_ref::pass_record()), now);
+          send({ps, TK_RESULT_REQ}, 40'(unsigned'(k)),
+               64'((ps == LTSM_MBINIT_REPAIRMB) ? scn.partner_repairmb_rec[k] :
+                   dnb_ltsm_ref::pass_record()),
+               now);
         end else begin
           send({ps, TK_RESULT_REQ}, 40'd0, 64'd0, now);
         end

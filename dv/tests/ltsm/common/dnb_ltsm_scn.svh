@@ -1,6 +1,7 @@
 // dnb_ltsm_scn: knobs of one scenario: register control values, the partner's offer and
-// behaviour (silent or eager states, injected messages), sideband lock times and the AFE PLL
-// model's timing. The test tops fill one per scenario; defaults give a clean bring-up.
+// behaviour (silent or eager states, injected messages, its MBINIT.REPAIRMB result records),
+// sideband lock times and the AFE PLL model's timing. The test tops fill one per scenario;
+// defaults give a clean bring-up.
 class dnb_ltsm_scn;
 
   string name;
@@ -17,6 +18,7 @@ class dnb_ltsm_scn;
   inject_t injects[$];
   int partner_min_delay;  // partner's delay before its own request, per state
   int partner_max_delay;
+  repair_rec_t partner_repairmb_rec[NM];  // the partner's MBINIT.REPAIRMB result per module
   // Sideband lock (cycles after SBINIT entry); a negative value never locks
   longint dut_lock_cycles[NM];
   longint partner_ready_cycles[NM];
@@ -62,6 +64,7 @@ class dnb_ltsm_scn;
     eager = '{default: 1'b0};  // no eager state
     injects = {};  // no injected message
     partner_min_delay = 2;
+    for (int m = 0; m < NM; m++) partner_repairmb_rec[m] = dnb_ltsm_ref::pass_record();
     partner_max_delay = 40;
     for (int m = 0; m < NM; m++) begin
       dut_lock_cycles[m] = 40 + longint'($urandom_range(60));

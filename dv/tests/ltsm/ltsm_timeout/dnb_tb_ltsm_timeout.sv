@@ -1,6 +1,6 @@
 // dnb_tb_ltsm_timeout: the partner model stops answering; the LTSM unit must resend on
 // TMR_RESEND_TIMEOUT at most TMR_RESEND_LIMIT times and then enter TRAINERROR, or time out the
-// state. Five scenarios per seed:
+// state, or fail a repair. Six scenarios per seed:
 //   cal_silent: MBINIT.CAL, the partner sends and answers nothing (limit 4);
 //   repairmb_module1: MBINIT.REPAIRMB, the partner answers the result record of module 0 only;
 //     limit 0 (acts as 1), resend interval 700: only module 1's record is resent (H5);
@@ -8,7 +8,9 @@
 //     (limit 2);
 //   repairval_no_req: MBINIT.REPAIRVAL, the partner answers but never sends its START_REQ: no
 //     resend (the unit's request is answered), TMR_MBINIT_TIMEOUT ends the state;
-//   pll_never: the PLL never relocks in SPEEDCHANGE: ERR_PLL_LOCK at TMR_PLL_RELOCK.
+//   pll_never: the PLL never relocks in SPEEDCHANGE: ERR_PLL_LOCK at TMR_PLL_RELOCK;
+//   repairmb_speed_module1: the partner's REPAIRMB record of module 1 is SPEED (5 lanes) at the
+//     bottom rate: ERR_LANE_REPAIR with module 1 and the lane count in its context.
 // Checked: number and spacing of the sends, the time of TRAINERROR, one error report with its
 // code and context (state, attempt or rate), one phy_events.train_error, TRAINERROR_NOTIFY with
 // the code, TRAIN_STATUS.TRAINERROR_STATE, RESET after TRAINERROR_HOLD_CYCLES and a new SBINIT,
@@ -362,6 +364,26 @@ module dnb_tb_ltsm_timeout;
           ) == 0,
           "pll_never: SPEEDCHANGE_DONE_REQ without PLL lock"
       ));
+    end
+
+    // The partner's REPAIRMB record of module 1 says SPEED (at 2 GT/s, the bottom of the
+    // ladder): TRAINERROR ERR_LANE_REPAIR whose context names module 1 and its failed lanes.
+    s = new("repairmb_speed_module1");
+    s.partner_repairmb_rec[1].verdict = VERDICT_SPEED;
+    s.partner_repairmb_rec[1].count = 4'd5;
+    run_to_error(s, LTSM_MBINIT_REPAIRMB, ERR_LANE_REPAIR, 0, t_te);
+    if (t_te >= 0) begin
+      foreach (env.chk.errs[k]) begin
+        if (env.chk.errs[k].rep.code == ERR_LANE_REPAIR) begin
+          void'(dnb_ltsm_log::check(
+              env.chk.errs[k].rep.err_context[25:16] == {2'd1, 8'd5},
+              $sformatf(
+                  "%s: ERR_LANE_REPAIR context 0x%08h, expected module 1 and 5 lanes",
+                  s.name,
+                  env.chk.errs[k].rep.err_context)
+          ));
+        end
+      end
     end
 
     if (dnb_ltsm_log::errors == 0) $display("TEST PASSED: ltsm_timeout");
