@@ -293,9 +293,10 @@ if sby exits 0 and its status file says ``PASS``. ``FAIL``, ``UNKNOWN`` (an indu
 not close), ``ERROR``, a time-out (``--timeout``, 900 s of wall time per proof) or a missing tool
 fails it and the run; a run that finds no proof fails. It closes with ``formal: PASS (N proofs;
 wall ..., cpu ...)``. Each harness was checked to fail on a planted fault of its block (a binary
-instead of a gray pointer, a wrong full pattern, a write accepted while full, a mask that never
-moves, a turn one use too long, a retry write with the buffer full): every one gave ``FAIL`` or
-``UNKNOWN``.
+instead of a gray pointer, a wrong full pattern, a write accepted while full, a skid buffer
+``in_ready`` that follows ``out_ready``, a saturating clip to one below the pool, a mask that
+never moves, a turn one use too long, a retry write with the buffer full): every one gave
+``FAIL`` or ``UNKNOWN``.
 
 Mutants
 -------

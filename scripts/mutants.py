@@ -154,10 +154,19 @@ def run_cmd(cmd, cwd, log, timeout, env=None):
             return None
 
 
+# Two-die benches: the generated C++ in many small groups, so that a mutant recompiles only the
+# few groups whose files it changes, and compiled without optimization: for a mutant the compile
+# costs more than its one seed's simulation. Their seeds get TWO_DIE_TIMEOUT_FACTOR times the
+# test's TIMEOUT (the code runs slower; a time-out is never a kill).
+TWO_DIE_GROUPS = 48
+TWO_DIE_MAKE_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+TWO_DIE_TIMEOUT_FACTOR = 3
+
+
 def verilate_cmd(cfg, mdir, incremental):
     cmd = ["verilator", *run_tests.VERILATOR_FLAGS]
     if incremental:
-        cmd += run_tests.SPLIT_FLAGS  # one compile unit per generated file: few recompile
+        cmd += [*run_tests.SPLIT_FLAGS, "--output-groups", str(TWO_DIE_GROUPS)]
     cmd += ["--top-module", cfg["TOP"], "-Mdir", str(mdir), "-o", "sim",
             *cfg.get("VFLAGS", "").split()]
     for item in cfg["FILES"].split():
@@ -166,8 +175,8 @@ def verilate_cmd(cfg, mdir, incremental):
 
 
 def make_cmd(cfg, mdir, incremental, jobs):
-    cmd = ["make", "-C", str(mdir), "-f", f"V{cfg['TOP']}.mk", *run_tests.MAKE_OPT,
-           f"-j{jobs}"]
+    opt = TWO_DIE_MAKE_OPT if incremental else run_tests.MAKE_OPT
+    cmd = ["make", "-C", str(mdir), "-f", f"V{cfg['TOP']}.mk", *opt, f"-j{jobs}"]
     if not incremental:
         cmd.append("VM_PARALLEL_BUILDS=0")
     return cmd
@@ -330,10 +339,11 @@ class Runner:
         plusargs = cfg.get("ARGS", "").replace("{root}", str(tree)).split()
         cmd = [str(obj / "sim"), *run_tests.RUN_FLAGS, f"+verilator+seed+{row['seed']}",
                *plusargs]
-        rc = run_cmd(cmd, run_dir, seed_log, cfg["TIMEOUT"])
+        timeout = cfg["TIMEOUT"] * (TWO_DIE_TIMEOUT_FACTOR if two_die else 1)
+        rc = run_cmd(cmd, run_dir, seed_log, timeout)
         text = seed_log.read_text(errors="replace")
         if rc is None:
-            return ("ERROR", f"wall-clock time-out after {cfg['TIMEOUT']} s (not a kill), "
+            return ("ERROR", f"wall-clock time-out after {timeout:g} s (not a kill), "
                     f"{seed_log}", time.monotonic() - start)
         passed = (rc == 0 and any(line.startswith("TEST PASSED") for line in text.splitlines())
                   and not any(marker in text for marker in run_tests.FAIL_MARKERS))
