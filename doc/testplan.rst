@@ -495,6 +495,10 @@ taken from their file headers.
      - Flit packer and unpacker back to back: every message type and length, saturation with
        programmed weights, partial-flit timeout, link down and up; each flit re-parsed from the
        unit layout of the specification, packing rules per flit, delivery once and in class order.
+   * - ``phy/phy_rx_popcount``
+     - The logical PHY receiver's pipelined population count at widths 18, 136, 8 and 33:
+       random and extreme vectors with gaps and a reset in traffic; every count and the 4-cycle
+       latency against ``$countones``.
    * - ``retry/f256_lossy``
      - Retry engine against a partner adapter model over lossy channels: bit and framing
        errors, a nak during a replay, corrupted flits carrying acks, ack loss until the buffer is

@@ -395,6 +395,14 @@ also requires no ``pl_frame_err``, no framing event and no error report. Not exe
 narrower widths and the upper region, blocks of more than one word, loopback, FIFO errors after
 alignment and the error reports themselves.
 
+``dv/tests/phy/phy_rx_popcount`` checks the pipelined population count of the end-of-ALIGN
+detection (``dnb_phy_rx_popcount``) alone, at widths 18 and 136 (the receivers' lane counts of
+the two configurations), 8 and 33: random, all-ones, all-zeros and single-bit vectors with gaps
+in ``in_valid`` and a reset in traffic, every count and the 4-cycle latency against
+``$countones`` of the vector sent, the full count reached at each width. The pair test above
+cannot see a wrong partial sum there: with every lane aligned and marked alike, the end-of-ALIGN
+decision compares two counts that scale together.
+
 The unit is part of ``dnb_d2d_top`` and runs inside the top-level tests (``dv/tests/top/*``).
 
 What was run
