@@ -316,12 +316,16 @@ For each row ``scripts/mutants.py``:
   the mutated file anew there (the tree itself is never written);
 - builds the test's bench as ``scripts/run_tests.py`` does (same Verilator and compiler options,
   ``test.cfg``'s ``TOP``, ``FILES`` and ``VFLAGS``): unit benches as one compile unit; two-die
-  benches incrementally, from an unmutated build of the same bench made once per run in
-  ``BUILD/mutants/base/`` (one compile unit per generated file, kept while ``rtl/``, ``dv/`` and
-  ``sw/`` are unchanged), into which only the generated files that the mutant changes are copied
+  benches incrementally, from an unmutated build of the same bench in ``BUILD/mutants/base/``
+  (made once, reused while ``rtl/``, ``dv/`` and ``sw/`` are unchanged and updated file by file
+  when they change), into which only the generated files that the mutant changes are copied
   before ``make``;
 - runs the one seed (which must be one of the test's ``SEEDS``, so that ``make test`` runs it
-  unmutated) with the runner's plusargs and the test's ``TIMEOUT``.
+  unmutated) with the runner's plusargs and the test's ``TIMEOUT``. Two-die benches are compiled
+  without optimization (``-O0``; the compile of a mutant costs more than its seed) in 48 groups
+  of generated files, so that a mutant recompiles only the groups it changes; their seeds get
+  three times the ``TIMEOUT``, and each test and seed is first run on the unmutated build, where
+  a failure is an error of every mutant that uses it.
 
 A mutant is killed when the seed fails as ``make test`` judges a seed: a non-zero exit code, a
 line with ``TEST FAILED``, ``%Error`` or ``%Fatal`` (the testbench's cycle watchdog and every bound

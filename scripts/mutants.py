@@ -7,8 +7,9 @@ WINDOW lines of the recorded line. The test's bench is built with the options of
 scripts/run_tests.py and one seed is run. A mutant is killed when the seed fails (exit code,
 "TEST FAILED", "%Error" or "%Fatal", or no "TEST PASSED"; the testbench's cycle watchdog is such
 a failure). A build error, a wall-clock time-out or an old text not found is an error, never a
-kill. Two-die benches are built once unmutated (BUILD/mutants/base/) and each mutant recompiles
-only the generated files that differ. The run fails on any survivor not waived, any error or
+kill. Two-die benches are built once unmutated (BUILD/mutants/base/), each mutant's seed is
+first run there (an unmutated failure is an error), and each mutant recompiles only the
+generated files that differ. The run fails on any survivor not waived, any error or
 more than two waivers. See doc/flow.rst, "Mutants".
   scripts/mutants.py [--build B] [--jobs N] [ids...]
   scripts/mutants.py --candidates CONTROL ASSIGNMENT   (the candidate lines the table was drawn from)
@@ -234,6 +235,7 @@ class Runner:
         self.base_jobs = base_jobs
         self.lock = threading.Lock()
         self.bases = {}
+        self.baselines = {}
         self.digest = tree_digest(root)
 
     def base(self, cfg, log):
@@ -286,6 +288,38 @@ class Runner:
         event.wait()
         return (where / "obj") if event.ok else None
 
+    def baseline(self, base, cfg, row):
+        """Run the mutant's seed on the unmutated two-die build (once per test and seed); return
+        None if it passes, else the reason."""
+        key = (row["test"], row["seed"])
+        with self.lock:
+            event = self.baselines.get(key)
+            owner = event is None
+            if owner:
+                event = self.baselines[key] = threading.Event()
+                event.reason = "not run"
+        if owner:
+            where = base.parent / "baseline" / f"{row['test'].replace('/', '_')}_seed{row['seed']}"
+            where.mkdir(parents=True, exist_ok=True)
+            log = where.with_suffix(".log")
+            log.write_text("")
+            tree = base.parent / "tree"
+            plusargs = cfg.get("ARGS", "").replace("{root}", str(tree)).split()
+            cmd = [str(base / "sim"), *run_tests.RUN_FLAGS, f"+verilator+seed+{row['seed']}",
+                   *plusargs]
+            rc = run_cmd(cmd, where, log, cfg["TIMEOUT"] * TWO_DIE_TIMEOUT_FACTOR)
+            text = log.read_text(errors="replace")
+            if rc == 0 and any(line.startswith("TEST PASSED") for line in text.splitlines()) and \
+                    not any(marker in text for marker in run_tests.FAIL_MARKERS):
+                event.reason = None
+            else:
+                event.reason = f"the unmutated test fails with this seed ({log})"
+            say(f"BASELINE {row['test']} seed {row['seed']}: "
+                f"{'PASS' if event.reason is None else 'FAIL'} ({log})")
+            event.set()
+        event.wait()
+        return event.reason
+
     def one(self, row):
         """Return (status, detail, wall): status KILLED, SURVIVED or ERROR."""
         start = time.monotonic()
@@ -315,6 +349,9 @@ class Runner:
             base = self.base(cfg, log)
             if base is None:
                 return "ERROR", "the unmutated bench did not build", time.monotonic() - start
+            reason = self.baseline(base, cfg, row)
+            if reason:
+                return "ERROR", reason, time.monotonic() - start
             gen = work / "gen"
             if gen.exists():
                 shutil.rmtree(gen)
