@@ -216,9 +216,17 @@ def sync_changed(gen, obj):
         shutil.copy2(src, dst)
         os.utime(dst)
         changed += 1
-    for name in names_obj - names_gen:  # a file Verilator no longer writes
+    removed = names_obj - names_gen  # files Verilator no longer writes
+    for name in removed:
         (obj / name).unlink()
         changed += 1
+    if removed:
+        # an object whose dependency list names a removed file is rebuilt
+        for dep in obj.glob("*.d"):
+            text = dep.read_text(errors="replace")
+            if any(name in text for name in removed):
+                dep.unlink()
+                dep.with_suffix(".o").unlink(missing_ok=True)
     return changed
 
 

@@ -23,7 +23,7 @@ configurations lint and elaborate clean, and every feature below runs between tw
 level, through the front-end and channel models, with the end-to-end scoreboard fed by the
 reference model and the bound checkers on. `make test` runs 107 test folders (76 top-level tests
 on Baseband-DFE, RF-control and mixed pairs, and the unit tests), each on fixed seeds, and every
-seed passes. Targets missed and not built yet (the `coverage`, `formal`, `mutants` and `pnr`
+seed passes. Targets missed and not built yet (the `coverage`, `mutants` and `pnr`
 targets) are listed under known issues.
 
 ## Features
@@ -128,7 +128,7 @@ File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the reposito
 ## Test
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 `make test` prints one line per test and seed and closes with `N passed, N failed`; the
@@ -228,7 +228,7 @@ test).
 - **Retrain under a long sideband delay:** with the sideband delayed about 550 cycles in both
   directions a commanded retrain can end in LINKERROR: the die that reaches ACTIVE first counts
   its replays toward escalation while the partner is still in LINKINIT. No test covers it.
-- **Not built yet:** the `coverage`, `formal`, `mutants` and `pnr` targets. The covergroups of the
+- **Not built yet:** the `coverage`, `mutants` and `pnr` targets. The covergroups of the
   test plan exist and are read from a `--coverage-user` build, but no run collects them over the
   suite. Layout will have to go unit by unit.
 - **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
