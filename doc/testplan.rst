@@ -678,6 +678,19 @@ are the unreachable bins listed under "Coverage" and sizes above the bus); keep 
 (no contiguous low-byte TKEEP), keep x strobe 5 of 8; reorder depth 4 of 7 (8 tags: no depth of
 8 or more), direction x depth 6 of 14.
 
+Formal proofs and mutants, as run: ``make formal JOBS=3`` on this tree proved all 14 proofs of
+chapter "Build and check flow", section "Formal proofs" (``formal: PASS``, 79 s of wall time and
+51 s of CPU time on the shared machine under a load of about 55). The mutants were run in
+parts while the table was completed (``scripts/mutants.py`` with the ids of each part, 2 or 3
+jobs), each against the test and seed of its row: all 30 killed, none waived; the 19 unit-bench
+mutants took 943 s of CPU time, about 50 s each, the 11 two-die mutants with their unmutated
+build about 3,000 s. Three rows were changed after a first run: ``m25`` survived
+``ltsm_timeout`` until its scenario ``repairmb_speed_module1`` was added, ``m30`` survived
+``phy_pair_skew_rfctl`` and is killed by the new ``phy_rx_popcount``, ``m27`` survived
+``mixed_both_rfctl`` (F68 does not use the segment counter it mutates) and is killed by
+``raw_wr_rfctl``; ``m16`` was moved from ``bringup_rfctl`` to the pair bench, which checks the
+mirror result. A complete ``make mutants`` on the final tree has not been run.
+
 Adapter formats and errors at the top level
 -------------------------------------------
 

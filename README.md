@@ -23,8 +23,8 @@ configurations lint and elaborate clean, and every feature below runs between tw
 level, through the front-end and channel models, with the end-to-end scoreboard fed by the
 reference model and the bound checkers on. `make test` runs 107 test folders (76 top-level tests
 on Baseband-DFE, RF-control and mixed pairs, and the unit tests), each on fixed seeds, and every
-seed passes. Targets missed and not built yet (the `coverage`, `mutants` and `pnr`
-targets) are listed under known issues.
+seed passes. Targets missed and not built yet (the `coverage` and `pnr` targets, a complete
+`make mutants` run) are listed under known issues.
 
 ## Features
 
@@ -228,9 +228,17 @@ test).
 - **Retrain under a long sideband delay:** with the sideband delayed about 550 cycles in both
   directions a commanded retrain can end in LINKERROR: the die that reaches ACTIVE first counts
   its replays toward escalation while the partner is still in LINKINIT. No test covers it.
-- **Not built yet:** the `coverage`, `mutants` and `pnr` targets. The covergroups of the
+- **Not built yet:** the `coverage` and `pnr` targets. The covergroups of the
   test plan exist and are read from a `--coverage-user` build, but no run collects them over the
   suite. Layout will have to go unit by unit.
+- **Mutants not yet run as one target:** every one of the 30 faults of `dv/mutants/mutants.tsv`
+  has been run against its test and killed (none waived), but in parts (`scripts/mutants.py
+  <ids>`) while the table was completed, never as one `make mutants` run on the final tree, so
+  the target is not in the test command yet. Cost on the shared 8-core machine (load about 55):
+  19 unit-bench mutants about 50 s of CPU time each; the RF-control two-die bench built
+  unmutated once (48 groups, `-O0`) and each two-die mutant recompiling 6 to 166 of its
+  generated files, 11 mutants with their base build about 3,000 s of CPU time (with work done
+  twice between the parts).
 - **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
   L2.WAKE, the PM drain timeout and the wake timeout (a lost PM request and its timeout are
   tested: `pm_timeout`); loss of alignment (`align_done` falling) as a retrain cause; the F68
