@@ -35,7 +35,8 @@ Make targets
 ``make mutants``
   The planted one-line RTL faults of ``dv/mutants/mutants.tsv``, each in a copy of the tree and
   run against its test (``scripts/mutants.py``, section "Mutants"); ``scripts/mutants.py ID...``
-  runs some of them.
+  runs some of them; ``scripts/mutants.py --locate`` only checks that every row's old text is
+  still found in the RTL.
 
 ``make synth CONFIG=rfctl`` (or ``CONFIG=bbdfe``)
   Synthesis of one shipped configuration with the OpenROAD flow scripts on ASAP7 and its

@@ -12,7 +12,8 @@ first run there (an unmutated failure is an error), and each mutant recompiles o
 generated files that differ. The run fails on any survivor not waived, any error or
 more than two waivers. See doc/flow.rst, "Mutants".
   scripts/mutants.py [--build B] [--jobs N] [ids...]
-  scripts/mutants.py --candidates CONTROL ASSIGNMENT   (the candidate lines the table was drawn from)
+  scripts/mutants.py --locate      (only find every row's old text)
+  scripts/mutants.py --candidates CONTROL ASSIGNMENT  (the candidate lines of the draw)
 """
 
 import argparse
@@ -45,7 +46,8 @@ def candidates(root, control_out, assignment_out):
     assign_re = re.compile(r"^(assign\s+)?" + lhs + r"\s*(<=|=)\s*(?P<rhs>[^=].*);$")
     cond_re = re.compile(r"^(end\s+)?(if|else\s+if)\s*\(.*\)\s*(begin)?$")
     boolop = re.compile(r"&&|\|\||==|!=|<|>|!\s*[\w(]|\?")
-    const = re.compile(r"^\s*(\d*'[bdhBDH]?[0-9a-fA-FxX_]+|'[01]|[0-9]+|'\{.*\}|[A-Z][A-Z0-9_]*)\s*$")
+    const = re.compile(r"^\s*(\d*'[bdhBDH]?[0-9a-fA-FxX_]+|'[01]|[0-9]+|'\{.*\}"
+                       r"|[A-Z][A-Z0-9_]*)\s*$")
     control, assignment = [], []
     files = sorted(p for p in (root / "rtl").glob("**/*.sv")
                    if not p.relative_to(root).as_posix().startswith("rtl/pkg/")
@@ -411,6 +413,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=cores or 1)
     parser.add_argument("--base-jobs", type=int, default=0,
                         help="compile jobs of an unmutated two-die build (default: --jobs)")
+    parser.add_argument("--locate", action="store_true",
+                        help="only find every row's old text in the RTL; build nothing")
     parser.add_argument("--candidates", nargs=2, metavar=("CONTROL", "ASSIGNMENT"))
     args = parser.parse_args()
     if args.candidates:
@@ -429,6 +433,17 @@ def main():
     if not rows:
         print("mutants: FAIL (no mutant to run)")
         return 1
+    if args.locate:
+        bad = 0
+        for row in rows:
+            index, detail = locate(here, row)
+            bad += index is None
+            where = f"{row['file']}:{row['line']}"
+            print(f"{'FOUND' if index is not None else 'MISSING':<8} {row['id']}  {where:<42} "
+                  f"{detail if index is None else (detail.strip() or 'at the recorded line')}")
+        print(f"mutants: {'FAIL' if bad or errors else 'PASS'} ({len(rows) - bad} of {len(rows)} "
+              "old texts found)")
+        return 1 if bad or errors else 0
     waived = [row for row in rows if row["verdict"] != "kill"]
     if len(waived) > MAX_WAIVED:
         errors.append(f"{len(waived)} waived mutants, at most {MAX_WAIVED}")
