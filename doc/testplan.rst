@@ -684,7 +684,7 @@ chapter "Build and check flow", section "Formal proofs" (``formal: PASS``, 79 s 
 parts while the table was completed (``scripts/mutants.py`` with the ids of each part, 2 or 3
 jobs), each against the test and seed of its row: all 30 killed, none waived; the 19 unit-bench
 mutants took 943 s of CPU time, about 50 s each, the 11 two-die mutants with their unmutated
-build about 3,000 s. Three rows were changed after a first run: ``m25`` survived
+build 4,169 s summed over the parts (including work done twice). Three rows were changed after a first run: ``m25`` survived
 ``ltsm_timeout`` until its scenario ``repairmb_speed_module1`` was added, ``m30`` survived
 ``phy_pair_skew_rfctl`` and is killed by the new ``phy_rx_popcount``, ``m27`` survived
 ``mixed_both_rfctl`` (F68 does not use the segment counter it mutates) and is killed by

@@ -237,8 +237,9 @@ test).
   the target is not in the test command yet. Cost on the shared 8-core machine (load about 55):
   19 unit-bench mutants about 50 s of CPU time each; the RF-control two-die bench built
   unmutated once (48 groups, `-O0`) and each two-die mutant recompiling 6 to 166 of its
-  generated files, 11 mutants with their base build about 3,000 s of CPU time (with work done
-  twice between the parts).
+  generated files, 11 mutants with their base build 4,169 s of CPU time summed over the parts
+  (including work done twice between them and three verilations of the base); a single run
+  would be about 4,000 s, some 34 minutes on 2 cores.
 - **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
   L2.WAKE, the PM drain timeout and the wake timeout (a lost PM request and its timeout are
   tested: `pm_timeout`); loss of alignment (`align_done` falling) as a retrain cause; the F68
