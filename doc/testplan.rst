@@ -548,6 +548,10 @@ taken from their file headers.
      - Flit packer and unpacker back to back: every message type and length, saturation with
        programmed weights, partial-flit timeout, link down and up; each flit re-parsed from the
        unit layout of the specification, packing rules per flit, delivery once and in class order.
+   * - ``phy/phy_rx_popcount``
+     - The logical PHY receiver's pipelined population count at widths 18, 136, 8 and 33:
+       random and extreme vectors with gaps and a reset in traffic; every count and the 4-cycle
+       latency against ``$countones``.
    * - ``retry/f256_lossy``
      - Retry engine against a partner adapter model over lossy channels: bit and framing
        errors, a nak during a replay, corrupted flits carrying acks, ack loss until the buffer is
@@ -644,6 +648,28 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``train_retrain_repair_bbdfe``, ``train_retrain_repair_rfctl``
      - met and enforced, see "What was run"
 
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys in prove mode (k-induction or PDR), the properties that
+chapter "Build and check flow", section "Formal proofs", lists for ``dnb_rr_arb``,
+``dnb_wrr_arb``, ``dnb_fifo_sync``, ``dnb_skid_buffer``, ``dnb_credit_counter``, the gray pointers
+and flags of ``dnb_fifo_async`` (two free clocks) and the retry buffer's pointer logic in
+``dnb_retry_tx_ctrl`` (the invariant "the retry buffer never overwrites an unacknowledged flit").
+Each property is also a concurrent SVA of the block's bound checker, so every test that
+instantiates the block checks it in simulation: the unit tests of ``dv/tests/common`` and the
+retry tests for the cells, every top-level test for all of them.
+
+Mutants
+-------
+
+``make mutants`` plants the 30 one-line faults of ``dv/mutants/mutants.tsv`` (lines drawn with
+``shuf``, 15 in control logic and 15 in other assignments, across the units), each in a copy of
+the tree, and runs the test that the table names for it, in the smallest bench that holds the
+line: a unit bench where one exists and its checks see the line's effect, otherwise the
+RF-control two-die bench. Every mutant must make its test fail (chapter "Build and check flow",
+section "Mutants").
+
 Not built yet
 -------------
 
@@ -704,6 +730,19 @@ size 6 of 8 (sizes 6 and 7 exceed the 256-bit bus), burst x length x size 87 of 
 are the unreachable bins listed under "Coverage" and sizes above the bus); keep pattern 3 of 4
 (no contiguous low-byte TKEEP), keep x strobe 5 of 8; reorder depth 4 of 7 (8 tags: no depth of
 8 or more), direction x depth 6 of 14.
+
+Formal proofs and mutants, as run: ``make formal JOBS=3`` on this tree proved all 14 proofs of
+chapter "Build and check flow", section "Formal proofs" (``formal: PASS``, 79 s of wall time and
+51 s of CPU time on the shared machine under a load of about 55). The mutants were run in
+parts while the table was completed (``scripts/mutants.py`` with the ids of each part, 2 or 3
+jobs), each against the test and seed of its row: all 30 killed, none waived; the 19 unit-bench
+mutants took 943 s of CPU time, about 50 s each, the 11 two-die mutants with their unmutated
+build 4,169 s summed over the parts (including work done twice). Three rows were changed after a first run: ``m25`` survived
+``ltsm_timeout`` until its scenario ``repairmb_speed_module1`` was added, ``m30`` survived
+``phy_pair_skew_rfctl`` and is killed by the new ``phy_rx_popcount``, ``m27`` survived
+``mixed_both_rfctl`` (F68 does not use the segment counter it mutates) and is killed by
+``raw_wr_rfctl``; ``m16`` was moved from ``bringup_rfctl`` to the pair bench, which checks the
+mirror result. A complete ``make mutants`` on the final tree has not been run.
 
 Adapter formats and errors at the top level
 -------------------------------------------
