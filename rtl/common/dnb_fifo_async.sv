@@ -1,4 +1,5 @@
 // dnb_fifo_async: asynchronous FIFO with gray-coded pointers and flop storage.
+// Storage: one dnb_clk_gate per entry; an entry's flops load wr_data on the gated edge only.
 //
 // Function: DEPTH entries of WIDTH bits written in wr_clk and read in rd_clk. Each side keeps
 //   a binary pointer one bit wider than the address and its gray code in a register; only the
@@ -49,7 +50,7 @@ module dnb_fifo_async #(
 
   // Storage: written in wr_clk, read through the head mux in rd_clk. An entry is read only after
   // its write pointer has crossed, so it is stable whenever rd_data uses it.
-  logic [WIDTH-1:0] mem_q         [DEPTH];
+  logic [WIDTH-1:0] mem_rd        [DEPTH];
 
   // Write domain state
   logic [PTR_W-1:0] wr_bin_q;
@@ -93,10 +94,30 @@ module dnb_fifo_async #(
     end
   end
 
-  always_ff @(posedge wr_clk) begin
-    if (wr_fire) begin
-      mem_q[wr_bin_q[ADDR_W-1:0]] <= wr_data;
+  // Each entry's flops run on their own gated copy of wr_clk, enabled in the cycle that writes
+  // the entry, so a stored bit needs no write-enable multiplexer. The gate's latch takes the
+  // enable while wr_clk is low, from wr_fire and the pointer of the cycle, like a flop's D input.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_mem
+    localparam logic [ADDR_W-1:0] ENTRY = ADDR_W'(e);
+    logic             entry_we;
+    logic             entry_clk;
+    logic [WIDTH-1:0] mem_q;
+
+    assign entry_we = wr_fire && (wr_bin_q[ADDR_W-1:0] == ENTRY);
+
+    dnb_clk_gate u_clk_gate (
+        .clk    (wr_clk),
+        .en     (entry_we),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    // Datapath only: loaded on the gated edge, never reset.
+    always_ff @(posedge entry_clk) begin
+      mem_q <= wr_data;
     end
+
+    assign mem_rd[e] = mem_q;
   end
 
   dnb_cdc_sync #(
@@ -115,7 +136,7 @@ module dnb_fifo_async #(
   always_comb begin
     rd_valid = (rd_gray_q != wr_gray_rdclk);
     rd_fire  = rd_valid && rd_ready;
-    rd_data  = mem_q[rd_bin_q[ADDR_W-1:0]];
+    rd_data  = mem_rd[rd_bin_q[ADDR_W-1:0]];
   end
 
   always_comb begin

@@ -9,6 +9,7 @@
 //   both from registers only. rd_data is the head entry while rd_valid is high and holds until
 //   the read transfer.
 // Reset: synchronous, active low; empties the FIFO. Storage is not reset.
+// Storage: one dnb_clk_gate per entry; an entry's flops load wr_data on the gated edge only.
 module dnb_fifo_sync #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 16
@@ -40,7 +41,7 @@ module dnb_fifo_sync #(
     $error("dnb_fifo_sync: DEPTH must be at least 2");
   end
 
-  logic [  WIDTH-1:0] mem_q    [DEPTH];
+  logic [  WIDTH-1:0] mem_rd   [DEPTH];
   logic [ ADDR_W-1:0] wr_ptr_q;
   logic [ ADDR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
@@ -56,7 +57,7 @@ module dnb_fifo_sync #(
     rd_valid = (count_q != '0);
     wr_fire  = wr_valid && wr_ready;
     rd_fire  = rd_valid && rd_ready;
-    rd_data  = mem_q[rd_ptr_q];
+    rd_data  = mem_rd[rd_ptr_q];
     count    = count_q;
   end
 
@@ -91,11 +92,29 @@ module dnb_fifo_sync #(
     end
   end
 
-  // Datapath: storage is written with an enable and never reset
-  always_ff @(posedge clk) begin
-    if (wr_fire) begin
-      mem_q[wr_ptr_q] <= wr_data;
+  // Datapath: each entry's flops run on their own gated copy of clk, enabled in the cycle that
+  // writes the entry, so a stored bit needs no write-enable multiplexer; never reset. The gate's
+  // latch takes the enable while clk is low, like a flop's D input.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_mem
+    localparam logic [ADDR_W-1:0] ENTRY = ADDR_W'(e);
+    logic             entry_we;
+    logic             entry_clk;
+    logic [WIDTH-1:0] mem_q;
+
+    assign entry_we = wr_fire && (wr_ptr_q == ENTRY);
+
+    dnb_clk_gate u_clk_gate (
+        .clk    (clk),
+        .en     (entry_we),
+        .test_en(1'b0),
+        .gclk   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      mem_q <= wr_data;
     end
+
+    assign mem_rd[e] = mem_q;
   end
 
 endmodule

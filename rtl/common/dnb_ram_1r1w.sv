@@ -64,16 +64,60 @@ module dnb_ram_1r1w #(
         .rdata(rdata)
     );
   end else begin : g_flop
-    logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-    // Datapath only: the read samples the array before this edge's write (old data).
-    always_ff @(posedge clk) begin
-      if (we) begin
-        mem_q[waddr] <= wdata;
+    // Datapath only, never reset. An array of at most FLOP_ARRAY_MAX_BITS (flops in the
+    // netlist): each word and the read register run on their own gated copy of clk, enabled in
+    // the cycle that writes (reads) them, so a stored bit needs no write-enable multiplexer;
+    // all gated edges are rising edges of clk, so a read samples the array before this edge's
+    // write (old data). A larger array here is the behavioural stand-in for the macros of a
+    // build without them (simulation only), kept as one array so that it simulates fast.
+    if (64'(WIDTH) * 64'(DEPTH) <= FLOP_ARRAY_MAX_BITS) begin : g_gated
+      logic [WIDTH-1:0] mem_rd[DEPTH];
+      logic             rd_clk;
+
+      for (genvar a = 0; a < DEPTH; a++) begin : g_word
+        localparam logic [$clog2(DEPTH)-1:0] ADDR = $clog2(DEPTH)'(a);
+        logic             word_we;
+        logic             word_clk;
+        logic [WIDTH-1:0] mem_q;
+
+        assign word_we = we && (waddr == ADDR);
+
+        dnb_clk_gate u_clk_gate (
+            .clk    (clk),
+            .en     (word_we),
+            .test_en(1'b0),
+            .gclk   (word_clk)
+        );
+
+        always_ff @(posedge word_clk) begin
+          mem_q <= wdata;
+        end
+
+        assign mem_rd[a] = mem_q;
       end
-      if (re) begin
-        rdata_q <= mem_q[raddr];
+
+      dnb_clk_gate u_rd_clk_gate (
+          .clk    (clk),
+          .en     (re),
+          .test_en(1'b0),
+          .gclk   (rd_clk)
+      );
+
+      always_ff @(posedge rd_clk) begin
+        rdata_q <= mem_rd[raddr];
+      end
+    end else begin : g_array
+      logic [WIDTH-1:0] mem_q[DEPTH];
+
+      always_ff @(posedge clk) begin
+        if (we) begin
+          mem_q[waddr] <= wdata;
+        end
+        if (re) begin
+          rdata_q <= mem_q[raddr];
+        end
       end
     end
 

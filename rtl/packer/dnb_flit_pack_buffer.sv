@@ -5,7 +5,8 @@
 //   the FDI output register when it is complete (the tail has moved past it) or when stage 1
 //   closes it, and the output register is free or being emptied. The cut reads the buffer's next
 //   value, so a flit completed by this cycle's write leaves at once. Units never written (PAD, the
-//   F256 unit 31, F68 units 8 and up) read as zero through the valid bits.
+//   F256 unit 31, F68 units 8 and up) read as zero through the valid bits. Each unit, message
+//   register and the output register is clocked through its own dnb_clk_gate (no enable mux).
 // Latency: message taken in cycle t, written in t+1, lp_valid from t+2 (flit full or closed).
 // Handshakes: lp_valid/pl_trdy; lp_valid, lp_data and lp_stack_id hold until pl_trdy. run low
 //   empties the buffer and drops lp_valid.
@@ -72,14 +73,23 @@ module dnb_flit_pack_buffer #(
     end
   end
 
+  // Each message register runs on its own gated copy of clk, enabled by its load: no
+  // write-enable multiplexer on its bits.
   for (genvar i = 0; i < 2; i++) begin : g_msg_reg
-    always_ff @(posedge clk) begin
-      if (load[i]) begin
-        msg_units_q[i] <= load_units[i];
-        msg_slot_q[i]  <= load_slot[i];
-        msg_start_q[i] <= load_start[i];
-        msg_end_q[i]   <= load_end[i];
-      end
+    logic msg_clk;
+
+    dnb_clk_gate u_clk_gate (
+        .clk    (clk),
+        .en     (load[i]),
+        .test_en(1'b0),
+        .gclk   (msg_clk)
+    );
+
+    always_ff @(posedge msg_clk) begin
+      msg_units_q[i] <= load_units[i];
+      msg_slot_q[i]  <= load_slot[i];
+      msg_start_q[i] <= load_start[i];
+      msg_end_q[i]   <= load_end[i];
     end
   end
 
@@ -162,12 +172,21 @@ module dnb_flit_pack_buffer #(
   logic [NSLOT-1:0][S-1:0][UW-1:0] buf_next;
   logic [NSLOT-1:0][S-1:0]         vld_next;
 
+  // One gated copy of clk per unit, enabled by the unit's write enable: a stored bit is a flop
+  // without a write-enable multiplexer. The gate takes wen while clk is low, like a D input.
   for (genvar j = 0; j < NSLOT; j++) begin : g_slot
     for (genvar k = 0; k < S; k++) begin : g_unit
-      always_ff @(posedge clk) begin
-        if (wen[j][k]) begin
-          buf_q[j][k] <= wdata[j][k];
-        end
+      logic unit_clk;
+
+      dnb_clk_gate u_clk_gate (
+          .clk    (clk),
+          .en     (wen[j][k]),
+          .test_en(1'b0),
+          .gclk   (unit_clk)
+      );
+
+      always_ff @(posedge unit_clk) begin
+        buf_q[j][k] <= wdata[j][k];
       end
     end
   end
@@ -319,12 +338,20 @@ module dnb_flit_pack_buffer #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cut) begin
-      lp_data_q     <= flit_units;
-      lp_stack_id_q <= stack_id;
-      lp_partial_q  <= !flit_full;
-    end
+  // The output register runs on a gated copy of clk, enabled by the cut.
+  logic out_clk;
+
+  dnb_clk_gate u_out_clk_gate (
+      .clk    (clk),
+      .en     (cut),
+      .test_en(1'b0),
+      .gclk   (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    lp_data_q     <= flit_units;
+    lp_stack_id_q <= stack_id;
+    lp_partial_q  <= !flit_full;
   end
 
   assign lp_valid         = lp_valid_q;
