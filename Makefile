@@ -5,6 +5,8 @@
 #   make all     lint test elab
 #   make synth   synthesis of one configuration with the OpenROAD flow (CONFIG=rfctl or bbdfe;
 #                syn/synth.mk, syn/README.rst)
+#   make gates   gate-level checks of the netlist of make synth (CONFIG=rfctl; scripts/gates.sh,
+#                doc/flow.rst); not part of make all
 #   make clean   remove the build folder
 # Variables: BUILD (build folder), JOBS (parallel jobs), TESTS (test name filters for make test).
 
@@ -13,7 +15,7 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 PYTHON ?= python3
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab gates clean
 
 all: lint test elab
 
@@ -27,6 +29,9 @@ test:
 
 elab:
 	scripts/elab.sh $(BUILD) $(JOBS)
+
+gates:
+	scripts/gates.sh $(CONFIG) $(BUILD) $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -31,6 +31,10 @@ Make targets
   post-synthesis timing report (``syn/synth.mk``; settings, constraints and results in
   ``syn/README.rst``). Not part of CI.
 
+``make gates CONFIG=rfctl``
+  Gate-level checks of the netlist of ``make synth`` with the same ``BUILD``
+  (``scripts/gates.sh``; section "Gate-level checks"). Not part of ``make all`` or of CI.
+
 ``make all``
   ``lint test elab``. ``make clean`` removes the build folder.
 
@@ -215,6 +219,36 @@ runs took 91 s (flat) and 98 s (hierarchy kept) of CPU time each, about a third 
 ``read_slang`` and a third in ``check``, RF-control 24 s and 19 s, the common cells under 1 s.
 They run in parallel, the Baseband-DFE ones first (their order in ``lint/targets.txt``); each
 reads the design once, in its own mode, so nothing runs twice.
+
+Gate-level checks
+-----------------
+
+``make gates CONFIG=rfctl BUILD=<build> JOBS=<n>`` runs ``scripts/gates.sh`` on the mapped
+netlist of ``make synth`` (``<build>/synth/rfctl/results/asap7/dnb_d2d_rfctl/base/1_2_yosys.v``)
+and fails at once when the netlist, a tool or the platform's cell models (``$FLOW_HOME``) are
+missing, or when the netlist uses a sequential cell without a project model. Outputs below
+``<build>/gates/rfctl/``. Two checks, each printing ``PASS`` or ``FAIL`` with its log:
+
+- Verilator, two netlist dies: the two-die testbench of the configuration (``dv/tb``, its
+  define) with the RTL replaced by the netlist, the platform's combinational cell models
+  (``verilog/stdcell`` of the ASAP7 platform, read where they lie), the project's models of the
+  sequential cells (``dv/models/asap7/DFF*.v``, ``ICGx1_ASAP7_75t_R.v``: Verilator cannot read
+  the platform's UDP tables) and of the memory macros. The bound checkers and coverage binds are
+  left out (they name RTL modules). It runs one top-level test, by default ``f68_wr_rfctl``
+  (bring-up with lane skew, then random AXI4 writes both ways checked by the scoreboard against
+  the reference model, and the link counters) with ``GATES_WRITES`` (24) writes per direction,
+  seed ``GATES_SEED`` (1); ``GATES_TEST`` picks another test. Run flags as ``make test``
+  (random initial values, ``-x-assign unique``).
+- Icarus, one die from X: ``scripts/gate_xcheck_tb.py`` writes a testbench from the netlist's
+  port list; the die alone, on all the platform's cell models (UDPs included, ``-gno-specify``)
+  and the macro models, starts with every flop and latch at X, gets its clocks, the four resets
+  asserted for 20 pclk cycles and released, and every other input at 0. After 200 ns more, on
+  200 lclk falling edges, every control output is checked bit by bit: any X or Z fails, with the
+  port and bit. Data outputs (AXI and AXI-Stream payload fields, APB read data and error, the AFE
+  data lanes) are listed in the log and not checked.
+
+``GATES_ONLY=verilator`` or ``icarus`` runs one of the two. The results of the last run are in
+``syn/README.rst``.
 
 What the checks do not check
 ----------------------------

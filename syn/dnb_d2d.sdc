@@ -217,3 +217,20 @@ foreach {from_pattern to_pattern} {
   }
   set_max_delay -ignore_clock_latency -from $from_cells -to $to_cells $dnb_gray_max_delay
 }
+
+# ------------------------------------------------------------------------------------------------
+# Gated clocks
+# ------------------------------------------------------------------------------------------------
+# Flop storage (FIFO entries, RAM-wrapper words and read registers, the packer's unit buffer) is
+# clocked through dnb_clk_gate, which the flow maps to the ASAP7 integrated clock-gating cell
+# ICGx1_ASAP7_75t_R (DNB_ASAP7_CELLS). No generated clock is declared, and none is needed: the
+# clock propagates through the cell's CLK-to-GCLK arc, so every flop behind a gate stays in the
+# clock of the gate's CLK pin, and every constraint above (periods, I/O delays, the crossing
+# maximum delays from and to a clock, the gray-pointer limits) covers it as it covers the ungated
+# flops. What is checked at the gate: the enable pins ENA and SE against the rising edge of CLK,
+# by the setup and hold checks of the cell's Liberty view (the cell is a
+# clock_gating_integrated_cell, latch_posedge_precontrol), setup at WC and hold at BC, like the D
+# input of a flop; the gated clock's high phase cannot be cut short, since the cell's latch holds
+# the enable while CLK is high. Before clock-tree synthesis the clocks are ideal, so the gate's
+# insertion delay (the skew between the gated and the ungated flops of one clock, which matters
+# for hold between them) is timed only from clock-tree synthesis on, where the tree balances it.

@@ -162,6 +162,8 @@ pointer equals the synchronized read gray pointer with its two top bits inverted
 ``rd_valid`` is high while the read gray pointer differs from the synchronized write gray pointer.
 Both flags are conservative: the other side's progress appears late, never early. The read side is
 first-word-fall-through: ``rd_data`` is the head entry through a ``DEPTH``:1 mux.
+Storage: each entry's flops are clocked by their own ``dnb_clk_gate`` on ``wr_clk``, enabled by
+the write of that entry (section "Gated flop storage").
 
 Between two clocks of equal frequency a write needs ``SYNC_STAGES`` + 1 read cycles to become
 visible and the freed entry as many write cycles to come back, so ``DEPTH`` = 8 sustains one word
@@ -175,7 +177,8 @@ Flop storage, write and read pointers that wrap at ``DEPTH`` - 1 (``DEPTH`` need
 0)``; a write is refused while full even if a read frees an entry in the same cycle, so that
 ``wr_ready`` never depends on ``rd_ready``. ``rd_data`` is the head entry (first word fall
 through). Latency one cycle; one word per cycle in each direction while neither full nor empty.
-Intended for small depths; large buffers use a RAM wrapper with their own pointers.
+Intended for small depths; large buffers use a RAM wrapper with their own pointers. Storage: one
+``dnb_clk_gate`` per entry, as in ``dnb_fifo_async`` (section "Gated flop storage").
 
 dnb_skid_buffer
 ^^^^^^^^^^^^^^^
@@ -217,11 +220,11 @@ Implementation choice, made at elaboration:
      - ``SYNTHESIS`` or ``DNB_RAM_MACROS`` defined
      - neither defined (simulation default)
    * - up to 4,096 bits
-     - flops (behavioural array)
-     - flops (behavioural array)
+     - flops, one ``dnb_clk_gate`` per word and one for the read register
+     - the same gated flops
    * - over 4,096 bits
      - ASAP7 macros (``dnb_ram_1p_asap7``, ``dnb_ram_1r1w_asap7``)
-     - behavioural array
+     - behavioural array (one array with enables, the macros' stand-in; simulates fast)
 
 Yosys ``read_slang`` and the layout flow define ``SYNTHESIS``; the layout flow refuses a memory
 over 4,096 bits that is not a macro, so every larger RAM of the block must come through these
@@ -338,6 +341,30 @@ Layout flow: the macros are black boxes read from their Liberty files; the flow'
 the LEF and Liberty of each macro type the synthesized netlist uses (``ADDITIONAL_LEFS``,
 ``ADDITIONAL_LIBS``; Yosys ``stat`` on the netlist lists them). The RTL declares no stub modules
 for the macros.
+
+Gated flop storage
+------------------
+
+Every flop array of the common cells (``dnb_fifo_async``, ``dnb_fifo_sync``, the flop path of the
+RAM wrappers up to 4,096 bits) and the unit buffer of the flit packer clock each entry (word,
+unit, register row) through its own ``dnb_clk_gate``, whose enable is the entry's write enable of
+the same cycle (for example ``wr_fire`` and a pointer compare). The entry's flops take their data
+input on every gated edge, so a stored bit is a flop and its share of the read multiplexer, with
+no write-enable multiplexer in front of it (ASAP7 has no flop with an enable; each enabled bit
+otherwise costs a 2:1 multiplexer and its share of the enable's buffer tree).
+
+- Function is that of an enabled flop: the gate's latch takes the enable while ``clk`` is low, so
+  the enable is timed like a D input to the rising edge (the integrated cell's setup and hold
+  checks in the layout flow), and the gated edge is the same rising edge as that of the
+  ungated flops of the clock, delayed by the gate. A read through the read multiplexer in the cycle
+  of a write therefore sees the old word, as before.
+- Simulation runs the gates (the behavioural model, or the cell model with ``DNB_ASAP7_CELLS``):
+  each gated clock is an event of its own for the simulator, which costs run time in arrays of
+  many words; the behavioural stand-in for a macro (a RAM wrapper over 4,096 bits without
+  macros) is therefore one array with enables, since synthesis never builds it from flops.
+- ``test_en`` is tied low: the block has no scan mode yet. A scan insertion would connect it.
+- Hazard: the gated clock is a clock. Nothing but the entry's flops may use it, and its enable
+  must come from logic of the same clock (it does: pointers, handshakes, write enables).
 
 dnb_clk_gate
 ------------

@@ -73,7 +73,7 @@ module dnb_ram_1r1w #(
     // write (old data). A larger array here is the behavioural stand-in for the macros of a
     // build without them (simulation only), kept as one array so that it simulates fast.
     if (64'(WIDTH) * 64'(DEPTH) <= FLOP_ARRAY_MAX_BITS) begin : g_gated
-      logic [WIDTH-1:0] mem_rd[DEPTH];
+      logic [WIDTH-1:0] mem_rd [DEPTH];
       logic             rd_clk;
 
       for (genvar a = 0; a < DEPTH; a++) begin : g_word

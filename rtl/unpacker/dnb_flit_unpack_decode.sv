@@ -240,13 +240,22 @@ module dnb_flit_unpack_decode #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      flit_units <= pl_data;
-      hop_tab    <= hop_d;
-      info_tab   <= info_d;
-      unit_pad   <= pad_d;
-    end
+  // The flit registers run on a copy of clk gated by take: no write-enable multiplexer on their
+  // bits.
+  logic take_clk;
+
+  dnb_clk_gate u_take_clk_gate (
+      .clk    (clk),
+      .en     (take),
+      .test_en(1'b0),
+      .gclk   (take_clk)
+  );
+
+  always_ff @(posedge take_clk) begin
+    flit_units <= pl_data;
+    hop_tab    <= hop_d;
+    info_tab   <= info_d;
+    unit_pad   <= pad_d;
   end
 
   assign flit_valid         = flit_valid_q;

@@ -265,9 +265,21 @@ module dnb_flit_unpack_extract #(
       carry_len_q <= carry_len_d;
       carry_cls_q <= carry_cls_d;
     end
-    if (asm_load) begin
-      asm_q <= asm_d;
-    end
+  end
+
+  // The assembly register runs on a copy of clk gated by asm_load: no write-enable multiplexer
+  // on its bits.
+  logic asm_clk;
+
+  dnb_clk_gate u_asm_clk_gate (
+      .clk    (clk),
+      .en     (asm_load),
+      .test_en(1'b0),
+      .gclk   (asm_clk)
+  );
+
+  always_ff @(posedge asm_clk) begin
+    asm_q <= asm_d;
   end
 
 endmodule

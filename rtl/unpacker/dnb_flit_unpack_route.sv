@@ -139,13 +139,22 @@ module dnb_flit_unpack_route #(
     end
   end
 
+  // Each output slot runs on its own copy of clk gated by the slot's valid: no write-enable
+  // multiplexer on its bits.
   for (genvar x = 0; x < NOUT; x++) begin : g_out
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      always_ff @(posedge clk) begin
-        if (out_valid_d[x][s]) begin
-          out_data[x][s] <= out_data_d[x][s];
-          out_len[x][s]  <= out_len_d[x][s];
-        end
+      logic slot_clk;
+
+      dnb_clk_gate u_clk_gate (
+          .clk    (clk),
+          .en     (out_valid_d[x][s]),
+          .test_en(1'b0),
+          .gclk   (slot_clk)
+      );
+
+      always_ff @(posedge slot_clk) begin
+        out_data[x][s] <= out_data_d[x][s];
+        out_len[x][s]  <= out_len_d[x][s];
       end
     end
   end
