@@ -16,7 +16,7 @@
 # the netlist, a tool or a cell library is missing. Not part of the per-landing CI (the gate-level
 # build takes long). See doc/flow.rst, "Gate-level checks".
 # Usage: scripts/gates.sh CONFIG BUILD JOBS   (environment: FLOW_HOME; GATES_TEST, GATES_WRITES,
-#        GATES_SEED, GATES_ONLY=verilator|icarus to run one check)
+#        GATES_SEED, GATES_TIMEOUT per simulation, GATES_ONLY=verilator|icarus to run one check)
 set -u
 cd "$(dirname "$0")/.."
 config=${1:?usage: gates.sh CONFIG BUILD JOBS}
@@ -29,6 +29,8 @@ test_name=${GATES_TEST:-f68_wr_${config}}
 writes=${GATES_WRITES:-24}
 seed=${GATES_SEED:-1}
 only=${GATES_ONLY:-}
+# Time limit of each simulation (seconds); a run that reaches it fails.
+limit=${GATES_TIMEOUT:-7200}
 cells=${FLOW_HOME:-/nonexistent}/platforms/asap7/verilog/stdcell
 
 fail() {
@@ -95,8 +97,8 @@ if [ -z "$only" ] || [ "$only" = verilator ]; then
     echo "gates: Verilator build in $(($(date +%s) - start)) s, log: $log"
     run="$vdir/$test_name.seed$seed.log"
     start=$(date +%s)
-    "$vdir/obj/Vgates" +verilator+rand+reset+2 +verilator+seed+"$seed" +TEST="$test_name" \
-      +NUM_WRITES="$writes" +WATCHDOG_CYCLES=400000 >"$run" 2>&1
+    timeout "$limit" "$vdir/obj/Vgates" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +TEST="$test_name" +NUM_WRITES="$writes" +WATCHDOG_CYCLES=400000 >"$run" 2>&1
     rc=$?
     if [ "$rc" = 0 ] && grep -q '^TEST PASSED' "$run" \
       && ! grep -q -E 'TEST FAILED|%Error|%Fatal' "$run"; then
@@ -127,7 +129,7 @@ if [ -z "$only" ] || [ "$only" = icarus ]; then
     && iverilog -g2012 -gno-specify -o "$idir/xcheck.vvp" -s dnb_tb_gates_xcheck \
       "$idir/dnb_tb_gates_xcheck.v" "$netlist" "${comb_cells[@]}" "${seq_cells[@]}" \
       "${macro_models[@]}" >>"$log" 2>&1 \
-    && vvp -n "$idir/xcheck.vvp" >>"$log" 2>&1 \
+    && timeout "$limit" vvp -n "$idir/xcheck.vvp" >>"$log" 2>&1 \
     && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
     echo "PASS gates icarus xcheck ($(($(date +%s) - start)) s): $(grep -m 1 '^XCHECK checked' \
       "$log" | cut -c 1-120)... log: $log"
