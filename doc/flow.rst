@@ -247,8 +247,9 @@ missing, or when the netlist uses a sequential cell without a project model. Out
   port and bit. Data outputs (AXI and AXI-Stream payload fields, APB read data and error, the AFE
   data lanes) are listed in the log and not checked.
 
-``GATES_ONLY=verilator`` or ``icarus`` runs one of the two. The results of the last run are in
-``syn/README.rst``.
+``GATES_ONLY=verilator`` or ``icarus`` runs one of the two, ``GATES_TIMEOUT`` (7,200 s) limits
+each simulation. What was run and its results: chapter "Synthesis constraints and flow settings",
+section "What was run".
 
 What the checks do not check
 ----------------------------

@@ -346,9 +346,11 @@ Gated flop storage
 ------------------
 
 Every flop array of the common cells (``dnb_fifo_async``, ``dnb_fifo_sync``, the flop path of the
-RAM wrappers up to 4,096 bits) and the unit buffer of the flit packer clock each entry (word,
-unit, register row) through its own ``dnb_clk_gate``, whose enable is the entry's write enable of
-the same cycle (for example ``wr_fire`` and a pointer compare). The entry's flops take their data
+RAM wrappers up to 4,096 bits), the flit packer's unit buffer, message and output registers, and
+the flit unpacker's flit, assembly and output-slot registers clock each entry (word, unit,
+register row) through its own ``dnb_clk_gate``, whose enable is the entry's write enable of the
+same cycle (for example ``wr_fire`` and a pointer compare). Synthesis merges gates with the same
+enable (RF-control: 271 gates). The entry's flops take their data
 input on every gated edge, so a stored bit is a flop and its share of the read multiplexer, with
 no write-enable multiplexer in front of it (ASAP7 has no flop with an enable; each enabled bit
 otherwise costs a 2:1 multiplexer and its share of the enable's buffer tree).

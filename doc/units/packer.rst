@@ -347,7 +347,11 @@ Flops, Baseband-DFE (RF-control): unit buffer 8,192 (2,048), valid bits 128 (32)
 message registers 2 x (21 x 64 + placement) = 2,716 (914), FDI output register 2,050 (514),
 control below 100. About 13,100 (3,560) flops in all. The quick synthesis above gave about 89,000
 cells and 1,711 um2 of standard cells (Baseband-DFE) and 435 um2 (RF-control) before placement.
-No RAM: the buffer needs a write enable per unit, which the RAM wrappers do not have.
+No RAM: the buffer needs a write enable per unit, which the RAM wrappers do not have. Each unit of
+the buffer, each stage-2 message register and the FDI output register is clocked through its own
+``dnb_clk_gate`` enabled by its write enable (the unit's write, the load, the cut), instead of a
+2:1 enable multiplexer per bit (chapter "Common cells", section "Gated flop storage"); the enables
+are timed like D inputs, so the paths above are unchanged.
 
 Configuration limits
 --------------------

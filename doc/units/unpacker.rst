@@ -204,7 +204,10 @@ Timing for 500 MHz
 * Stage 1: per-unit decode (type and two flag bits into a one-hot length class, a select among
   constants for the hop), then three levels of 32:1 lookups of 9-bit entries (``hop2``; ``hop3``,
   ``hop4`` and the header decodes at the hops from it), into registers. The ID check gates only the
-  register enables.
+  register enables. The flit registers (flit units and tables), the assembly register of the
+  extraction and each of the six output slots of the routing are clocked through a
+  ``dnb_clk_gate`` enabled by their load (chapter "Common cells", section "Gated flop storage"),
+  with no enable multiplexer per bit; the enable is timed like a D input.
 * Stage 2, carry loop: units to come (register) to a one-hot start compare, one 21:1 select per
   table (7:1 in RF-control), exit of the last message, register.
 * Stage 2, data: the lookup gives the header positions, which drive five stages of 2:1 selects in

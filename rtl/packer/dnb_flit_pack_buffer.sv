@@ -75,8 +75,13 @@ module dnb_flit_pack_buffer #(
 
   // Each message register runs on its own gated copy of clk, enabled by its load: no
   // write-enable multiplexer on its bits.
+  // Each register is local to its generate block (one clocking per variable).
   for (genvar i = 0; i < 2; i++) begin : g_msg_reg
-    logic msg_clk;
+    logic                      msg_clk;
+    logic [     M-1:0][UW-1:0] units_q;
+    logic [SLOT_W-1:0]         slot_q;
+    logic [ OFF_W-1:0]         start_q;
+    logic [EDGE_W-1:0]         end_q;
 
     dnb_clk_gate u_clk_gate (
         .clk    (clk),
@@ -86,11 +91,16 @@ module dnb_flit_pack_buffer #(
     );
 
     always_ff @(posedge msg_clk) begin
-      msg_units_q[i] <= load_units[i];
-      msg_slot_q[i]  <= load_slot[i];
-      msg_start_q[i] <= load_start[i];
-      msg_end_q[i]   <= load_end[i];
+      units_q <= load_units[i];
+      slot_q  <= load_slot[i];
+      start_q <= load_start[i];
+      end_q   <= load_end[i];
     end
+
+    assign msg_units_q[i] = units_q;
+    assign msg_slot_q[i]  = slot_q;
+    assign msg_start_q[i] = start_q;
+    assign msg_end_q[i]   = end_q;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -176,7 +186,8 @@ module dnb_flit_pack_buffer #(
   // without a write-enable multiplexer. The gate takes wen while clk is low, like a D input.
   for (genvar j = 0; j < NSLOT; j++) begin : g_slot
     for (genvar k = 0; k < S; k++) begin : g_unit
-      logic unit_clk;
+      logic          unit_clk;
+      logic [UW-1:0] unit_q;
 
       dnb_clk_gate u_clk_gate (
           .clk    (clk),
@@ -186,8 +197,10 @@ module dnb_flit_pack_buffer #(
       );
 
       always_ff @(posedge unit_clk) begin
-        buf_q[j][k] <= wdata[j][k];
+        unit_q <= wdata[j][k];
       end
+
+      assign buf_q[j][k] = unit_q;
     end
   end
 

@@ -143,7 +143,9 @@ module dnb_flit_unpack_route #(
   // multiplexer on its bits.
   for (genvar x = 0; x < NOUT; x++) begin : g_out
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      logic slot_clk;
+      logic                     slot_clk;
+      logic [    M-1:0][UW-1:0] data_q;
+      logic [LEN_W-1:0]         len_q;
 
       dnb_clk_gate u_clk_gate (
           .clk    (clk),
@@ -152,10 +154,14 @@ module dnb_flit_unpack_route #(
           .gclk   (slot_clk)
       );
 
+      // Local registers (one clocking per variable), driven onto the output port.
       always_ff @(posedge slot_clk) begin
-        out_data[x][s] <= out_data_d[x][s];
-        out_len[x][s]  <= out_len_d[x][s];
+        data_q <= out_data_d[x][s];
+        len_q  <= out_len_d[x][s];
       end
+
+      assign out_data[x][s] = data_q;
+      assign out_len[x][s]  = len_q;
     end
   end
 
