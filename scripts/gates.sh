@@ -14,7 +14,7 @@
 #     bit by bit for X or Z (scripts/gate_xcheck_tb.py writes the testbench from the port list).
 # Each check prints PASS or FAIL with its log; the script exits 1 if either fails, and at once if
 # the netlist, a tool or a cell library is missing. Not part of the per-landing CI (the gate-level
-# build takes long). See doc/flow.rst, "Gate-level checks".
+# build takes long). See the chapter "Build and check flow", section "Gate-level checks".
 # Usage: scripts/gates.sh CONFIG BUILD JOBS   (environment: FLOW_HOME; GATES_TEST, GATES_WRITES,
 #        GATES_SEED, GATES_TIMEOUT per simulation, GATES_ONLY=verilator|icarus to run one check)
 set -u
