@@ -242,9 +242,9 @@ missing, or when the netlist uses a sequential cell without a project model. Out
 - Icarus, one die from X: ``scripts/gate_xcheck_tb.py`` writes a testbench from the netlist's
   port list; the die alone, on all the platform's cell models (UDPs included, ``-gno-specify``)
   and the macro models, starts with every flop and latch at X, gets its clocks, the four resets
-  asserted for 20 pclk cycles and released, and every other input at 0. After 200 ns more, on
-  200 lclk falling edges, every control output is checked bit by bit: any X or Z fails, with the
-  port and bit. Data outputs (AXI and AXI-Stream payload fields, APB read data and error, the AFE
+  asserted for 20 pclk cycles and released, and every other input at 0 (``afe_tx_strobe``, the
+  lock inputs and every valid and ready included). After 200 ns more, on 200 lclk falling
+  edges, every control output is checked bit by bit: any X or Z fails, with the port and bit. Data outputs (AXI and AXI-Stream payload fields, APB read data and error, the AFE
   data lanes) are listed in the log and not checked.
 
 ``GATES_ONLY=verilator`` or ``icarus`` runs one of the two, ``GATES_TIMEOUT`` (7,200 s) limits

@@ -213,7 +213,8 @@ test).
   clock-gated storage): after reset `afe_tx_valid` and the odd bits of `afe_tx_track` stay X
   while `afe_tx_strobe` has not come, because the logical PHY's output registers load only in
   strobe cycles and have no reset; every other control output is known. The Verilator half (a
-  top-level test on two netlist dies) has not completed a run. Details in `syn/README.rst`.
+  top-level test on two netlist dies) has not completed a run. Details: "Synthesis constraints
+  and flow settings", section "Gate-level checks".
 - **PM entry with traffic pending:** the LSM completes an L1 or L2 entry even when a flit or a
   credit return is already waiting at the FDI, and the link then wakes at once (an entry and an
   exit of about 2,500 cycles spent for nothing); aborting the entry when `lp_valid` rises before
