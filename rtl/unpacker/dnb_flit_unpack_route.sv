@@ -139,14 +139,29 @@ module dnb_flit_unpack_route #(
     end
   end
 
+  // Each output slot runs on its own copy of clk gated by the slot's valid: no write-enable
+  // multiplexer on its bits.
   for (genvar x = 0; x < NOUT; x++) begin : g_out
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      always_ff @(posedge clk) begin
-        if (out_valid_d[x][s]) begin
-          out_data[x][s] <= out_data_d[x][s];
-          out_len[x][s]  <= out_len_d[x][s];
-        end
+      logic                     slot_clk;
+      logic [    M-1:0][UW-1:0] data_q;
+      logic [LEN_W-1:0]         len_q;
+
+      dnb_clk_gate u_clk_gate (
+          .clk    (clk),
+          .en     (out_valid_d[x][s]),
+          .test_en(1'b0),
+          .gclk   (slot_clk)
+      );
+
+      // Local registers (one clocking per variable), driven onto the output port.
+      always_ff @(posedge slot_clk) begin
+        data_q <= out_data_d[x][s];
+        len_q  <= out_len_d[x][s];
       end
+
+      assign out_data[x][s] = data_q;
+      assign out_len[x][s]  = len_q;
     end
   end
 
