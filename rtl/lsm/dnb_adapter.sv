@@ -4,8 +4,8 @@
 //   client and the link status bundle (dnb_adapter_lsm).
 // Latency: F256 at Baseband-DFE (one flit per RDI word): FDI transmit accept to RDI lp_valid 2
 //   cycles, RDI pl_valid to FDI pl_valid 2 cycles (the gearboxes add none). F68: transmit 3
-//   cycles (granule store), receive 6 (ring, cut register, the gearbox's CRC check, whose result the retry engine
-//   takes, and the retry engine's check stages).
+//   cycles (granule store), receive 6 (ring, cut register, the gearbox's CRC check, whose result
+//   the retry engine takes, and the retry engine's check stages).
 //   Raw on a narrower RDI: the words of one beat follow each other, no added register.
 // Handshakes: FDI lp_valid/pl_trdy (pl_trdy from the retry engine) and pl_valid without
 //   backpressure; RDI lp_valid/pl_trdy, pl_valid without backpressure, the state request held

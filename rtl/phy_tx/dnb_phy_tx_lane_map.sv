@@ -1,16 +1,16 @@
 // dnb_phy_tx_lane_map: lane map, patterns and output registers of the logical PHY transmitter
 //   (second half of the transmit stage).
 //
-// Function: per module, places the logical lane words of dnb_phy_tx_stripe onto physical lanes: the spare shift
-//   (one-hot mux of spares + 1 inputs per lane, selects of dnb_phy_lane_sel), the placement mux
-//   of the region base (0, N/4 or N/2) and the reversal mirror (physical lane a takes receive
-//   lane P - 1 - a when tx_reversed). Lanes that carry no logical lane send 0 with their enable
-//   low. The training patterns then replace the mapped words per physical lane (they bypass the
-//   map): ALIGN (MARK, SPACE, FILL by position) on data, spare and valid lanes, the lane ID word
-//   of the transmit lane, and in PAT_PRBS the stripe word of the same lane index a (the word of LFSR
-//   (m, a) of the lane bank, unmapped). The valid lane carries the framing code in PAT_DATA; the
-//   track lane TRACK_WORD in every pattern but PAT_QUIET. Modules outside module_active send 0
-//   with every enable low.
+// Function: per module, places the logical lane words of dnb_phy_tx_stripe onto physical lanes:
+//   the spare shift (one-hot mux of spares + 1 inputs per lane, selects of dnb_phy_lane_sel),
+//   the placement mux of the region base (0, N/4 or N/2) and the reversal mirror (physical lane
+//   a takes receive lane P - 1 - a when tx_reversed). Lanes that carry no logical lane send 0
+//   with their enable low. The training patterns then replace the mapped words per physical lane
+//   (they bypass the map): ALIGN (MARK, SPACE, FILL by position) on data, spare and valid lanes,
+//   the lane ID word of the transmit lane, and in PAT_PRBS the stripe word of the same lane index
+//   a (the word of LFSR (m, a) of the lane bank, unmapped). The valid lane carries the framing
+//   code in PAT_DATA; the track lane TRACK_WORD in every pattern but PAT_QUIET. Modules outside
+//   module_active send 0 with every enable low.
 // Latency: one strobe (the output registers, enabled by the strobe): with the striping before it,
 //   an RDI word reaches the lanes one strobe after its acceptance. The path from lp_data is the
 //   striping AND-OR, the scrambler XOR, the spare shift, placement and mirror AND-ORs and the
@@ -169,16 +169,20 @@ module dnb_phy_tx_lane_map #(
 
   always_ff @(posedge clk) begin
     if (strobe) begin
-      data_q  <= data_d;
-      valid_q <= valid_d;
-      track_q <= track_d;
+      data_q <= data_d;
     end
   end
 
+  // The valid and track lanes frame the data and clock the partner's receiver: they are control
+  // outputs and leave reset at 0 (no framing), before the first strobe.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      valid_q   <= '0;
+      track_q   <= '0;
       lane_en_q <= '0;
     end else if (strobe) begin
+      valid_q   <= valid_d;
+      track_q   <= track_d;
       lane_en_q <= lane_en_d;
     end
   end
