@@ -3,11 +3,12 @@
 // Checks: the retry buffer is written only while an entry is free (never over an unacknowledged
 //   flit: also per entry, against the sequence number each entry was last written with), only at
 //   entry next_seq mod retry_flits, and never read and written in one cycle; retry_empty exactly
-//   when nothing is outstanding (the properties that dv/formal/dnb_retry_tx_ctrl.sby proves); reads happen only during a replay and return
-//   the flit numbered as requested; at most retry_flits flits are outstanding; pl_trdy only while
-//   ACTIVE, not held, with a free entry and no replay; the FDI transmit beat and the transmit flit
-//   hold until taken; payload flits are delivered with strictly consecutive sequence numbers from
-//   0 after link reset, and only while link_active; the two escalation requests never coincide.
+//   when nothing is outstanding (the properties that dv/formal/dnb_retry_tx_ctrl.sby proves); reads
+//   happen only during a replay and return the flit numbered as requested; at most retry_flits
+//   flits are outstanding; pl_trdy only while ACTIVE, not held, with a free entry and no replay;
+//   the FDI transmit beat and the transmit flit hold until taken; payload flits are delivered with
+//   strictly consecutive sequence numbers from 0 after link reset, and only while link_active; the
+//   two escalation requests never coincide.
 // Coverage (cg_format, cg_replay, cg_ack, cg_occupancy): format of each transmitted flit; replay
 //   cause (nak, replay timer, return to ACTIVE) crossed with a running replay (a nak during a
 //   replay); distance of each valid ack from the oldest outstanding flit; retry buffer occupancy

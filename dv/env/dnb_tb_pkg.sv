@@ -1,12 +1,12 @@
 // dnb_tb_pkg: base layer of the class-based test environment of the two-die testbench.
 // Holds the configurations of the two dies (selected at compile time: no define gives two
 // Baseband-DFE dies, DNB_TB_RFCTL two RF-control dies, DNB_TB_MIXED a Baseband-DFE die A and an
-// RF-control die B, DNB_TB_M4X16, DNB_TB_M1X64 and DNB_TB_M2X16 two dies of that test
-// configuration of dnb_tb_cfgs_pkg), the widths of the testbench interfaces (the larger of the two dies, so one
-// virtual interface type serves both), the virtual interface types, the register map constants
-// the tests use (typed in from the specification chapter "Register map", independently of the
-// design's packages), and the base classes: log, knobs (dnb_tb_cfg), component base class
-// (dnb_component), per-die handles (dnb_die) and the APB4 driver. The environment and test base
+// RF-control die B, DNB_TB_M4X16, DNB_TB_M1X64 and DNB_TB_M2X16 two dies of that test configuration
+// of dnb_tb_cfgs_pkg), the widths of the testbench interfaces (the larger of the two dies, so one
+// virtual interface type serves both), the virtual interface types, the register map constants the
+// tests use (typed in from the specification chapter "Register map", independently of the design's
+// packages), and the base classes: log, knobs (dnb_tb_cfg), component base class (dnb_component),
+// per-die handles (dnb_die) and the APB4 driver. The environment and test base
 // classes that build on it are in dnb_env_pkg.
 package dnb_tb_pkg;
 
