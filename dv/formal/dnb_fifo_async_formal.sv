@@ -9,9 +9,9 @@
 //   of its clock; each synchronized copy is a value the other side has held (the write side's
 //   view of the read pointer lags by at most the free entries, the read side's view of the write
 //   pointer by at most the stored words); neither flag is ever wrong in the unsafe direction
-//   (wr_ready only with fewer than DEPTH words stored, rd_valid only with a word stored), so the FIFO never overflows or underflows; and order: a tracked write
-//   (any one, chosen by the free input track_sel) is read at exactly its position in the write
-//   order, with its data.
+//   (wr_ready only with fewer than DEPTH words stored, rd_valid only with a word stored), so the
+//   FIFO never overflows or underflows; and order: a tracked write (any one, chosen by the free
+//   input track_sel) is read at exactly its position in the write order, with its data.
 // Properties: immediate assertions, one expression each (the form Yosys's formal flow takes);
 //   the same properties are concurrent SVA in dv/assertions/dnb_fifo_async_sva.sv.
 module dnb_fifo_async_formal #(
