@@ -386,7 +386,8 @@
 #define DNB_CNT_LINKDOWN_SLVERR   14u
 #define DNB_CNT_AXI_RULE_ERR      15u
 #define DNB_CNT_STREAM_DROP       16u
-#define DNB_NUM_COUNTERS          17u
+#define DNB_CNT_PM_ABORT          17u
+#define DNB_NUM_COUNTERS          18u
 #define DNB_CNT_MAX               0xFFFFFFFFu
 
 /* ---------------------------------------------------------------------------------------------

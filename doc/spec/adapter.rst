@@ -168,6 +168,18 @@ interrupt ``IRQ_REPLAY_ESCALATION``) and the LSM enters RETRAIN (LSM table). Whe
 count reaches 2, i.e. a retrain was followed by another escalation without any progress, the LSM
 enters LINKERROR instead. A retrain loses no flit: after it, the replay resumes from ``una`` (TR12).
 
+**Escalation hold.** From every return to ACTIVE (link up, the end of a retrain, an L1 or L2 exit)
+until the first good flit (RF2, any type) received from the partner, no replay start and no nak
+timer expiry (TR9) counts toward escalation; the replays themselves still happen. The two dies
+return to ACTIVE at different times: each leaves the training when its own LTSM reaches ACTIVE,
+which can be a sideband message transit (hundreds of cycles with a slow sideband) before the
+partner's, and the partner receives nothing until then. Without the hold, the die that is ACTIVE
+first counts its replay-timer expiries toward escalation while the partner is still in LINKINIT,
+and a commanded retrain can end in a second retrain and then LINKERROR on a working link. The hold
+also ends, without a good flit, ``TMR_LSM_TIMEOUT`` cycles after the return (0: never), so that a
+link whose flits are lost in both directions still escalates. The counts reached before the
+retrain are kept through the hold.
+
 Receiver
 ~~~~~~~~
 
@@ -415,40 +427,72 @@ and expected in the current phase (it is then popped and acted on).
        for ``PM_IDLE_CYCLES`` (64) cycles
      - ``pl_trdy`` low for new flits; NOPs carry pending acks at once
      - ACTIVE.PM_DRAIN
-   * - ACTIVE.PM_DRAIN
-     - ``out = 0``, receiver NORMAL, no ack pending (TR13)
-     - send ``LM_PM_REQ`` (requested state); start ``TMR_LSM_TIMEOUT``
-     - ACTIVE.PM_WAIT
    * - ACTIVE.PM_DRAIN, PM_WAIT
      - ``TMR_LSM_TIMEOUT`` expires
      - ``ERR_PM_TIMEOUT``; ``pl_trdy`` released
      - ACTIVE.RUN
-   * - ACTIVE.PM_WAIT
-     - receive ``LM_PM_ACK``
-     - ``lp_state_req = L1`` or ``L2`` (the state in the ACK)
-     - L1.IDLE / L2.IDLE when ``pl_state_sts`` matches
-   * - ACTIVE.PM_WAIT
-     - receive ``LM_PM_NAK``
-     - ``pl_trdy`` released
-     - ACTIVE.RUN
-   * - ACTIVE.PM_WAIT
-     - receive ``LM_PM_REQ`` (both dies asked at once)
-     - once TR13 holds again (flits received since the own drain acknowledged), send
-       ``LM_PM_ACK`` with the agreed state (L1 if either asked L1, else L2)
-     - (stay; the own ACK follows)
    * - ACTIVE.RUN, PM_DRAIN
      - receive ``LM_PM_REQ``
      - stop new flits and drain as PM_DRAIN does; the requested state (L1 if both asked and either
        asked L1)
      - ACTIVE.PM_REMOTE
-   * - ACTIVE.PM_REMOTE
-     - drained (TR13)
-     - send ``LM_PM_ACK`` (agreed state); ``lp_state_req = L1`` or ``L2``
+   * - ACTIVE.PM_DRAIN
+     - FDI ``lp_valid`` (abort, "PM entry abort")
+     - ``pm_abort`` event; ``pl_trdy`` released; nothing was sent
+     - ACTIVE.RUN
+   * - ACTIVE.PM_DRAIN
+     - ``out = 0``, receiver NORMAL, no ack pending (TR13)
+     - send ``LM_PM_REQ`` (requested state); start ``TMR_LSM_TIMEOUT``
+     - ACTIVE.PM_WAIT
+   * - ACTIVE.PM_WAIT
+     - receive ``LM_PM_NAK``
+     - ``pl_trdy`` released
+     - ACTIVE.RUN
+   * - ACTIVE.PM_WAIT
+     - receive ``LM_PM_ACK`` after this die has answered (LM_PM_ACK or LM_PM_NAK)
+     - own answer ACK: ``lp_state_req = L1`` or ``L2`` (the state in the ACK); own answer NAK:
+       ``pl_trdy`` released
+     - L1.IDLE / L2.IDLE when ``pl_state_sts`` matches; ACTIVE.RUN
+   * - ACTIVE.PM_WAIT
+     - receive ``LM_PM_ACK`` before this die has answered (the responder agreed), FDI
+       ``lp_valid``
+     - send ``LM_PM_NAK`` (abort); ``pm_abort`` event
+     - ACTIVE.RUN
+   * - ACTIVE.PM_WAIT
+     - receive ``LM_PM_ACK`` before this die has answered, no ``lp_valid``, TR13 holds
+     - send ``LM_PM_ACK`` (the state of the received ACK); ``lp_state_req = L1`` or ``L2``
      - L1.IDLE / L2.IDLE when ``pl_state_sts`` matches
+   * - ACTIVE.PM_WAIT
+     - receive ``LM_PM_REQ`` (both dies asked at once) before this die has answered
+     - with ``lp_valid``: send ``LM_PM_NAK`` (abort, ``pm_abort``); else once TR13 holds again
+       (flits received since the own drain acknowledged): send ``LM_PM_ACK`` with the agreed
+       state (L1 if either asked L1, else L2). After this die's own ``LM_PM_NAK`` the request is
+       popped unanswered: that NAK answers it
+     - (stay; the partner's answer follows)
+   * - ACTIVE.PM_WAIT
+     - FDI ``lp_valid`` before this die has answered
+     - send ``LM_PM_NAK`` (abort); ``pm_abort`` event
+     - (stay; the partner's answer follows)
    * - ACTIVE.PM_REMOTE
      - ``TMR_LSM_TIMEOUT`` expires before drained
      - send ``LM_PM_NAK``; ``ERR_PM_TIMEOUT``
      - ACTIVE.RUN
+   * - ACTIVE.PM_REMOTE
+     - receive ``LM_PM_NAK`` (the initiator withdrew its request)
+     - send ``LM_PM_NAK`` (the answer the initiator waits for)
+     - ACTIVE.RUN
+   * - ACTIVE.PM_REMOTE
+     - FDI ``lp_valid`` (abort)
+     - send ``LM_PM_NAK``; ``pm_abort`` event
+     - ACTIVE.RUN
+   * - ACTIVE.PM_REMOTE
+     - drained (TR13)
+     - send ``LM_PM_ACK`` (agreed state)
+     - ACTIVE.PM_WAIT (answered ACK)
+   * - ACTIVE.RUN, PM_DRAIN
+     - receive ``LM_PM_NAK`` (both dies refused one entry: the second answer)
+     - popped, nothing else
+     - (stay)
    * - L1.IDLE, L2.IDLE
      - FDI ``lp_valid`` (pending traffic), or ``PM_REQ = NONE`` where this die's ``PM_REQ`` asked
        for L1 or L2 (at entry or since), or ``LINK_CMD.RETRAIN``. A responder whose ``PM_REQ`` stayed
@@ -536,15 +580,16 @@ popped, discarded and counted (``CNT_SB_STALE``). ``LM_LINKERROR`` is expected i
    * - ACTIVE.RUN, PM_DRAIN
      - ``LM_PM_REQ``, ``LM_RETRAIN_REQ``, ``LM_WAKE_REQ`` (answered with ``LM_WAKE_RSP``: both dies
        woke at once); ``LM_ACTIVE_RSP`` while the link is up on an implied RSP and the real one
-       has not arrived (popped, not counted)
+       has not arrived (popped, not counted); ``LM_PM_NAK`` (the second answer of an entry both
+       dies refused: popped, not counted)
      - none
-     - ``LM_PM_ACK``, ``LM_PM_NAK``, ``LM_WAKE_RSP``, PARAM and other ACTIVE messages
+     - ``LM_PM_ACK``, ``LM_WAKE_RSP``, PARAM and other ACTIVE messages
    * - ACTIVE.PM_WAIT
      - ``LM_PM_ACK``, ``LM_PM_NAK``, ``LM_PM_REQ``, ``LM_RETRAIN_REQ``
      - none
      - all others
    * - ACTIVE.PM_REMOTE
-     - ``LM_RETRAIN_REQ``
+     - ``LM_RETRAIN_REQ``, ``LM_PM_NAK`` (the initiator withdrew)
      - none
      - all others
    * - PM entry (``LM_PM_ACK`` sent or received, ``pl_state_sts`` not yet L1 or L2)
@@ -636,10 +681,14 @@ Other LINKMGMT messages
      - PM entry request, sent only once drained
    * - ``LM_PM_ACK``
      - [1:0] agreed state
-     - the responder has drained and enters the state
+     - an answer: the sender has drained and agrees to enter the state (the responder's answer
+       to ``LM_PM_REQ``, the initiator's answer to the responder's ACK, or either die's answer
+       to the other's request when both asked at once)
    * - ``LM_PM_NAK``
-     - none
-     - the responder could not drain in time
+     - [0] ABORT: 1 when the sender ends the entry because traffic waits at its FDI, 0 otherwise
+       (drain timeout, answer to a withdrawn request)
+     - an answer that ends the entry: the sender refuses, withdraws its request or could not
+       drain in time
    * - ``LM_WAKE_REQ``, ``LM_WAKE_RSP``
      - none
      - PM exit
@@ -659,6 +708,47 @@ leaves ACTIVE: the initiator before it sends ``LM_PM_REQ``, the responder before
 flight when the initiator drained are acknowledged by the initiator's NOPs, which PM_WAIT keeps
 sending. A PM request while flits are unacknowledged therefore waits in PM_DRAIN until the acks
 arrive (or the replay completes).
+
+PM entry abort
+~~~~~~~~~~~~~~
+
+Traffic offered at the FDI (``lp_valid``: a flit of the protocol layer, or a credit return that
+became due) ends a PM entry that has not completed, so that the link does not enter the power
+state only to wake at once. Each die gives exactly one answer per entry, ``LM_PM_ACK`` or
+``LM_PM_NAK``, and waits for exactly one answer of the partner; the entry is **complete** for a
+die once it has sent ``LM_PM_ACK`` and received ``LM_PM_ACK``, and only then is the RDI state
+request L1 or L2 made. Any ``LM_PM_NAK`` ends the entry on both dies: both return to ACTIVE.RUN,
+``pl_trdy`` is released and the waiting traffic flows; nothing was lost, since no flit was taken
+from the FDI and the retry state is untouched. ``LINK_CTRL.PM_REQ`` stays set, so the initiator
+asks again after the next ``PM_IDLE_CYCLES`` of idle FDI.
+
+* Initiator, ACTIVE.PM_DRAIN (nothing sent yet): ``lp_valid`` returns it to ACTIVE.RUN.
+* Initiator, ACTIVE.PM_WAIT (``LM_PM_REQ`` sent): the responder answers ``LM_PM_ACK`` or
+  ``LM_PM_NAK``; the initiator answers the responder's ``LM_PM_ACK`` with ``LM_PM_ACK`` (entry
+  complete) or, with ``lp_valid``, ``LM_PM_NAK``. ``lp_valid`` before the responder's answer makes
+  the initiator send ``LM_PM_NAK`` at once; it then waits in PM_WAIT for the responder's answer
+  (whichever it is, the entry ends), so that no answer arrives in a later entry.
+* Responder, ACTIVE.PM_REMOTE (draining): ``lp_valid`` makes it answer ``LM_PM_NAK``; an
+  ``LM_PM_NAK`` of the initiator (withdrawn) is answered with ``LM_PM_NAK``. After its
+  ``LM_PM_ACK`` the responder waits in PM_WAIT for the initiator's answer; its own traffic no
+  longer ends the entry (its part is complete).
+* Both dies asked at once: each answers the other's ``LM_PM_REQ`` (ACK, or NAK with
+  ``lp_valid``), and an ``lp_valid`` before that answer is a NAK at once, which also answers the
+  partner's request.
+
+After a die's part of the handshake is complete (``LM_PM_ACK`` sent; for the initiator also
+received), the normal wake applies: the entry continues to L1.IDLE or L2.IDLE and ``lp_valid``
+wakes the link from there. Each abort, a ``LM_PM_NAK`` sent or a PM_DRAIN left because of
+``lp_valid``, is the event ``pm_abort`` (``CNT_PM_ABORT``) of the die that aborted; the answers
+that only follow a partner's ``LM_PM_NAK`` are not. A lost ``LM_PM_ACK`` or ``LM_PM_NAK`` (a
+dropped sideband packet) ends the waiting die's PM_WAIT at ``TMR_LSM_TIMEOUT``
+(``ERR_PM_TIMEOUT``); when the lost message was the initiator's final ``LM_PM_ACK``, the initiator
+has requested L1 or L2 and its PM_ENTER times out to LINKERROR, as a lost PHY handshake would.
+
+The responder requests the power state one sideband transit later than before the abort existed
+(after the initiator's answer instead of after its own ``LM_PM_ACK``); the LTSM answers the
+partner's ``PM_REQ`` in ACTIVE whenever it arrives (chapter "Link training state machine"), so
+the order of the two RDI requests does not matter.
 
 Link status bundle
 ------------------
@@ -723,6 +813,9 @@ and error reports (first-error capture):
    * - ``pm_entry``, ``pm_exit``
      - (interrupts ``IRQ_PM_ENTRY``, ``IRQ_PM_EXIT``)
      - entry to L1/L2, return to ACTIVE
+   * - ``pm_abort``
+     - ``CNT_PM_ABORT``
+     - each PM entry this die ended because traffic waited at its FDI ("PM entry abort")
 
 Sequence gaps, duplicates and nak timer expiries are reported through the first-error capture
 (``ERR_SEQ_GAP``, and ``ERR_NAK_TIMEOUT`` for the nak timer, see chapter "Error table"); duplicates

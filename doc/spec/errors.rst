@@ -75,7 +75,8 @@ errors.
      - ``ERR_REPLAY_TIMEOUT``
    * - Replay escalation
      - adapter TX/RX: consecutive replays or nak timeouts without progress reach
-       ``TMR_ESCALATION_LIMIT``
+       ``TMR_ESCALATION_LIMIT``; none counts after a return to ACTIVE until the first good flit
+       from the partner (TR7, escalation hold)
      - LSM to RETRAIN, LM_RETRAIN_REQ sent; replay resumes after the retrain
      - ``CNT_ESCALATION``, ``CNT_RETRAIN``
      - ``IRQ_REPLAY_ESCALATION``, ``IRQ_RETRAIN``

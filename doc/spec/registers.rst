@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x440``
+   * - ``0x400`` - ``0x444``
      - ``CNT_*``
      - RO
-     - 17 saturating 32-bit link counters
+     - 18 saturating 32-bit link counters
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -1007,7 +1007,7 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Seventeen 32-bit counters at ``0x400 + 4*i``. Each counts the events of one kind in ``lclk``,
+Eighteen 32-bit counters at ``0x400 + 4*i``. Each counts the events of one kind in ``lclk``,
 saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is cleared by
 ``CNT_CTRL.CLEAR``. All counters are RO.
 
@@ -1113,6 +1113,13 @@ saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is clea
      - 16
      - ``CNT_STREAM_DROP``
      - AXI4-Stream transfers discarded because the link was not usable (``proto.stream_drop``)
+     - implemented
+   * - ``0x444``
+     - 17
+     - ``CNT_PM_ABORT``
+     - PM entries this die ended because traffic waited at its FDI before its part of the PM
+       handshake was complete: a PM_DRAIN left, or an ``LM_PM_NAK`` sent with ABORT set (chapter
+       "Die-to-die adapter", "PM entry abort"; ``adapter.pm_abort``)
      - implemented
 
 Per-lane error counters

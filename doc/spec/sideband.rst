@@ -313,10 +313,11 @@ LINKMGMT messages"). They carry the sender's training attempt number.
      - yes: [1:0] requested state (1 L1, 2 L2)
    * - ``0x06``
      - ``LM_PM_ACK``
-     - yes: [1:0] agreed state
+     - yes: [1:0] agreed state; sent by the responder and then by the initiator (PM entry abort)
    * - ``0x07``
      - ``LM_PM_NAK``
-     - no
+     - yes: [0] ABORT (1: the sender ends the entry because traffic waits at its FDI; 0: drain
+       timeout, or the answer to a withdrawn request)
    * - ``0x08``, ``0x09``
      - ``LM_WAKE_REQ``, ``LM_WAKE_RSP``
      - no

@@ -233,7 +233,9 @@ first-error context. ``link_up`` is 1 in the ACTIVE, L1, L2 and RETRAIN phases.
    * - ``PH_PM_WAIT``
      - ACTIVE
      - NOP
-     - own ``LM_PM_REQ`` sent, waiting for ``LM_PM_ACK`` or ``LM_PM_NAK``
+     - waiting for the partner's answer (``LM_PM_ACK`` or ``LM_PM_NAK``): the initiator after its
+       ``LM_PM_REQ``, the responder after its ``LM_PM_ACK``; flags ``pm_ack_sent_q`` and
+       ``pm_nak_sent_q`` hold this die's own answer
    * - ``PH_PM_REMOTE``
      - ACTIVE
      - NOP
@@ -322,19 +324,23 @@ transition.
      - ``LINK_CTRL.PM_REQ`` is L1 or L2 and 64 cycles without FDI ``lp_valid``
      - PM_DRAIN
    * - RUN, PM_DRAIN
-     - ``LM_PM_REQ`` (PM_DRAIN: agreed state L1 if either asked L1)
+     - ``LM_PM_REQ`` (PM_DRAIN: agreed state L1 if either asked L1); ``LM_PM_NAK`` (popped)
      - PM_REMOTE
    * - PM_DRAIN
-     - timer (``ERR_PM_TIMEOUT``, link stays up); drained (retry buffer empty, receiver NORMAL, no
-       ack pending)
-     - RUN; or PM_WAIT with ``LM_PM_REQ`` sent
+     - timer (``ERR_PM_TIMEOUT``, link stays up); FDI ``lp_valid`` (abort); drained (retry buffer
+       empty, receiver NORMAL, no ack pending)
+     - RUN; RUN; or PM_WAIT with ``LM_PM_REQ`` sent
    * - PM_WAIT
-     - timer (``ERR_PM_TIMEOUT``); ``LM_PM_ACK``; ``LM_PM_NAK``; ``LM_PM_REQ`` once drained
-       (answered with ``LM_PM_ACK``, stay)
-     - RUN; PM_ENTER with the state of the ACK; RUN
+     - timer (``ERR_PM_TIMEOUT``); ``LM_PM_NAK``; ``LM_PM_ACK`` after the own answer (ACK:
+       PM_ENTER, NAK: RUN); ``LM_PM_ACK`` before it (``lp_valid``: ``LM_PM_NAK`` sent, else once
+       drained ``LM_PM_ACK`` sent); ``LM_PM_REQ`` before the own answer (``LM_PM_NAK`` with
+       ``lp_valid``, else once drained ``LM_PM_ACK``; stay), after it (popped); ``lp_valid``
+       before the own answer (``LM_PM_NAK`` sent, stay)
+     - RUN; RUN; PM_ENTER or RUN; RUN or PM_ENTER with the state of the ACK; stay
    * - PM_REMOTE
-     - timer (``LM_PM_NAK`` sent, ``ERR_PM_TIMEOUT``); drained
-     - RUN; PM_ENTER with ``LM_PM_ACK`` sent
+     - timer (``LM_PM_NAK`` sent, ``ERR_PM_TIMEOUT``); ``LM_PM_NAK`` (answered with
+       ``LM_PM_NAK``); ``lp_valid`` (``LM_PM_NAK`` sent, abort); drained
+     - RUN; RUN; RUN; PM_WAIT with ``LM_PM_ACK`` sent
    * - PM_ENTER
      - ``pl_state_sts`` L1, L2, RETRAIN; timer (``ERR_PM_TIMEOUT``)
      - L1_IDLE, L2_IDLE (PM entry event), RETRAIN; LINKERROR
@@ -561,7 +567,11 @@ There is no unit test of the LSM; it runs inside every top-level test. Its bound
 ``dnb_lsm_pm_sva`` (``dv/assertions``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
 with the retry buffer empty and every received flit acknowledged, that the RDI state request is
 L1 or L2 only with the retry buffer empty and that PM_DRAIN and PM_REMOTE hold the FDI transmit
-side; it counts the cycles a PM entry waited for the drain (plusarg ``+PM_EXPECT_DRAIN_WAIT``
+side; per PM handshake, that the die answers once, enters PM_ENTER only with an ``LM_PM_ACK`` sent
+and one received, never leaves PM_ENTER for ACTIVE.RUN (no abort after completion), sends no
+``LM_PM_NAK`` after its ``LM_PM_ACK``, leaves PM_DRAIN for RUN only with ``lp_valid`` or on the
+timeout, and that both dies reach the same outcome in the same order; it counts the aborts per
+phase and publishes the phase per die for the tests (``dnb_adapter_sva_pkg``); it counts the cycles a PM entry waited for the drain (plusarg ``+PM_EXPECT_DRAIN_WAIT``
 fails a run in which no entry waited), and covers the PM phases and their transitions (cover
 properties and a covergroup of the phase crossed with the phase before). The power-management
 tests between two RF-control dies (``python3 scripts/run_tests.py dv/tests/top/pm_``, seeds 1 to
@@ -569,7 +579,11 @@ tests between two RF-control dies (``python3 scripts/run_tests.py dv/tests/top/p
 them by ``PM_REQ`` = 0 and by traffic from the die that asked and from its partner, with random
 writes before and after that the scoreboard checks, the LSM and LTSM states, the PM interrupts and
 the front-end power; ``pm_unacked`` asks for L1 while writes are unacknowledged over a 48-cycle
-channel and requires the wait for the drain. The register-block tests (``dv/tests/top/regs_*``,
+channel and requires the wait for the drain; ``pm_abort`` queues writes at each step of the
+handshake (PM_DRAIN and PM_WAIT of the initiator, a busy responder in PM_REMOTE, and the
+responder after its ``LM_PM_ACK``), for L1 and L2 asked by either die, and checks the abort, its
+counter and the return of both dies to ACTIVE.RUN, or the completed entry and the wake after it.
+The register-block tests (``dv/tests/top/regs_*``,
 ``rra_mailbox``) run L1 entries and exits beside remote register accesses, a commanded retrain
 and near-end loopback. Not exercised by any test: dies of different RDI widths in PM, sideband
 messages dropped during a PM handshake, ``LM_PARAM_REQ`` in L2.WAKE, and the PM timeouts.

@@ -55,7 +55,7 @@ Structure
    * - ``dnb_regs_status``
      - registered status record, status register fields, ``LANE_ERR``, status-edge causes
    * - ``dnb_regs_counters``
-     - 17 saturating link counters, ``TIME``, the CRC-threshold event
+     - 18 saturating link counters, ``TIME``, the CRC-threshold event
    * - ``dnb_regs_ferr``
      - first-error capture
    * - ``dnb_regs_mbox``
@@ -243,7 +243,7 @@ write executed. The same host cannot issue its next access sooner (an APB access
 takes far longer); an access of the other host can, and may see the previous lane.
 
 Counters (``dnb_regs_counters``). The event record is registered once in the top (with reset, so
-nothing from before a reset is counted). Each of the 17 counters adds its count of the cycle with
+nothing from before a reset is counted). Each of the 18 counters adds its count of the cycle with
 one 33-bit add: ``flit_tx``, ``flit_rx`` and ``crc_error`` are 0..7 per cycle; ``CNT_SB_STALE`` adds
 ``phy.stale_msg + adapter.stale_msg`` and ``CNT_LINKDOWN_SLVERR`` ``proto.slverr_wr +
 proto.slverr_rd``; a carry out saturates the counter at ``0xFFFFFFFF``. ``CNT_CTRL.CLEAR`` is

@@ -120,6 +120,10 @@ Ports
    * - ``replay_limit``
      - in
      - ``TMR_ESCALATION_LIMIT`` (8 bits; 0 acts as 1)
+   * - ``escalation_hold``
+     - in
+     - the longest escalation hold after a return to ACTIVE without a good flit from the partner
+       (24 bits; the adapter connects ``TMR_LSM_TIMEOUT``; 0: no limit)
    * - ``evt_*``
      - out
      - one-cycle events (below)
@@ -128,7 +132,8 @@ Ports
      - ``dnb_reg_pkg::err_report_t``: the lowest-code error of the cycle (below)
 
 Ports beyond the fixed list of the unit interface: ``tx_flit_replay_start``, ``rx_flit_crc_bad``,
-``escalate_linkerror``, ``local_stack_id`` and ``err_report``; the three timer inputs are 24 bits
+``escalate_linkerror``, ``escalation_hold``, ``local_stack_id`` and ``err_report``; the timer
+inputs are 24 bits
 wide, the width of the timer registers, instead of 16.
 
 Transmit
@@ -331,6 +336,17 @@ cause (``ERR_ESCALATION``, ``evt_escalation``): ``escalate_retrain``, or ``escal
 it is the ``dnb_pkg::ESCALATION_LIMIT``-th escalation of that cause since its last progress (TR7).
 The two causes are counted apart so that a working direction cannot hide a failing one: a die
 whose transmitted flits are never acknowledged escalates even while it receives well.
+
+Escalation hold (TR7): a register ``hold_q`` is set while ``link_active`` is low (and by reset and
+``link_reset``) and cleared by the first good flit of the receiver (``evt_flit_rx``, a flit with a
+good CRC and legal type, registered by ``dnb_retry_rx``) or when a saturating 24-bit counter of the
+cycles with ``link_active`` high under hold reaches ``escalation_hold`` (registered compare; 0
+never). While it is set, neither cause's attempts count; the counts and the escalation counts
+reached before are kept. An attempt counts from the third cycle after the good flit reached the
+receive input (the receive pipeline, then ``hold_q``). One 24-bit counter, a compare and a flag:
+the die that returns to ACTIVE before its partner (a slow sideband delays the partner's LINKINIT
+by a message transit) replays into a partner that cannot receive yet, and these replays would
+otherwise reach the limit and escalate a commanded retrain to a second retrain and LINKERROR.
 
 Events and error reports
 ------------------------

@@ -175,11 +175,13 @@ module dnb_adapter_sva #(
       PH_PARAM: return c == LM_PARAM_REQ || c == LM_PARAM_RSP;
       PH_ACTIVATE: return c == LM_PARAM_REQ || c == LM_ACTIVE_REQ || c == LM_ACTIVE_RSP;
       // LM_ACTIVE_RSP after the link came up on a good mainband word is taken in RUN (a known
-      // difference of the LSM from the table).
+      // difference of the LSM from the table); LM_PM_NAK is the second answer of a PM entry both
+      // dies refused (PM entry abort).
       PH_RUN, PH_PM_DRAIN:
-      return c == LM_PM_REQ || c == LM_RETRAIN_REQ || c == LM_WAKE_REQ || c == LM_ACTIVE_RSP;
+      return c == LM_PM_REQ || c == LM_RETRAIN_REQ || c == LM_WAKE_REQ || c == LM_ACTIVE_RSP ||
+          c == LM_PM_NAK;
       PH_PM_WAIT: return c == LM_PM_ACK || c == LM_PM_NAK || c == LM_PM_REQ || c == LM_RETRAIN_REQ;
-      PH_PM_REMOTE: return c == LM_RETRAIN_REQ;
+      PH_PM_REMOTE: return c == LM_RETRAIN_REQ || c == LM_PM_NAK;
       PH_L1_IDLE, PH_L2_IDLE: return c == LM_WAKE_REQ;
       PH_L1_WAKE: return c == LM_WAKE_REQ || c == LM_WAKE_RSP;
       PH_L2_WAKE:

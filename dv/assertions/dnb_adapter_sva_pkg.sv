@@ -101,6 +101,36 @@ package dnb_adapter_sva_pkg;
     injected[d]++;
   endfunction
 
+  // Per die: the phase of the adapter LSM in the current cycle (dnb_lsm_pm_sva, for tests that
+  // act at a step of the PM handshake), and the outcome of each of its PM handshakes (a handshake
+  // starts with an LM_PM_REQ sent or taken; 0: back to ACTIVE.RUN, 1: the power state entered).
+  // Both dies must reach the same outcome in the same order; a handshake abandoned otherwise (a
+  // retrain, a link error) ends the comparison for the rest of the run.
+  localparam int MAX_PM_OUTCOMES = 4096;
+  int lsm_phase[NUM_DIES] = '{default: 0};
+  // PM entry aborts per die and phase of the decision (0 PM_DRAIN, 1 PM_WAIT, 2 PM_REMOTE).
+  int pm_aborts_in[NUM_DIES][3] = '{default: '{default: 0}};
+  byte pm_outcome[NUM_DIES][MAX_PM_OUTCOMES];
+  int pm_outcomes[NUM_DIES] = '{default: 0};
+  bit pm_compare_off = 1'b0;
+
+  // Record outcome o (0, 1; anything else ends the comparison) of die d's next handshake; returns
+  // 0 when it differs from the partner's outcome of the same handshake.
+  function automatic bit pm_outcome_record(int d, int o);
+    int k;
+    if (d < 0 || d >= NUM_DIES || pm_compare_off) return 1'b1;
+    if (o != 0 && o != 1) begin
+      pm_compare_off = 1'b1;
+      return 1'b1;
+    end
+    k = pm_outcomes[d];
+    if (k >= MAX_PM_OUTCOMES) return 1'b1;
+    pm_outcome[d][k] = byte'(o);
+    pm_outcomes[d]++;
+    if (pm_outcomes[1-d] > k && pm_outcome[1-d][k] != byte'(o)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // The die of a bound instance: 1 when its path names u_die_b (the two-die testbench), else 0.
   function automatic int die_of(string path);
     for (int i = 0; i + 7 <= path.len(); i++) begin

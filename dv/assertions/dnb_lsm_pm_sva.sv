@@ -1,20 +1,28 @@
 // dnb_lsm_pm_sva: bound checker of the power-management entry of the adapter link state manager.
 //
-// Checks (chapter "Die-to-die adapter", TR13 and "PM entry ordering"): LM_PM_REQ and LM_PM_ACK
-//   leave only with the retry buffer empty and every received flit acknowledged; the RDI state
-//   request is L1 or L2 only with the retry buffer empty; a die in PM_DRAIN or PM_REMOTE holds
-//   its FDI transmit side (tx_hold). Counts the cycles a die spent in PM_DRAIN or PM_REMOTE while
-//   not drained (a PM request that had to wait for acks): with the plusarg
-//   +PM_EXPECT_DRAIN_WAIT, a die that sent LM_PM_REQ and never waited fails at the end.
-// Coverage: the LSM's PM phases and their transitions (cover properties, and a covergroup of the
-//   phase with the phase before each change).
-// Attached with the bind at the end of this file.
+// Checks (chapter "Die-to-die adapter", TR13, "PM entry ordering" and "PM entry abort"): LM_PM_REQ
+//   and LM_PM_ACK leave only with the retry buffer empty and every received flit acknowledged;
+//   the RDI state request is L1 or L2 only with the retry buffer empty; a die in PM_DRAIN or
+//   PM_REMOTE holds its FDI transmit side (tx_hold). Per handshake (from an LM_PM_REQ sent or
+//   taken): the die answers once (LM_PM_ACK or LM_PM_NAK, never both), enters PM_ENTER only with
+//   an LM_PM_ACK sent and one received, leaves PM_ENTER only for the power state, RETRAIN or
+//   LINKERROR (no abort after the handshake completed), returns from PM_DRAIN to RUN only on a
+//   timeout or with traffic at the FDI, and both dies reach the same outcome (dnb_adapter_sva_pkg).
+//   Counts the cycles spent in PM_DRAIN or PM_REMOTE while not drained: with +PM_EXPECT_DRAIN_WAIT
+//   a die that sent LM_PM_REQ and never waited fails at the end.
+// Coverage: the PM phases and their transitions (cover properties, and a covergroup of the phase
+//   with the phase before each change), aborts in each PM phase. Publishes the phase per die.
 module dnb_lsm_pm_sva (
     input logic                          clk,
     input logic                          rst_n,
     input dnb_lsm_pkg::lsm_phase_e       phase,
     input logic                          snd,
     input logic                    [7:0] snd_code,
+    input logic                          act_pop,
+    input logic                    [7:0] head_code,
+    input logic                          fdi_lp_valid,
+    input logic                          lsm_expired,
+    input logic                          pm_abort,
     input logic                          retry_empty,
     input logic                          rx_all_acked,
     input dnb_pkg::rdi_req_e             lp_state_req,
@@ -50,6 +58,123 @@ module dnb_lsm_pm_sva (
                    iff (!rst_n) ((phase == PH_PM_DRAIN) || (phase == PH_PM_REMOTE)) |-> tx_hold);
 
   // -------------------------------------------------------------------------------------------
+  // PM handshake: one answer per die, entry only with both answers LM_PM_ACK, no abort after it
+  // -------------------------------------------------------------------------------------------
+
+  logic       sent_req;
+  logic       sent_ack;
+  logic       sent_nak;
+  logic       took_req;
+  logic       took_ack;
+  logic       took_nak;
+  logic       in_hs_q;
+  logic       ack_sent_q;
+  logic       nak_sent_q;
+  logic       ack_took_q;
+  logic       hs_start;
+  logic       pm_phase;
+  lsm_phase_e phase_q;
+  int         die_idx;
+  int         pm_entered = 0;
+  int         pm_returned = 0;
+  int         pm_aborts = 0;
+  int         aborts_drain = 0;
+  int         aborts_wait = 0;
+  int         aborts_remote = 0;
+
+  assign sent_req = snd && (snd_code == dnb_phy_pkg::LM_PM_REQ);
+  assign sent_ack = snd && (snd_code == dnb_phy_pkg::LM_PM_ACK);
+  assign sent_nak = snd && (snd_code == dnb_phy_pkg::LM_PM_NAK);
+  assign took_req = act_pop && (head_code == dnb_phy_pkg::LM_PM_REQ);
+  assign took_ack = act_pop && (head_code == dnb_phy_pkg::LM_PM_ACK);
+  assign took_nak = act_pop && (head_code == dnb_phy_pkg::LM_PM_NAK);
+  assign hs_start = !in_hs_q && (sent_req || took_req);
+  assign pm_phase = (phase == PH_PM_DRAIN) || (phase == PH_PM_WAIT) || (phase == PH_PM_REMOTE);
+
+  initial die_idx = dnb_adapter_sva_pkg::die_of($sformatf("%m"));
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      in_hs_q    <= 1'b0;
+      ack_sent_q <= 1'b0;
+      nak_sent_q <= 1'b0;
+      ack_took_q <= 1'b0;
+      phase_q    <= PH_IDLE;
+    end else begin
+      phase_q <= phase;
+      if (in_hs_q || hs_start) begin
+        if ((ack_sent_q || nak_sent_q) && (sent_ack || sent_nak)) begin
+          $error("%m: a second answer (%s) in one PM handshake", sent_ack ? "ACK" : "NAK");
+        end
+        if (sent_ack && sent_nak) $error("%m: LM_PM_ACK and LM_PM_NAK in one cycle");
+        ack_sent_q <= ack_sent_q || sent_ack;
+        nak_sent_q <= nak_sent_q || sent_nak;
+        ack_took_q <= ack_took_q || took_ack;
+        in_hs_q    <= 1'b1;
+      end
+      if (phase != phase_q && phase == PH_PM_ENTER && !(ack_sent_q && ack_took_q)) begin
+        $error("%m: PM_ENTER without an LM_PM_ACK sent and one received");
+      end
+      // The handshake ends when the phase leaves the PM phases.
+      if (in_hs_q && phase != phase_q && !pm_phase) begin
+        int o;
+        o = (phase == PH_RUN) ? 0 : (phase == PH_PM_ENTER) ? 1 : 2;
+        if (!dnb_adapter_sva_pkg::pm_outcome_record(die_idx, o)) begin
+          $error("%m: PM handshake %0d ended in %s here and the other way on the partner",
+                 dnb_adapter_sva_pkg::pm_outcomes[die_idx] - 1, (o == 1) ? "entry" : "ACTIVE.RUN");
+        end
+        if (o == 1) pm_entered++;
+        else if (o == 0) pm_returned++;
+        // A request sent or taken in the first cycle back in RUN starts the next handshake.
+        in_hs_q    <= sent_req || took_req;
+        ack_sent_q <= 1'b0;
+        nak_sent_q <= 1'b0;
+        ack_took_q <= 1'b0;
+      end
+      if (pm_abort === 1'b1) begin
+        pm_aborts++;
+        if (phase_q == PH_PM_DRAIN) begin
+          aborts_drain++;
+          dnb_adapter_sva_pkg::pm_aborts_in[die_idx][0]++;
+        end else if (phase_q == PH_PM_WAIT) begin
+          aborts_wait++;
+          dnb_adapter_sva_pkg::pm_aborts_in[die_idx][1]++;
+        end else begin
+          aborts_remote++;
+          dnb_adapter_sva_pkg::pm_aborts_in[die_idx][2]++;
+        end
+      end
+    end
+    dnb_adapter_sva_pkg::lsm_phase[die_idx] = (rst_n === 1'b1) ? int'(phase) : 0;
+  end
+
+  // Once the handshake has completed, the entry goes on to the power state (or a retrain or link
+  // error abandons it): never back to ACTIVE.RUN.
+  a_pm_enter_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) (phase == PH_PM_ENTER) ##1 (
+                   phase != PH_PM_ENTER) |-> ((phase == PH_L1_IDLE) || (phase == PH_L2_IDLE) ||
+                                              (phase == PH_RETRAIN) || (phase == PH_LINKERROR)));
+
+  // An entry is left early only for traffic at the FDI (abort) or on the handshake timeout.
+  a_pm_drain_leave :
+  assert property (
+      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_DRAIN) ##1 (phase == PH_RUN) |-> ($past(
+      fdi_lp_valid
+  ) || $past(
+      lsm_expired
+  )));
+
+  // The abort event comes only from the phases before the handshake completed.
+  a_pm_abort_phase :
+  assert
+      property (@(posedge clk) disable iff (!rst_n) pm_abort |->
+                ((phase_q == PH_PM_DRAIN) || (phase_q == PH_PM_WAIT) || (phase_q == PH_PM_REMOTE)));
+
+  // An abort answer goes out only before this die has answered LM_PM_ACK.
+  a_pm_nak_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) (sent_nak && in_hs_q) |-> !ack_sent_q);
+
+  // -------------------------------------------------------------------------------------------
   // Drain waits
   // -------------------------------------------------------------------------------------------
 
@@ -67,6 +192,13 @@ module dnb_lsm_pm_sva (
     if (pm_req_sent != 0) begin
       $display("PM checker %m: %0d LM_PM_REQ sent, %0d cycles waited for the drain", pm_req_sent,
                drain_wait_cycles);
+    end
+    if (pm_entered + pm_returned + pm_aborts != 0) begin
+      $display("PM checker %m: handshakes %0d entered, %0d back to RUN; aborts %0d %s", pm_entered,
+               pm_returned, pm_aborts, $sformatf("(PM_DRAIN %0d, PM_WAIT %0d, PM_REMOTE %0d)",
+                                                 aborts_drain, aborts_wait, aborts_remote));
+    end
+    if (pm_req_sent != 0) begin
       if ($test$plusargs("PM_EXPECT_DRAIN_WAIT") && drain_wait_cycles == 0) begin
         $error("%m: PM entry never waited for unacknowledged flits");
       end
@@ -84,9 +216,15 @@ module dnb_lsm_pm_sva (
   c_wait_to_enter :
   cover property (
       @(posedge clk) disable iff (!rst_n) (phase == PH_PM_WAIT) ##1 (phase == PH_PM_ENTER));
-  c_remote_to_enter :
+  c_remote_to_wait :
   cover property (
-      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_REMOTE) ##1 (phase == PH_PM_ENTER));
+      @(posedge clk) disable iff (!rst_n) (phase == PH_PM_REMOTE) ##1 (phase == PH_PM_WAIT));
+  c_abort_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) pm_abort && (phase_q == PH_PM_DRAIN));
+  c_abort_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) pm_abort && (phase_q == PH_PM_WAIT));
+  c_abort_remote :
+  cover property (@(posedge clk) disable iff (!rst_n) pm_abort && (phase_q == PH_PM_REMOTE));
   c_enter_l1 :
   cover property (
       @(posedge clk) disable iff (!rst_n) (phase == PH_PM_ENTER) ##1 (phase == PH_L1_IDLE));
@@ -147,6 +285,11 @@ bind dnb_adapter_lsm dnb_lsm_pm_sva u_lsm_pm_sva (
     .phase       (phase_q),
     .snd         (snd),
     .snd_code    (snd_code),
+    .act_pop     (act_pop),
+    .head_code   (head_code),
+    .fdi_lp_valid(fdi_lp_valid),
+    .lsm_expired (lsm_expired),
+    .pm_abort    (pm_abort_q),
     .retry_empty (retry_empty),
     .rx_all_acked(rx_all_acked),
     .lp_state_req(lp_state_req),

@@ -91,6 +91,9 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_mixed_degrade/dnb_train_mixed_degrade_test.svh"
   `include "dv/tests/top/train_retrain_repair_bbdfe/dnb_train_retrain_repair_bbdfe_test.svh"
   `include "dv/tests/top/pm_late_rsp/dnb_pm_late_rsp_test.svh"
+  `include "dv/tests/top/train_sb_delay_retrain_rfctl/dnb_train_sb_delay_retrain_rfctl_test.svh"
+  `include "dv/tests/top/train_sb_delay_retrain_bbdfe/dnb_train_sb_delay_retrain_bbdfe_test.svh"
+  `include "dv/tests/top/pm_abort/dnb_pm_abort_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -401,6 +404,18 @@ package dnb_tests_pkg;
         dnb_pm_late_rsp_test t = new();
         test = t;
       end
+      "train_sb_delay_retrain_rfctl": begin
+        dnb_train_sb_delay_retrain_rfctl_test t = new();
+        test = t;
+      end
+      "train_sb_delay_retrain_bbdfe": begin
+        dnb_train_sb_delay_retrain_bbdfe_test t = new();
+        test = t;
+      end
+      "pm_abort": begin
+        dnb_pm_abort_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -427,7 +442,8 @@ package dnb_tests_pkg;
       " train_repair_half_bbdfe train_reversal_bbdfe train_eq_presets_rfctl",
       " train_sb_delay_rfctl train_late_reset_rfctl train_mixed train_sb_stale_rfctl",
       " train_cmd_retrain_rfctl train_half_degrade_rfctl train_half_repair_rfctl",
-      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp"
+      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp",
+      " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort"
     };
   endfunction
 

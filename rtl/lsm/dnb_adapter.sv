@@ -85,6 +85,7 @@ module dnb_adapter #(
   logic                         evt_pm_entry;
   logic                         evt_pm_exit;
   logic                         evt_stale_msg;
+  logic                         evt_pm_abort;
   err_report_t                  retry_err;
   err_report_t                  lsm_err;
   // Counted elsewhere (framing errors by the logical PHY) or reported through the error
@@ -132,6 +133,7 @@ module dnb_adapter #(
       .nak_timeout              (adapter_ctrl.nak_timer),
       .replay_timeout           (adapter_ctrl.replay_timer),
       .replay_limit             (adapter_ctrl.escalation_limit),
+      .escalation_hold          (adapter_ctrl.lsm_timeout),
       .evt_flit_tx              (evt_flit_tx),
       .evt_flit_rx              (evt_flit_rx),
       .evt_crc_error            (evt_crc_error),
@@ -228,6 +230,7 @@ module dnb_adapter #(
       .evt_pm_entry      (evt_pm_entry),
       .evt_pm_exit       (evt_pm_exit),
       .evt_stale_msg     (evt_stale_msg),
+      .evt_pm_abort      (evt_pm_abort),
       .err_report        (lsm_err)
   );
 
@@ -247,6 +250,7 @@ module dnb_adapter #(
     adapter_events.pm_entry   = evt_pm_entry;
     adapter_events.pm_exit    = evt_pm_exit;
     adapter_events.stale_msg  = evt_stale_msg;
+    adapter_events.pm_abort   = evt_pm_abort;
   end
 
   always_comb begin

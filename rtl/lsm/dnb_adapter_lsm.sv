@@ -7,7 +7,9 @@
 //   the head of the receive queue is acted on, left waiting or discarded as stale by the phase),
 //   the retry engine's link_active, tx_hold and link_reset, the gearboxes' open and run, and the
 //   link status bundle (link_up, credits_load, format, epoch). PM requests and acks leave only
-//   with the retry buffer empty and every received flit acknowledged.
+//   with the retry buffer empty and every received flit acknowledged; a PM entry is complete once
+//   this die has sent and received LM_PM_ACK, and traffic at the FDI before that aborts it (the
+//   die answers LM_PM_NAK instead, or leaves PM_DRAIN before asking).
 // Latency: a decision in cycle t is the phase register in t+1; controls decode the phase register.
 // Handshakes: sideband valid/ready both ways (a message waits in its register for tx_ready); RDI
 //   lp_state_req held until pl_state_sts answers; lp_stall_ack registered, only while
@@ -62,6 +64,7 @@ module dnb_adapter_lsm #(
     output logic                                                             evt_pm_entry,
     output logic                                                             evt_pm_exit,
     output logic                                                             evt_stale_msg,
+    output logic                                                             evt_pm_abort,
     output dnb_reg_pkg::err_report_t                                         err_report
 );
 
@@ -99,6 +102,8 @@ module dnb_adapter_lsm #(
   logic                         phy_left_q;  // the PHY has left ACTIVE since the retrain began
   logic                         pm_stopped_q;  // PM_ENTER: transmitter stopped
   logic                         pm_asked_q;  // L1/L2.IDLE: this die's PM_REQ asked for a state
+  logic                         pm_ack_sent_q;  // PM_WAIT: this die has answered LM_PM_ACK
+  logic                         pm_nak_sent_q;  // PM_WAIT: this die has answered LM_PM_NAK
   logic                         wake_sent_q;  // this die sent LM_WAKE_REQ
   logic                         wake_rsp_q;  // and received LM_WAKE_RSP
   logic                         le_send_q;  // LM_LINKERROR still to send
@@ -119,6 +124,7 @@ module dnb_adapter_lsm #(
   logic                         pm_entry_q;
   logic                         pm_exit_q;
   logic                         stale_q;
+  logic                         pm_abort_q;
   err_report_t                  err_q;
 
   // -------------------------------------------------------------------------------------------
@@ -337,6 +343,8 @@ module dnb_adapter_lsm #(
     SD_PM_OWN,
     SD_PM_AGREE,
     SD_PM_STATE,
+    SD_PM_HEAD,
+    SD_PM_ABORT,
     SD_RETRAIN,
     SD_LE_REASON
   } snd_data_e;
@@ -383,6 +391,9 @@ module dnb_adapter_lsm #(
   logic                          a_wake_rsp;
   logic                          a_pm_entry;
   logic                          a_pm_exit;
+  logic                          a_pm_ack_sent;
+  logic                          a_pm_nak_sent;
+  logic                          a_pm_abort;
 
   logic      [ERR_CONTEXT_W-1:0] state_ctx;
   logic                          partner_width_differs;
@@ -465,6 +476,9 @@ module dnb_adapter_lsm #(
     a_wake_rsp         = 1'b0;
     a_pm_entry         = 1'b0;
     a_pm_exit          = 1'b0;
+    a_pm_ack_sent      = 1'b0;
+    a_pm_nak_sent      = 1'b0;
+    a_pm_abort         = 1'b0;
 
     unique case (1'b1)
       ph[PH_IDLE]: begin
@@ -622,6 +636,10 @@ module dnb_adapter_lsm #(
               phase_d        = PH_PM_REMOTE;
               a_pm_state     = 1'b1;
               a_pm_state_val = (phase_q == PH_PM_DRAIN) ? pm_agree(pm_own_q, head_pm) : head_pm;
+            end else if ((phase_q == PH_PM_DRAIN) && fdi_lp_valid) begin
+              // Traffic before the request left: the entry ends here, nothing was sent.
+              phase_d    = PH_RUN;
+              a_pm_abort = 1'b1;
             end else if (h_wake_req) begin
               // Both dies woke at once: the partner's request still gets its answer.
               if (can_send) begin
@@ -632,6 +650,10 @@ module dnb_adapter_lsm #(
             end else if (h_active_rsp) begin
               act_pop      = 1'b1;
               a_late_clear = 1'b1;
+            end else if (h_pm_nak) begin
+              // Both dies refused an entry at once: the partner's answer comes after this die's
+              // own, which already ended the entry.
+              act_pop = 1'b1;
             end else if (phase_q == PH_RUN) begin
               if (((pm_ctrl == PM_REQ_L1) || (pm_ctrl == PM_REQ_L2)) && idle_reached) begin
                 phase_d  = PH_PM_DRAIN;
@@ -645,25 +667,74 @@ module dnb_adapter_lsm #(
               phase_d = PH_PM_WAIT;
             end
           end else if (phase_q == PH_PM_WAIT) begin
+            // This die answers once (LM_PM_ACK or LM_PM_NAK) and waits for the partner's one
+            // answer; the entry is complete when both are LM_PM_ACK. Traffic before this die's
+            // answer makes it LM_PM_NAK (abort). The initiator answers the responder's
+            // LM_PM_ACK; after crossed requests each die answers the other's LM_PM_REQ; a
+            // responder arrives here with its LM_PM_ACK sent.
             if (lsm_expired) begin
               phase_d      = PH_RUN;
               perr         = 1'b1;
               perr_code    = ERR_PM_TIMEOUT;
               perr_ctx_msg = lm_idx(LM_PM_REQ);
-            end else if (h_pm_ack) begin
-              act_pop        = 1'b1;
-              phase_d        = PH_PM_ENTER;
-              a_pm_state     = 1'b1;
-              a_pm_state_val = head_pm;
             end else if (h_pm_nak) begin
               act_pop = 1'b1;
               phase_d = PH_RUN;
-            end else if (h_pm_req && drained && can_send) begin
-              // Both dies asked at once: answered once drained again; the own ACK follows.
+            end else if (h_pm_ack && (pm_ack_sent_q || pm_nak_sent_q)) begin
               act_pop = 1'b1;
-              snd     = 1'b1;
-              snd_msg = lm_idx(LM_PM_ACK);
-              snd_sel = SD_PM_AGREE;
+              if (pm_ack_sent_q) begin
+                phase_d        = PH_PM_ENTER;
+                a_pm_state     = 1'b1;
+                a_pm_state_val = head_pm;
+              end else begin
+                phase_d = PH_RUN;
+              end
+            end else if (h_pm_ack) begin
+              // The responder agreed; this die's answer decides.
+              if (fdi_lp_valid && can_send) begin
+                act_pop    = 1'b1;
+                snd        = 1'b1;
+                snd_msg    = lm_idx(LM_PM_NAK);
+                snd_sel    = SD_PM_ABORT;
+                phase_d    = PH_RUN;
+                a_pm_abort = 1'b1;
+              end else if (!fdi_lp_valid && drained && can_send) begin
+                act_pop        = 1'b1;
+                snd            = 1'b1;
+                snd_msg        = lm_idx(LM_PM_ACK);
+                snd_sel        = SD_PM_HEAD;
+                phase_d        = PH_PM_ENTER;
+                a_pm_state     = 1'b1;
+                a_pm_state_val = head_pm;
+              end
+            end else if (h_pm_req && (pm_ack_sent_q || pm_nak_sent_q)) begin
+              act_pop = 1'b1;  // already answered by this die's LM_PM_NAK
+            end else if (h_pm_req) begin
+              // Both dies asked at once: answered once drained again; the partner's answer
+              // follows.
+              if (fdi_lp_valid && can_send) begin
+                act_pop       = 1'b1;
+                snd           = 1'b1;
+                snd_msg       = lm_idx(LM_PM_NAK);
+                snd_sel       = SD_PM_ABORT;
+                a_pm_nak_sent = 1'b1;
+                a_pm_abort    = 1'b1;
+              end else if (!fdi_lp_valid && drained && can_send) begin
+                act_pop        = 1'b1;
+                snd            = 1'b1;
+                snd_msg        = lm_idx(LM_PM_ACK);
+                snd_sel        = SD_PM_AGREE;
+                a_pm_ack_sent  = 1'b1;
+                a_pm_state     = 1'b1;
+                a_pm_state_val = pm_agree(pm_own_q, head_pm);
+              end
+            end else if (fdi_lp_valid && !pm_ack_sent_q && !pm_nak_sent_q && can_send) begin
+              // Abort: the partner's answer is still awaited.
+              snd           = 1'b1;
+              snd_msg       = lm_idx(LM_PM_NAK);
+              snd_sel       = SD_PM_ABORT;
+              a_pm_nak_sent = 1'b1;
+              a_pm_abort    = 1'b1;
             end
           end else begin  // PH_PM_REMOTE
             if (lsm_expired) begin
@@ -675,11 +746,28 @@ module dnb_adapter_lsm #(
                 perr_code    = ERR_PM_TIMEOUT;
                 perr_ctx_msg = lm_idx(LM_PM_ACK);
               end
+            end else if (h_pm_nak) begin
+              // The initiator withdrew its request; it still waits for this die's answer.
+              if (can_send) begin
+                act_pop = 1'b1;
+                snd     = 1'b1;
+                snd_msg = lm_idx(LM_PM_NAK);
+                phase_d = PH_RUN;
+              end
+            end else if (fdi_lp_valid) begin
+              if (can_send) begin
+                snd        = 1'b1;
+                snd_msg    = lm_idx(LM_PM_NAK);
+                snd_sel    = SD_PM_ABORT;
+                phase_d    = PH_RUN;
+                a_pm_abort = 1'b1;
+              end
             end else if (drained && can_send) begin
-              snd     = 1'b1;
-              snd_msg = lm_idx(LM_PM_ACK);
-              snd_sel = SD_PM_STATE;
-              phase_d = PH_PM_ENTER;
+              snd           = 1'b1;
+              snd_msg       = lm_idx(LM_PM_ACK);
+              snd_sel       = SD_PM_STATE;
+              phase_d       = PH_PM_WAIT;
+              a_pm_ack_sent = 1'b1;
             end
           end
         end
@@ -851,6 +939,8 @@ module dnb_adapter_lsm #(
       SD_PM_OWN:    snd_data = 64'(pm_own_q);
       SD_PM_AGREE:  snd_data = 64'(pm_agree(pm_own_q, head_pm));
       SD_PM_STATE:  snd_data = 64'(pm_state_q);
+      SD_PM_HEAD:   snd_data = 64'(head_pm);
+      SD_PM_ABORT:  snd_data = 64'(1) << LM_PM_NAK_ABORT_BIT;
       SD_RETRAIN:   snd_data = 64'(retrain_reason);
       SD_LE_REASON: snd_data = 64'(le_reason_q);
       SD_NONE:      snd_data = '0;
@@ -976,6 +1066,19 @@ module dnb_adapter_lsm #(
     end
   end
 
+  // The answers of this die in the PM handshake, kept while it waits in PM_WAIT for the partner's.
+  logic pm_ack_sent_d;
+  logic pm_nak_sent_d;
+
+  always_comb begin
+    pm_ack_sent_d = 1'b0;
+    pm_nak_sent_d = 1'b0;
+    if (phase_d == PH_PM_WAIT) begin
+      pm_ack_sent_d = pm_ack_sent_q || a_pm_ack_sent;
+      pm_nak_sent_d = pm_nak_sent_q || a_pm_nak_sent;
+    end
+  end
+
   // Pulse requests wait for a phase that acts on them, or are dropped where they mean nothing.
   logic sw_retrain_d;
   logic sw_linkerror_d;
@@ -1038,6 +1141,8 @@ module dnb_adapter_lsm #(
       phy_left_q       <= 1'b0;
       pm_stopped_q     <= 1'b0;
       pm_asked_q       <= 1'b0;
+      pm_ack_sent_q    <= 1'b0;
+      pm_nak_sent_q    <= 1'b0;
       wake_sent_q      <= 1'b0;
       wake_rsp_q       <= 1'b0;
       le_send_q        <= 1'b0;
@@ -1055,6 +1160,7 @@ module dnb_adapter_lsm #(
       pm_entry_q       <= 1'b0;
       pm_exit_q        <= 1'b0;
       stale_q          <= 1'b0;
+      pm_abort_q       <= 1'b0;
       err_q            <= '0;
     end else begin
       phase_q         <= phase_d;
@@ -1068,6 +1174,8 @@ module dnb_adapter_lsm #(
       phy_left_q      <= phy_left_d;
       pm_stopped_q    <= pm_stopped_d;
       pm_asked_q      <= pm_asked_d;
+      pm_ack_sent_q   <= pm_ack_sent_d;
+      pm_nak_sent_q   <= pm_nak_sent_d;
       wake_sent_q     <= wake_sent_d;
       wake_rsp_q      <= wake_rsp_d;
       le_send_q       <= le_send_d;
@@ -1094,6 +1202,7 @@ module dnb_adapter_lsm #(
       pm_entry_q     <= a_pm_entry;
       pm_exit_q      <= a_pm_exit;
       stale_q        <= stale_pop;
+      pm_abort_q     <= a_pm_abort && !le;
       err_q          <= err_d;
     end
   end
@@ -1170,6 +1279,7 @@ module dnb_adapter_lsm #(
   assign evt_pm_entry  = pm_entry_q;
   assign evt_pm_exit   = pm_exit_q;
   assign evt_stale_msg = stale_q;
+  assign evt_pm_abort  = pm_abort_q;
   assign err_report    = err_q;
 
 endmodule

@@ -114,6 +114,8 @@ package dnb_lsm_pkg;
 
   // LM_PM_REQ and LM_PM_ACK data: [1:0] power state (pm_req_e encoding).
   localparam int LM_PM_STATE_W = 2;
+  // LM_PM_NAK data: 1 when the sender ends the entry because traffic waits at its FDI (abort).
+  localparam int LM_PM_NAK_ABORT_BIT = 0;
   // LM_RETRAIN_REQ and LM_LINKERROR data: [7:0] reason (error code of the cause).
   localparam int LM_REASON_W = 8;
 
@@ -231,6 +233,8 @@ package dnb_lsm_pkg;
       end
       PH_RUN, PH_PM_DRAIN: begin
         if (code == LM_PM_REQ || code == LM_RETRAIN_REQ || code == LM_WAKE_REQ) acc = ACC_ACT;
+        // The answer to a PM request this die already refused (both refused at once).
+        if (code == LM_PM_NAK) acc = ACC_ACT;
         if (code == LM_ACTIVE_RSP && late_rsp) acc = ACC_ACT;
       end
       PH_PM_WAIT: begin
@@ -238,7 +242,8 @@ package dnb_lsm_pkg;
         if (code == LM_RETRAIN_REQ) acc = ACC_ACT;
       end
       PH_PM_REMOTE: begin
-        if (code == LM_RETRAIN_REQ) acc = ACC_ACT;
+        // LM_PM_NAK: the initiator withdrew its request (PM entry abort).
+        if (code == LM_RETRAIN_REQ || code == LM_PM_NAK) acc = ACC_ACT;
       end
       PH_PM_ENTER: begin
         // The partner may leave the power state before this die has entered it.

@@ -427,7 +427,8 @@ package dnb_phy_pkg;
           (code == SB_DATATRAIN_RESULT_REQ);
       SB_CLS_LINKMGMT:
       d = (code == LM_PARAM_REQ) || (code == LM_PARAM_RSP) || (code == LM_PM_REQ) ||
-          (code == LM_PM_ACK) || (code == LM_RETRAIN_REQ) || (code == LM_LINKERROR);
+          (code == LM_PM_ACK) || (code == LM_PM_NAK) || (code == LM_RETRAIN_REQ) ||
+          (code == LM_LINKERROR);
       SB_CLS_REGREQ: d = (code == REG_WR_REQ);
       SB_CLS_REGCPL: d = (code == REG_RD_CPL);
       default: d = 1'b0;

@@ -409,10 +409,11 @@ package dnb_reg_pkg;
     CNT_RETRAIN = 5'd13,
     CNT_LINKDOWN_SLVERR = 5'd14,
     CNT_AXI_RULE_ERR = 5'd15,
-    CNT_STREAM_DROP = 5'd16
+    CNT_STREAM_DROP = 5'd16,
+    CNT_PM_ABORT = 5'd17
   } cnt_idx_e;
 
-  localparam int NUM_COUNTERS = 17;
+  localparam int NUM_COUNTERS = 18;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // LANE_SEL (RW) and LANE_ERR (RO)
@@ -710,6 +711,7 @@ package dnb_reg_pkg;
     logic pm_entry;  // the LSM entered L1 or L2
     logic pm_exit;  // the LSM returned from L1 or L2 to ACTIVE
     logic stale_msg;  // the LSM discarded a link-management message it can never expect
+    logic pm_abort;  // the LSM ended a PM entry because traffic waited at the FDI
   } ev_adapter_t;
 
   typedef struct packed {

@@ -1,4 +1,4 @@
-// dnb_regs_counters: the 17 saturating 32-bit link counters, the 64-bit free-running TIME
+// dnb_regs_counters: the 18 saturating 32-bit link counters, the 64-bit free-running TIME
 // counter and the CRC-threshold interrupt event.
 //
 // Function: each counter adds its event count of the cycle (ev, registered by the caller:
@@ -62,6 +62,7 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_LINKDOWN_SLVERR] = inc_t'(ev.proto.slverr_wr) + inc_t'(ev.proto.slverr_rd);
     inc[dnb_reg_pkg::CNT_AXI_RULE_ERR] = inc_t'(ev.proto.axi_rule_error);
     inc[dnb_reg_pkg::CNT_STREAM_DROP] = inc_t'(ev.proto.stream_drop);
+    inc[dnb_reg_pkg::CNT_PM_ABORT] = inc_t'(ev.adapter.pm_abort);
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -6,7 +6,10 @@
 //   receiver escalation asks for retrains only). When a count reaches replay_limit (0 acts as 1) it
 //   returns to 0 and an escalation of that cause is raised: a retrain request, or, when it is the
 //   dnb_pkg::ESCALATION_LIMIT-th escalation of that cause without progress, a link-error request.
-//   Keeping the causes apart stops a working direction from hiding a failing one.
+//   Keeping the causes apart stops a working direction from hiding a failing one. From every
+//   return of link_active until the first good flit from the partner (rx_good), or until
+//   hold_timeout cycles have passed without one (0: no such limit), no attempt counts: the partner
+//   may still be training and cannot receive or answer yet (TR7).
 // Latency: the request pulses one cycle after the attempt that reaches the limit.
 // Handshakes: none; escalate_retrain and escalate_linkerror are one-cycle pulses, never together.
 module dnb_retry_escalation (
@@ -14,13 +17,16 @@ module dnb_retry_escalation (
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic                                                link_reset,
-    // Limit
+    input  logic                                                link_active,
+    // Limit, and the longest hold of the count after a return to ACTIVE
     input  logic                     [dnb_reg_pkg::LIMIT_W-1:0] replay_limit,
+    input  logic                     [dnb_reg_pkg::TIMER_W-1:0] hold_timeout,
     // Attempts and progress
     input  logic                                                tx_replay,
     input  logic                                                tx_progress,
     input  logic                                                rx_nak_expired,
     input  logic                                                rx_progress,
+    input  logic                                                rx_good,
     // Requests to the LSM, event and error report
     output logic                                                escalate_retrain,
     output logic                                                escalate_linkerror,
@@ -54,7 +60,41 @@ module dnb_retry_escalation (
   err_report_t                               err_q;
   err_report_t                               err_d;
 
-  assign attempt = {rx_nak_expired, tx_replay};
+  // -------------------------------------------------------------------------------------------
+  // Hold after a return to ACTIVE: the die that returns first replays into a partner that is still
+  // in training; its replays and nak expiries are not counted until the partner is heard from.
+  // -------------------------------------------------------------------------------------------
+
+  logic                                      hold_q;
+  logic                                      hold_d;
+  logic        [   TIMER_W-1:0]              hold_cnt_q;
+  logic                                      hold_expired_q;
+
+  always_comb begin
+    hold_d = hold_q && !rx_good && !hold_expired_q;
+    if (!link_active || link_reset) begin
+      hold_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q         <= 1'b1;
+      hold_cnt_q     <= '0;
+      hold_expired_q <= 1'b0;
+    end else begin
+      hold_q <= hold_d;
+      if (!link_active || !hold_q) begin
+        hold_cnt_q <= '0;
+      end else if (hold_cnt_q != '1) begin
+        hold_cnt_q <= hold_cnt_q + 1'b1;
+      end
+      hold_expired_q <= link_active && hold_q && (hold_timeout != '0) &&
+          (hold_cnt_q >= hold_timeout);
+    end
+  end
+
+  assign attempt = hold_q ? '0 : {rx_nak_expired, tx_replay};
   assign clear   = {rx_progress, tx_progress};
   assign limit   = (replay_limit == '0) ? LIMIT_W'(1) : replay_limit;
 

@@ -202,7 +202,8 @@ class dnb_regs_model;
         "CNT_RETRAIN",
         "CNT_LINKDOWN_SLVERR",
         "CNT_AXI_RULE_ERR",
-        "CNT_STREAM_DROP"
+        "CNT_STREAM_DROP",
+        "CNT_PM_ABORT"
     };
     return n[i];
   endfunction

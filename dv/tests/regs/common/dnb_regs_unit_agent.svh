@@ -134,6 +134,7 @@ class dnb_regs_unit_agent;
     e.adapter.pm_entry = ($urandom_range(0, 7) == 0);
     e.adapter.pm_exit = ($urandom_range(0, 7) == 0);
     e.adapter.stale_msg = 1'($urandom);
+    e.adapter.pm_abort = ($urandom_range(0, 7) == 0);
     e.phy.framing_error = 1'($urandom);
     e.phy.retrain = ($urandom_range(0, 7) == 0);
     e.phy.train_error = ($urandom_range(0, 7) == 0);
@@ -168,6 +169,7 @@ class dnb_regs_unit_agent;
     inc[14] = int'(e.proto.slverr_wr) + int'(e.proto.slverr_rd);
     inc[15] = int'(e.proto.axi_rule_error);
     inc[16] = int'(e.proto.stream_drop);
+    inc[17] = int'(e.adapter.pm_abort);
   endfunction
 
   // ----------------------------------------------------------------------------------------------

@@ -9,7 +9,8 @@
 // NOPs carry acks no earlier than ack_interval and pending acks leave no later than ack_interval
 // plus ACK_SLACK cycles. Timers: a replay without a nak must come replay_timeout cycles after the
 // last progress or replay start, and one must come then; escalation after replay_limit replays
-// (0 acts as 1) without progress, link error at the second. Receive: pl_valid exactly 2 cycles
+// (0 acts as 1) without progress, link error at the second, none counted from a return to ACTIVE
+// until the first good flit from the partner has been taken (TR7). Receive: pl_valid exactly 2 cycles
 // after each good in-order payload flit and never otherwise, with its payload and IDs; event and
 // error-report counts at the end.
 class dnb_retry_checker;
@@ -84,6 +85,13 @@ class dnb_retry_checker;
   int unsigned esc_cnt;
   esc_t esc_q[$];
   longint unsigned nak_replay_q[$];
+  // TR7: from a return to ACTIVE (and from reset) no replay or nak expiry counts toward
+  // escalation until a good flit has been received; the engine counts again ESC_OPEN cycles after
+  // that flit reached its receive input (its receive pipeline, then its hold register).
+  localparam int unsigned ESC_OPEN = RX_LATENCY + 1;
+  bit esc_hold = 1'b1;
+  bit esc_opening = 1'b0;
+  longint unsigned esc_open_at;
   int unsigned inactive_cycles;
   bit link_active_q;
 
@@ -186,6 +194,8 @@ class dnb_retry_checker;
     rx_nak_state = 1'b0;
     rx_nak_timer = 0;
     rx_expiries = 0;
+    esc_hold = 1'b1;
+    esc_opening = 1'b0;
     nak_due_active = 1'b0;
     nak_allowed_budget = 0;
   endfunction
@@ -388,6 +398,10 @@ class dnb_retry_checker;
       rx_error();
     end else begin
       p.good = 1'b1;
+      if (esc_hold && !esc_opening) begin
+        esc_opening = 1'b1;
+        esc_open_at = now + 64'(ESC_OPEN);
+      end
       if (c == dnb_retry_f256::CMD_RSVD) p.rsvd = 1'b1;
       if (c == dnb_retry_f256::CMD_ACK || c == dnb_retry_f256::CMD_NAK) begin
         k.due = now + 64'(ACK_APPLY);
@@ -460,6 +474,15 @@ class dnb_retry_checker;
   // Timers and escalation
   // ---------------------------------------------------------------------------------------------
 
+  // Whether an attempt in cycle now is held from counting toward escalation.
+  function bit esc_held(longint unsigned now);
+    if (esc_hold && esc_opening && now >= esc_open_at) begin
+      esc_hold = 1'b0;
+      esc_opening = 1'b0;
+    end
+    return esc_hold;
+  endfunction
+
   function void expect_escalation(longint unsigned now, bit rx_cause);
     esc_t e;
     e.at = now;
@@ -517,6 +540,7 @@ class dnb_retry_checker;
       request_restart(una_m, "replay timer");
     end
     timer_m = 0;
+    if (esc_held(now)) return;
     repl_cnt++;
     if (repl_cnt >= limit) begin
       repl_cnt = 0;
@@ -559,7 +583,7 @@ class dnb_retry_checker;
       rx_nak_timer++;
       if (rx_nak_timer >= nak_timeout) begin
         rx_nak_timer = 0;
-        rx_expiries++;
+        if (!esc_held(now)) rx_expiries++;
         nak_due();
         if (rx_expiries >= limit) begin
           rx_expiries = 0;
@@ -615,6 +639,8 @@ class dnb_retry_checker;
       rx_nak_state = 1'b0;
       rx_expiries = 0;
       ack_ready_cycles = 0;
+      esc_hold = 1'b1;
+      esc_opening = 1'b0;
     end
     if (!s.link_active && link_active_q) begin
       restart_active = 1'b0;

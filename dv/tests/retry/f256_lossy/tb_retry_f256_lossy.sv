@@ -69,6 +69,7 @@ module tb_retry_f256_lossy;
       .nak_timeout              (tbif.nak_timeout),
       .replay_timeout           (tbif.replay_timeout),
       .replay_limit             (tbif.replay_limit),
+      .escalation_hold          ('0),
       .evt_flit_tx              (tbif.evt_flit_tx),
       .evt_flit_rx              (tbif.evt_flit_rx),
       .evt_crc_error            (tbif.evt_crc_error),
