@@ -279,10 +279,24 @@ Top level
      - RF-control pair, memories answering every write after 80 cycles: die B asks for L1; one
        write from B wakes the link, and its B comes back after B's drain for the next entry has
        begun. Seeds 1 2 3.
-     - The waiting B or credit return wakes the link from L1 right after the entry (at least one
-       exit before the entry settles, else the test fails); then both dies settle in L1 with
-       ``PM_ENTRY`` and standby power; exit by ``PM_REQ`` = 0 and traffic; every write once
-       (scoreboard); no ``LINK_DOWN``.
+     - The waiting B or credit return aborts the entry or wakes the link from L1 right after it
+       (at least one abort, ``CNT_PM_ABORT`` of either die, or exit before the entry settles, else
+       the test fails); then both dies settle in L1 with ``PM_ENTRY`` and standby power; exit by
+       ``PM_REQ`` = 0 and traffic; every write once (scoreboard); no ``LINK_DOWN``.
+   * - ``pm_abort``
+     - RF-control pair over the longest channel latency (48 cycles each way), bring-up by the C
+       driver; for L1 and L2, asked by die A and then by die B: a write queued on the requester
+       when its LSM is in ACTIVE.PM_DRAIN (flits in flight, so that the drain waits) and when it
+       is in PM_WAIT (``LM_PM_REQ`` sent); a burst of writes from the partner when the requester
+       is in PM_WAIT, so that the partner is busy in PM_REMOTE; a write on the partner once it
+       has answered ``LM_PM_ACK``. The steps are taken from the LSM phase published by
+       ``dnb_lsm_pm_sva``. Seeds 1 2 3.
+     - Abort steps: the aborting die decides in the intended phase (checker record) and its
+       ``CNT_PM_ABORT`` rises, neither die reaches PM_ENTER or the power state, both are back in
+       ACTIVE.RUN and up. Late step: both dies enter (``PM_ENTRY``), the partner counts no abort,
+       the link wakes and returns to ACTIVE. Every write once (scoreboard); ``dnb_lsm_pm_sva``
+       asserts one answer per die and handshake, PM_ENTER only with ACK sent and received, no
+       return to RUN from PM_ENTER, the same outcome on both dies; no ``LINK_DOWN``.
    * - ``pm_unacked``
      - RF-control pair over the longest channel latency (48 cycles each way): die A asks for L1
        while its writes are in flight. Seeds 1 2 3.
@@ -426,6 +440,14 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
      - sideband B to A delayed 110 words, TMR_RESEND_TIMEOUT 400 (shorter than a round trip)
      - trains to 4 GT/s; CNT_SB_STALE above 0 (resent copies of passed states discarded); the
        LTSM checker asserts that no message is acted on outside its state; traffic
+   * - ``train_sb_delay_retrain_rfctl``, ``train_sb_delay_retrain_bbdfe``
+     - sideband delayed 110 words (about 550 cycles) in both directions, TMR_RESEND_TIMEOUT 3,000,
+       TMR_REPLAY 128; with writes running: LINK_CMD.RETRAIN on die B, then data lane 6 of module
+       0 toward B stuck at 0 in ACTIVE (seeds 1 2 3 RF-control, 1 2 Baseband-DFE)
+     - link up throughout; the commanded retrain is one retrain on each die with no escalation;
+       no escalation after the return from the repair retrain and none to LINKERROR; B repairs
+       lane 6; every write once (scoreboard); the lag between the two dies' returns to ACTIVE and
+       the replays per step printed
    * - ``train_late_reset_rfctl``
      - die B held in reset 6,000 cycles after die A enabled its link
      - trains to 4 GT/s; traffic

@@ -178,7 +178,11 @@ first counts its replay-timer expiries toward escalation while the partner is st
 and a commanded retrain can end in a second retrain and then LINKERROR on a working link. The hold
 also ends, without a good flit, ``TMR_LSM_TIMEOUT`` cycles after the return (0: never), so that a
 link whose flits are lost in both directions still escalates. The counts reached before the
-retrain are kept through the hold.
+retrain are kept through the hold. The hold does not cover the other end of a retrain: a die
+whose partner has left ACTIVE keeps replaying until it learns of the retrain (the partner's
+``LM_RETRAIN_REQ`` or the LTSM's ``RETRAIN_REQ``, a sideband transit later) and may escalate in
+that time; that escalation only asks for the retrain already under way (the partner pops its
+``LM_RETRAIN_REQ`` in RETRAIN), and the hold keeps the return from adding a second one.
 
 Receiver
 ~~~~~~~~

@@ -11,9 +11,10 @@
 // timer is 128 cycles (plusarg +REPLAY_TIMER), so that the replays of the die that is ACTIVE
 // first reach TMR_ESCALATION_LIMIT (4) within the lag of its partner. Checks: the link stays up
 // through both retrains (LINK_STATUS polled), both dies back in ACTIVE after each; the commanded
-// retrain is one retrain (CNT_RETRAIN rises by 1 on both dies) without any escalation from the
-// command to the end of a quiet time after the return; no escalation in the quiet time after the
-// repair retrain and none to LINKERROR at all (the retry engine checker's record); die B's
+// retrain is one retrain (CNT_RETRAIN rises by 1 on both dies); after each retrain no escalation
+// from the first die's return to ACTIVE to the end of a quiet time, and none to LINKERROR at all
+// (the retry engine checker's record; die A may escalate once before it leaves ACTIVE, in the
+// sideband transit before it learns of die B's retrain, which asks for the same retrain); die B's
 // LANE_REPAIR.M0 = 1 with REPAIR_MAP_M0 lane 6; every write arrives once and in order
 // (scoreboard). The lag between the two dies' returns to ACTIVE and the replays counted in each
 // step are printed.
@@ -30,6 +31,7 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
   bit risen[NUM_DIES];
   // Escalations counted when the first retry engine returned to ACTIVE after capture was armed.
   bit capture_armed = 1'b0;
+  bit trace_replays = 1'b0;  // print every replay start (the steps of the commanded retrain)
   longint esc_at_return;
 
   function new();
@@ -61,8 +63,32 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
   // Every cycle: the returns of the two retry engines to ACTIVE and their lag.
   task watch_returns();
     bit prev[NUM_DIES] = '{default: 1'b0};
+    longint esc_seen = 0;
+    string rep_seen = "";
     forever begin
       die[DIE_A].wait_lclk(1);
+      if (trace_replays && replays_now() != rep_seen) begin
+        rep_seen = replays_now();
+        info($sformatf(
+             "%s; link_active A %0b B %0b",
+             rep_seen,
+             dnb_adapter_sva_pkg::link_active[0],
+             dnb_adapter_sva_pkg::link_active[1]
+             ), 0);
+      end
+      if (escalations_now() != esc_seen) begin
+        esc_seen = escalations_now();
+        info($sformatf(
+             "escalation: A %0d/%0d B %0d/%0d (retrain/link error), link_active A %0b B %0b; %s",
+             dnb_adapter_sva_pkg::escalations[0][0],
+             dnb_adapter_sva_pkg::escalations[0][1],
+             dnb_adapter_sva_pkg::escalations[1][0],
+             dnb_adapter_sva_pkg::escalations[1][1],
+             dnb_adapter_sva_pkg::link_active[0],
+             dnb_adapter_sva_pkg::link_active[1],
+             replays_now()
+             ), 0);
+      end
       foreach (die[d]) begin
         bit now_active;
         now_active = dnb_adapter_sva_pkg::link_active[d];
@@ -156,6 +182,26 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
     end
   endtask
 
+  // Both retry engines stopped (die B has left ACTIVE and the adapters have followed).
+  task wait_stopped(longint deadline, string what);
+    while (dnb_adapter_sva_pkg::link_active[0] || dnb_adapter_sva_pkg::link_active[1]) begin
+      if (die[DIE_A].cycles() > deadline) fail({what, ": the retry engines did not stop"});
+      die[DIE_A].wait_lclk(1);
+    end
+  endtask
+
+  // No escalation from the first return of a retry engine to ACTIVE until now.
+  function void check_no_escalation(string what);
+    if (capture_armed) fail({what, ": no return to ACTIVE seen"});
+    if (escalations_now() != esc_at_return) begin
+      fail($sformatf(
+           "%s: %0d escalations after the first die returned to ACTIVE",
+           what,
+           escalations_now() - esc_at_return
+           ));
+    end
+  endfunction
+
   virtual task stimulus();
     longint deadline;
     longint esc0;
@@ -165,20 +211,27 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
       watch_returns();
     join_none
     die[DIE_A].wait_lclk(600);
-    // 1. commanded retrain: one retrain, no escalation
+    // 1. commanded retrain: one retrain, no escalation once a die is back in ACTIVE. Die A learns
+    // of die B's retrain a sideband transit late and may escalate once before it leaves ACTIVE:
+    // that only asks for the retrain already under way (printed, not an error).
     foreach (die[d]) read_counter(die[d], CNT_RETRAIN, r0[d]);
     esc0 = escalations_now();
     info({"before the commanded retrain: ", replays_now()}, 0);
+    trace_replays = 1'b1;
     die[DIE_B].apb.write(REG_LINK_CMD, 32'd1 << LINK_CMD_RETRAIN);
     info("LINK_CMD.RETRAIN written on die B", 0);
     deadline = die[DIE_A].cycles() + RETRAIN_TIMEOUT;
     wait_ltsm(DIE_B, 1'b1, deadline, "commanded retrain: leave ACTIVE");
+    wait_stopped(deadline, "commanded retrain");
+    info($sformatf(
+         "commanded retrain: %0d escalations before the retry engines stopped",
+         escalations_now() - esc0
+         ), 0);
+    capture_armed = 1'b1;
     wait_back("commanded retrain");
+    trace_replays = 1'b0;
     info({"after the commanded retrain: ", replays_now()}, 0);
-    if (escalations_now() != esc0) begin
-      fail($sformatf(
-           "commanded retrain: %0d escalations of the retry engines", escalations_now() - esc0));
-    end
+    check_no_escalation("commanded retrain");
     foreach (die[d]) begin
       read_counter(die[d], CNT_RETRAIN, r1[d]);
       if (r1[d] - r0[d] != 1) begin
@@ -191,21 +244,11 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
     info($sformatf("lane %0d toward die B stuck at 0 at cycle %0d", LANE, die[DIE_A].cycles()), 0);
     deadline = die[DIE_A].cycles() + RETRAIN_TIMEOUT;
     wait_ltsm(DIE_B, 1'b1, deadline, "lane fault: leave ACTIVE");
-    // Both retry engines are stopped once die B has left ACTIVE and the adapters have followed.
-    while (dnb_adapter_sva_pkg::link_active[0] || dnb_adapter_sva_pkg::link_active[1]) begin
-      if (die[DIE_A].cycles() > deadline) fail("lane fault: the retry engines did not stop");
-      die[DIE_A].wait_lclk(1);
-    end
+    wait_stopped(deadline, "lane fault");
     capture_armed = 1'b1;
     wait_back("retrain with a lane repair");
     info({"after the repair retrain: ", replays_now()}, 0);
-    if (capture_armed) fail("retrain with a lane repair: no return to ACTIVE seen");
-    if (escalations_now() != esc_at_return) begin
-      fail($sformatf(
-           "%0d escalations after the return from the repair retrain",
-           escalations_now() - esc_at_return
-           ));
-    end
+    check_no_escalation("retrain with a lane repair");
     expect_repair(DIE_B, 0, LANE);
   endtask
 

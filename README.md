@@ -64,10 +64,13 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   `f68_wr_bbdfe`, `raw_wr_rfctl`, `dv/tests/retry/f68_tx_bbdfe`, `f68_tx_zero_word`).
 - **Replay.** Retry buffer with coalesced acks, nak, go-back-N replay, replay timer, lost final
   ack sent again, escalation to retrain and to LINKERROR with SLVERR for every outstanding
-  request; random and directed corruptions (the flit carrying an ack or a nak, a nak during a
-  replay, the first replayed flit), with the CRC error, nak and replay counters checked against
-  the corruptions the channel model reports (`err_*`, `dv/tests/retry/f256_lossy`); flits with an
-  unsupported protocol or stack ID dropped and counted (`err_id_drop_f68`).
+  request, no replay counted toward escalation after a return to ACTIVE until the partner's
+  first good flit (retrains across a sideband delayed 550 cycles each way:
+  `train_sb_delay_retrain_rfctl`, `train_sb_delay_retrain_bbdfe`); random and directed
+  corruptions (the flit carrying an ack or a nak, a nak during a replay, the first replayed
+  flit), with the CRC error, nak and replay counters checked against the corruptions the channel
+  model reports (`err_*`, `dv/tests/retry/f256_lossy`); flits with an unsupported protocol or
+  stack ID dropped and counted (`err_id_drop_f68`).
 - **Logical PHY:** striping across modules, valid framing, per-lane scrambling, PRBS and training
   patterns from one LFSR bank, one lane-select module for transmit and receive, deskew FIFOs and
   multi-module alignment, lane reversal mirror, pattern compare with per-lane error counters
@@ -82,9 +85,11 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   (`bringup_*`, `train_*`, `dv/tests/ltsm/*`).
 - **Power management.** L1 and L2 entered and left from either die, with traffic before and
   after; entry waits until the retry buffer is empty and every flit acknowledged; wake by traffic
-  from either side, also by a credit return held back by the drain; a PM request lost on the
+  from either side, also by a credit return held back by the drain; traffic offered at the FDI
+  before a die's part of the PM handshake is complete aborts the entry (`LM_PM_NAK`, both dies
+  back in ACTIVE.RUN, `CNT_PM_ABORT`), after it the normal wake applies; a PM request lost on the
   sideband ends in `ERR_PM_TIMEOUT` and the entry is asked again; front-end power controls
-  (`pm_l1`, `pm_l2`, `pm_unacked`, `pm_late_rsp`, `pm_timeout`).
+  (`pm_l1`, `pm_l2`, `pm_unacked`, `pm_late_rsp`, `pm_timeout`, `pm_abort`).
 - **Registers** over APB4: capabilities, control, status, per-lane and per-flit counters,
   first-error capture with a sticky further-errors count, interrupts on `irq`, near-end loopback,
   remote register access over the sideband mailbox with error response, timeout and a timeout of
@@ -209,10 +214,9 @@ test).
   routing, the F68 transmit gearbox multiplexers, the two CRC-16 networks of the F68 path. The
   synthesis report's fast-corner hold check shows -1.93 ps at the retry buffer's macro input,
   before clock-tree synthesis and hold fixing.
-- **PM entry with traffic pending:** the LSM completes an L1 or L2 entry even when a flit or a
-  credit return is already waiting at the FDI, and the link then wakes at once (an entry and an
-  exit of about 2,500 cycles spent for nothing); aborting the entry when `lp_valid` rises before
-  the PM handshake completes needs a specification change first. The register-test base's
+- **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
+  (the responder waiting for the initiator's answer, or either die in PM_ENTER) no longer aborts
+  the entry: the link enters the power state and wakes at once. The register-test base's
   `wait_both_lsm` accepts L1 while the link wakes (`pm_l1` checks that an entry has settled).
 - **Baseband-DFE synthesis, limits:** the adapter, phy_tx and phy_rx figures are from earlier
   commits of those units (named in `syn/README.rst`); the whole configuration has not been
@@ -225,9 +229,6 @@ test).
   more tolerant lock rule needs a specification change first.
 - **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
   engine" gives the reason); the measured cost of one corrupted flit in 10,000 is 0.31 %.
-- **Retrain under a long sideband delay:** with the sideband delayed about 550 cycles in both
-  directions a commanded retrain can end in LINKERROR: the die that reaches ACTIVE first counts
-  its replays toward escalation while the partner is still in LINKINIT. No test covers it.
 - **Not built yet:** the `coverage`, `formal`, `mutants` and `pnr` targets. The covergroups of the
   test plan exist and are read from a `--coverage-user` build, but no run collects them over the
   suite. Layout will have to go unit by unit.
