@@ -114,6 +114,24 @@ package dnb_adapter_sva_pkg;
   int pm_outcomes[NUM_DIES] = '{default: 0};
   bit pm_compare_off = 1'b0;
 
+  // The PM checker of die d records its phase and an abort decided in checker slot slot; tests
+  // read them.
+  function automatic void set_lsm_phase(int d, int ph);
+    if (d >= 0 && d < NUM_DIES) lsm_phase[d] = ph;
+  endfunction
+
+  function automatic int lsm_phase_of(int d);
+    return (d >= 0 && d < NUM_DIES) ? lsm_phase[d] : 0;
+  endfunction
+
+  function automatic void count_pm_abort(int d, int slot);
+    if (d >= 0 && d < NUM_DIES && slot >= 0 && slot < 3) pm_aborts_in[d][slot]++;
+  endfunction
+
+  function automatic int pm_aborts_of(int d, int slot);
+    return (d >= 0 && d < NUM_DIES && slot >= 0 && slot < 3) ? pm_aborts_in[d][slot] : 0;
+  endfunction
+
   // Record outcome o (0, 1; anything else ends the comparison) of die d's next handshake; returns
   // 0 when it differs from the partner's outcome of the same handshake.
   function automatic bit pm_outcome_record(int d, int o);

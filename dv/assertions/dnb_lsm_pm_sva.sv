@@ -135,17 +135,17 @@ module dnb_lsm_pm_sva (
         pm_aborts++;
         if (phase_q == PH_PM_DRAIN) begin
           aborts_drain++;
-          dnb_adapter_sva_pkg::pm_aborts_in[die_idx][0]++;
+          dnb_adapter_sva_pkg::count_pm_abort(die_idx, 0);
         end else if (phase_q == PH_PM_WAIT) begin
           aborts_wait++;
-          dnb_adapter_sva_pkg::pm_aborts_in[die_idx][1]++;
+          dnb_adapter_sva_pkg::count_pm_abort(die_idx, 1);
         end else begin
           aborts_remote++;
-          dnb_adapter_sva_pkg::pm_aborts_in[die_idx][2]++;
+          dnb_adapter_sva_pkg::count_pm_abort(die_idx, 2);
         end
       end
     end
-    dnb_adapter_sva_pkg::lsm_phase[die_idx] = (rst_n === 1'b1) ? int'(phase) : 0;
+    dnb_adapter_sva_pkg::set_lsm_phase(die_idx, (rst_n === 1'b1) ? int'(phase) : 0);
   end
 
   // Once the handshake has completed, the entry goes on to the power state (or a retrain or link

@@ -48,7 +48,7 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
   endtask
 
   function int phase_of(int d);
-    return dnb_adapter_sva_pkg::lsm_phase[d];
+    return dnb_adapter_sva_pkg::lsm_phase_of(d);
   endfunction
 
   // Every cycle: record PM_ENTER and the idle power states, fire the armed trigger.
@@ -145,14 +145,16 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
     what = $sformatf("%s asked by %s, step %0d", (pm == PM_L2) ? "L2" : "L1", die[r].name, step);
     settle();
     read_aborts(c0);
-    in0 = dnb_adapter_sva_pkg::pm_aborts_in[d][slot];
+    in0 = dnb_adapter_sva_pkg::pm_aborts_of(d, slot);
     arm(t, ph, traffic_die, n);
     if (step == STEP_DRAIN) writes(r, 2);  // flits in flight: the drain waits for their acks
     set_pm_req(r, pm);
     wait_fired(what);
     // The abort by die d in that phase, then both dies in ACTIVE.RUN
     deadline = die[DIE_A].cycles() + STEP_TIMEOUT;
-    while (dnb_adapter_sva_pkg::pm_aborts_in[d][slot] == in0) begin
+    while (dnb_adapter_sva_pkg::pm_aborts_of(
+        d, slot
+    ) == in0) begin
       if (die[DIE_A].cycles() > deadline || saw_enter[DIE_A] || saw_enter[DIE_B]) begin
         foreach (die[x]) dump_status(die[x]);
         fail($sformatf(
