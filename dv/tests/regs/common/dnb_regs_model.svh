@@ -389,6 +389,7 @@ class dnb_regs_model;
     cnt_add(14, int'(e.proto.slverr_wr) + int'(e.proto.slverr_rd));
     cnt_add(15, int'(e.proto.axi_rule_error));
     cnt_add(16, int'(e.proto.stream_drop));
+    cnt_add(17, int'(e.adapter.pm_abort));
     // Interrupt causes (table "Interrupt causes")
     if (thr != 0 && prev < 64'(thr) && cnt[2] >= 64'(thr)) irq_status[4] = 1;
     if (e.phy.train_error) irq_status[2] = 1;
