@@ -341,9 +341,9 @@ Escalation hold (TR7): a register ``hold_q`` is set while ``link_active`` is low
 ``link_reset``) and cleared by the first good flit of the receiver (``evt_flit_rx``, a flit with a
 good CRC and legal type, registered by ``dnb_retry_rx``) or when a saturating 24-bit counter of the
 cycles with ``link_active`` high under hold reaches ``escalation_hold`` (registered compare; 0
-never). While it is set, neither cause's attempts count; the counts and the escalation counts
-reached before are kept. An attempt counts from the third cycle after the good flit reached the
-receive input (the receive pipeline, then ``hold_q``). One 24-bit counter, a compare and a flag:
+never). While it is set, neither cause's attempts count, except in the cycle of the good flit's
+``evt_flit_rx`` itself (so that a nak carried by that flit counts); the counts and the escalation
+counts reached before are kept. One 24-bit counter, a compare and a flag:
 the die that returns to ACTIVE before its partner (a slow sideband delays the partner's LINKINIT
 by a message transit) replays into a partner that cannot receive yet, and these replays would
 otherwise reach the limit and escalate a commanded retrain to a second retrain and LINKERROR.

@@ -84,7 +84,7 @@ module dnb_retry_escalation (
       hold_expired_q <= 1'b0;
     end else begin
       hold_q <= hold_d;
-      if (!link_active || !hold_q) begin
+      if (!link_active || link_reset || !hold_q) begin
         hold_cnt_q <= '0;
       end else if (hold_cnt_q != '1) begin
         hold_cnt_q <= hold_cnt_q + 1'b1;
@@ -94,7 +94,8 @@ module dnb_retry_escalation (
     end
   end
 
-  assign attempt = hold_q ? '0 : {rx_nak_expired, tx_replay};
+  // The first good flit releases the hold in its own cycle: a nak it carries already counts.
+  assign attempt = (hold_q && !rx_good) ? '0 : {rx_nak_expired, tx_replay};
   assign clear   = {rx_progress, tx_progress};
   assign limit   = (replay_limit == '0) ? LIMIT_W'(1) : replay_limit;
 

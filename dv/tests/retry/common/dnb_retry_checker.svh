@@ -86,12 +86,20 @@ class dnb_retry_checker;
   esc_t esc_q[$];
   longint unsigned nak_replay_q[$];
   // TR7: from a return to ACTIVE (and from reset) no replay or nak expiry counts toward
-  // escalation until a good flit has been received; the engine counts again ESC_OPEN cycles after
-  // that flit reached its receive input (its receive pipeline, then its hold register).
-  localparam int unsigned ESC_OPEN = RX_LATENCY + 1;
+  // escalation until a good flit has been received, or until hold_timeout cycles (0: never) have
+  // passed without one. Replays are seen one cycle after the engine decides them (evt_replay).
+  // The engine reports the good flit one cycle after its receive decision (RX_LATENCY after the
+  // receive input) and counts attempts from that cycle on, so a replay seen ESC_OPEN cycles or
+  // more after the flit reached the receive input counts; after hold_timeout, one seen
+  // hold_timeout + ESC_TIMEOUT_OPEN cycles or more after the return (the hold counter, its
+  // registered compare, the hold register).
+  localparam int unsigned ESC_OPEN = RX_LATENCY + 2;
+  localparam int unsigned ESC_TIMEOUT_OPEN = 3;
+  int unsigned hold_timeout = 0;
   bit esc_hold = 1'b1;
   bit esc_opening = 1'b0;
   longint unsigned esc_open_at;
+  longint unsigned esc_return_at = 0;
   int unsigned inactive_cycles;
   bit link_active_q;
 
@@ -480,6 +488,11 @@ class dnb_retry_checker;
       esc_hold = 1'b0;
       esc_opening = 1'b0;
     end
+    if (esc_hold && hold_timeout != 0 &&
+        now >= esc_return_at + 64'(hold_timeout) + 64'(ESC_TIMEOUT_OPEN)) begin
+      esc_hold = 1'b0;
+      esc_opening = 1'b0;
+    end
     return esc_hold;
   endfunction
 
@@ -627,6 +640,7 @@ class dnb_retry_checker;
     if (s.err.valid) o_err_code[s.err.code]++;
     if (s.link_reset) begin
       link_reset();
+      esc_return_at = now + 1;
       link_active_q = s.link_active;
       return;
     end
@@ -641,6 +655,7 @@ class dnb_retry_checker;
       ack_ready_cycles = 0;
       esc_hold = 1'b1;
       esc_opening = 1'b0;
+      esc_return_at = now;
     end
     if (!s.link_active && link_active_q) begin
       restart_active = 1'b0;

@@ -19,6 +19,9 @@ module tb_retry_f256_lossy;
   localparam int unsigned LATENCY = 6;
   localparam longint unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned REPLAY_TIMEOUT = 256;
+  // Escalation hold after a return to ACTIVE without a good flit: half a replay timeout, so that
+  // its end falls between the return's replay and the first timer replay.
+  localparam int unsigned HOLD_TIMEOUT = REPLAY_TIMEOUT / 2;
   localparam int unsigned NAK_TIMEOUT = 128;
   localparam int unsigned ACK_INTERVAL = 8;
 
@@ -69,7 +72,7 @@ module tb_retry_f256_lossy;
       .nak_timeout              (tbif.nak_timeout),
       .replay_timeout           (tbif.replay_timeout),
       .replay_limit             (tbif.replay_limit),
-      .escalation_hold          ('0),
+      .escalation_hold          (24'(HOLD_TIMEOUT)),
       .evt_flit_tx              (tbif.evt_flit_tx),
       .evt_flit_rx              (tbif.evt_flit_rx),
       .evt_crc_error            (tbif.evt_crc_error),
@@ -197,6 +200,7 @@ module tb_retry_f256_lossy;
     tbif.lp_valid = 1'b0;
     env = new(tbif, CFG.retry_flits, LATENCY);
     env.set_timers(ACK_INTERVAL, NAK_TIMEOUT, REPLAY_TIMEOUT, limit);
+    env.chk.hold_timeout = HOLD_TIMEOUT;
     $display("replay_limit %0d", limit);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
