@@ -105,7 +105,7 @@ package dnb_adapter_sva_pkg;
   // act at a step of the PM handshake), and the outcome of each of its PM handshakes (a handshake
   // starts with an LM_PM_REQ sent or taken; 0: back to ACTIVE.RUN, 1: the power state entered).
   // Both dies must reach the same outcome in the same order; a handshake abandoned otherwise (a
-  // retrain, a link error) ends the comparison for the rest of the run.
+  // retrain, a link error, the handshake timeout) ends the comparison for the rest of the run.
   localparam int MAX_PM_OUTCOMES = 4096;
   int lsm_phase[NUM_DIES] = '{default: 0};
   // PM entry aborts per die and phase of the decision (0 PM_DRAIN, 1 PM_WAIT, 2 PM_REMOTE).

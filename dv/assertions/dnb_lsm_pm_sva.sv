@@ -74,6 +74,7 @@ module dnb_lsm_pm_sva (
   logic       hs_start;
   logic       pm_phase;
   lsm_phase_e phase_q;
+  logic       expired_q;
   int         die_idx;
   int         pm_entered = 0;
   int         pm_returned = 0;
@@ -100,8 +101,10 @@ module dnb_lsm_pm_sva (
       nak_sent_q <= 1'b0;
       ack_took_q <= 1'b0;
       phase_q    <= PH_IDLE;
+      expired_q  <= 1'b0;
     end else begin
-      phase_q <= phase;
+      phase_q   <= phase;
+      expired_q <= lsm_expired;
       if (in_hs_q || hs_start) begin
         if ((ack_sent_q || nak_sent_q) && (sent_ack || sent_nak)) begin
           $error("%m: a second answer (%s) in one PM handshake", sent_ack ? "ACK" : "NAK");
@@ -118,7 +121,9 @@ module dnb_lsm_pm_sva (
       // The handshake ends when the phase leaves the PM phases.
       if (in_hs_q && phase != phase_q && !pm_phase) begin
         int o;
-        o = (phase == PH_RUN) ? 0 : (phase == PH_PM_ENTER) ? 1 : 2;
+        // A handshake ended by the timeout may be unknown to the partner (a lost message): the
+        // comparison stops there.
+        o = expired_q ? 2 : (phase == PH_RUN) ? 0 : (phase == PH_PM_ENTER) ? 1 : 2;
         if (!dnb_adapter_sva_pkg::pm_outcome_record(die_idx, o)) begin
           $error("%m: PM handshake %0d ended in %s here and the other way on the partner",
                  dnb_adapter_sva_pkg::pm_outcomes[die_idx] - 1, (o == 1) ? "entry" : "ACTIVE.RUN");
