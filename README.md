@@ -214,6 +214,11 @@ test).
   routing, the F68 transmit gearbox multiplexers, the two CRC-16 networks of the F68 path. The
   synthesis report's fast-corner hold check shows -1.93 ps at the retry buffer's macro input,
   before clock-tree synthesis and hold fixing.
+- **`pm_abort_bbdfe` fails (known-failing):** the remote step's burst of 12 writes from the
+  partner is sent before the requester's `LM_PM_REQ` arrives on a Baseband-DFE pair (F256, one
+  flit per cycle), so the partner is no longer busy in PM_REMOTE and the entry completes; the
+  stimulus needs a burst scaled to the configuration's bandwidth (a test limit, not a design
+  fault: the same steps pass on RF-control, `pm_abort`).
 - **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
   (the responder waiting for the initiator's answer, or either die in PM_ENTER) no longer aborts
   the entry: the link enters the power state and wakes at once. The register-test base's
