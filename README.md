@@ -219,6 +219,11 @@ test).
   flit per cycle), so the partner is no longer busy in PM_REMOTE and the entry completes; the
   stimulus needs a burst scaled to the configuration's bandwidth (a test limit, not a design
   fault: the same steps pass on RF-control, `pm_abort`).
+- **`train_sb_delay_retrain_bbdfe` fails (known-failing):** its commanded retrain passes (no
+  escalation after the return, the partner 511 cycles behind), but the 400 writes per direction
+  are done before its lane-repair step sticks the lane, so no flit meets the stuck lane and no
+  retrain starts; the step needs writes queued when the lane sticks (a test limit; the RF-control
+  version, `train_sb_delay_retrain_rfctl`, passes both steps).
 - **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
   (the responder waiting for the initiator's answer, or either die in PM_ENTER) no longer aborts
   the entry: the link enters the power state and wakes at once. The register-test base's
