@@ -224,6 +224,11 @@ test).
   are done before its lane-repair step sticks the lane, so no flit meets the stuck lane and no
   retrain starts; the step needs writes queued when the lane sticks (a test limit; the RF-control
   version, `train_sb_delay_retrain_rfctl`, passes both steps).
+- **`regs_top` seed 3 fails (known-failing, a regression):** after its commanded retrain with
+  4 % bit errors on lane 5 toward B, B's lane 5 error counter reads 0 with 31 errors injected;
+  the same seed passed before the PM entry abort and the escalation hold (38 injected, counter
+  5); seeds 1 and 2 pass. Cause not found (suspected: the retrain's timing shifted against the
+  injected errors, so none fell in a pattern compare).
 - **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
   (the responder waiting for the initiator's answer, or either die in PM_ENTER) no longer aborts
   the entry: the link enters the power state and wakes at once. The register-test base's
