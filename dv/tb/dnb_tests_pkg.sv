@@ -98,6 +98,9 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_skew_m4x16/dnb_train_skew_m4x16_test.svh"
   `include "dv/tests/top/train_reversal_m4x16/dnb_train_reversal_m4x16_test.svh"
   `include "dv/tests/top/train_degrade_m2x16/dnb_train_degrade_m2x16_test.svh"
+  `include "dv/tests/top/train_sb_delay_retrain_rfctl/dnb_train_sb_delay_retrain_rfctl_test.svh"
+  `include "dv/tests/top/train_sb_delay_retrain_bbdfe/dnb_train_sb_delay_retrain_bbdfe_test.svh"
+  `include "dv/tests/top/pm_abort/dnb_pm_abort_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -434,6 +437,16 @@ package dnb_tests_pkg;
       end
       "train_degrade_m2x16": begin
         dnb_train_degrade_m2x16_test t = new();
+      "train_sb_delay_retrain_rfctl": begin
+        dnb_train_sb_delay_retrain_rfctl_test t = new();
+        test = t;
+      end
+      "train_sb_delay_retrain_bbdfe": begin
+        dnb_train_sb_delay_retrain_bbdfe_test t = new();
+        test = t;
+      end
+      "pm_abort": begin
+        dnb_pm_abort_test t = new();
         test = t;
       end
       default: test = null;
@@ -465,7 +478,8 @@ package dnb_tests_pkg;
       " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp",
       " train_lane_ber_rfctl",
       " bringup_cfg train_retrain_lane_cfg train_repair_m4x16 train_skew_m4x16",
-      " train_reversal_m4x16 train_degrade_m2x16"
+      " train_reversal_m4x16 train_degrade_m2x16",
+      " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort"
     };
   endfunction
 

@@ -9,7 +9,8 @@
 // NOPs carry acks no earlier than ack_interval and pending acks leave no later than ack_interval
 // plus ACK_SLACK cycles. Timers: a replay without a nak must come replay_timeout cycles after the
 // last progress or replay start, and one must come then; escalation after replay_limit replays
-// (0 acts as 1) without progress, link error at the second. Receive: pl_valid exactly 2 cycles
+// (0 acts as 1) without progress, link error at the second, none counted from a return to ACTIVE
+// until the first good flit from the partner has been taken (TR7). Receive: pl_valid exactly 2 cycles
 // after each good in-order payload flit and never otherwise, with its payload and IDs; event and
 // error-report counts at the end.
 class dnb_retry_checker;
@@ -84,6 +85,21 @@ class dnb_retry_checker;
   int unsigned esc_cnt;
   esc_t esc_q[$];
   longint unsigned nak_replay_q[$];
+  // TR7: from a return to ACTIVE (and from reset) no replay or nak expiry counts toward
+  // escalation until a good flit has been received, or until hold_timeout cycles (0: never) have
+  // passed without one. Replays are seen one cycle after the engine decides them (evt_replay).
+  // The engine reports the good flit one cycle after its receive decision (RX_LATENCY after the
+  // receive input) and counts attempts from that cycle on, so a replay seen ESC_OPEN cycles or
+  // more after the flit reached the receive input counts; after hold_timeout, one seen
+  // hold_timeout + ESC_TIMEOUT_OPEN cycles or more after the return (the hold counter, its
+  // registered compare, the hold register).
+  localparam int unsigned ESC_OPEN = RX_LATENCY + 2;
+  localparam int unsigned ESC_TIMEOUT_OPEN = 3;
+  int unsigned hold_timeout = 0;
+  bit esc_hold = 1'b1;
+  bit esc_opening = 1'b0;
+  longint unsigned esc_open_at;
+  longint unsigned esc_return_at = 0;
   int unsigned inactive_cycles;
   bit link_active_q;
 
@@ -186,6 +202,8 @@ class dnb_retry_checker;
     rx_nak_state = 1'b0;
     rx_nak_timer = 0;
     rx_expiries = 0;
+    esc_hold = 1'b1;
+    esc_opening = 1'b0;
     nak_due_active = 1'b0;
     nak_allowed_budget = 0;
   endfunction
@@ -388,6 +406,10 @@ class dnb_retry_checker;
       rx_error();
     end else begin
       p.good = 1'b1;
+      if (esc_hold && !esc_opening) begin
+        esc_opening = 1'b1;
+        esc_open_at = now + 64'(ESC_OPEN);
+      end
       if (c == dnb_retry_f256::CMD_RSVD) p.rsvd = 1'b1;
       if (c == dnb_retry_f256::CMD_ACK || c == dnb_retry_f256::CMD_NAK) begin
         k.due = now + 64'(ACK_APPLY);
@@ -460,6 +482,20 @@ class dnb_retry_checker;
   // Timers and escalation
   // ---------------------------------------------------------------------------------------------
 
+  // Whether an attempt in cycle now is held from counting toward escalation.
+  function bit esc_held(longint unsigned now);
+    if (esc_hold && esc_opening && now >= esc_open_at) begin
+      esc_hold = 1'b0;
+      esc_opening = 1'b0;
+    end
+    if (esc_hold && hold_timeout != 0 &&
+        now >= esc_return_at + 64'(hold_timeout) + 64'(ESC_TIMEOUT_OPEN)) begin
+      esc_hold = 1'b0;
+      esc_opening = 1'b0;
+    end
+    return esc_hold;
+  endfunction
+
   function void expect_escalation(longint unsigned now, bit rx_cause);
     esc_t e;
     e.at = now;
@@ -517,6 +553,7 @@ class dnb_retry_checker;
       request_restart(una_m, "replay timer");
     end
     timer_m = 0;
+    if (esc_held(now)) return;
     repl_cnt++;
     if (repl_cnt >= limit) begin
       repl_cnt = 0;
@@ -559,7 +596,7 @@ class dnb_retry_checker;
       rx_nak_timer++;
       if (rx_nak_timer >= nak_timeout) begin
         rx_nak_timer = 0;
-        rx_expiries++;
+        if (!esc_held(now)) rx_expiries++;
         nak_due();
         if (rx_expiries >= limit) begin
           rx_expiries = 0;
@@ -603,6 +640,7 @@ class dnb_retry_checker;
     if (s.err.valid) o_err_code[s.err.code]++;
     if (s.link_reset) begin
       link_reset();
+      esc_return_at = now + 1;
       link_active_q = s.link_active;
       return;
     end
@@ -615,6 +653,9 @@ class dnb_retry_checker;
       rx_nak_state = 1'b0;
       rx_expiries = 0;
       ack_ready_cycles = 0;
+      esc_hold = 1'b1;
+      esc_opening = 1'b0;
+      esc_return_at = now;
     end
     if (!s.link_active && link_active_q) begin
       restart_active = 1'b0;
