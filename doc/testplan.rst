@@ -230,6 +230,13 @@ Top level
        requests and 32 transfers kept queued per die until the last one; ``LINK_UP`` never
        0; nothing lost, duplicated, reordered or answered with an error (the model keeps the
        link usable).
+   * - ``retrain_align_loss``
+     - Baseband-DFE pair, writes, reads and stream both ways; twice, toward each die in turn, the
+       channel model loses 20 receive strobes of module 1 (more than the 16-word deskew FIFO)
+       with its forwarded clock locked. Seeds 1 2.
+     - The receiving die's first error is ``ERR_DESKEW``; ``CNT_RETRAIN`` +1 on both dies and
+       ``IRQ_STATUS.RETRAIN`` on both; both ACTIVE again, ``LINK_UP`` never 0, no ``LINK_DOWN``;
+       nothing lost, duplicated, reordered or answered with an error (scoreboard).
    * - ``aclk_reset_traffic``, ``aclk_reset_traffic_rfctl``
      - Writes, reads and stream both ways; at a random time ``a_rst_n`` of a random die is
        pulsed for 20 aclk cycles; after the link has trained again by itself, 100 requests and
@@ -238,6 +245,16 @@ Top level
        in per-ID order; stream transfers may be lost at the reset but never duplicated or
        reordered; the link comes back without software; the traffic after it as the model
        predicts.
+   * - ``die_reset``
+     - RF-control pair, writes, reads and stream both ways; at a random time all four resets of
+       a random die (``l_rst_n``, ``a_rst_n``, ``p_rst_n``, ``sb_rst_n``) held 400 ns and released
+       together; the die programmed again (``LINK_EN``); 100 requests and transfers per direction
+       after the link is up again. Seeds 1 2 3.
+     - The reset die's ``LINK_CTRL`` reads 0 and its link down; the partner reports
+       ``LINK_DOWN``, answers each of its outstanding requests once (SLVERR or the real
+       response, per-ID order; at least one SLVERR) and its ``CNT_LINKDOWN_SLVERR`` rises by
+       exactly the writes and read bursts it answered SLVERR (the memories answer none); both dies
+       train again; the traffic after it as the model predicts.
    * - ``perf_stream``
      - Baseband-DFE pair, F256, 6-cycle channel without lane skew (skew would add the latest
        lane's delay to every flit). Idle link, one direction at a time: 32 single
@@ -296,6 +313,38 @@ Top level
        (test value 5,000) after the request; both dies up in ACTIVE, nothing captured on die B;
        the request, still set, is made again and both dies reach L1; exit, every write once
        (scoreboard), no ``LINK_DOWN``.
+   * - ``pm_drain_timeout``
+     - RF-control pair, test-length timers from the registers with ``TMR_REPLAY`` 12,000 on both
+       dies; the valid lane toward die A held at idle, three writes from A, then A asks for L1
+       (its flits stay unacknowledged, the drain cannot complete); then the lane restored.
+       Seeds 1 2 3.
+     - Die A captures ``ERR_PM_TIMEOUT`` (context ACTIVE) no earlier than ``TMR_LSM_TIMEOUT``
+       after the request, sent no ``LM_PM_REQ`` (sideband model), both dies up in ACTIVE; die B
+       replays, every write completes once (scoreboard); the request, still set, enters L1 on both
+       with ``PM_ENTRY``; exit, traffic, no ``LINK_DOWN``.
+   * - ``pm_wake_timeout``
+     - RF-control pair in L1 (asked by A); every LINKMGMT packet from A to B dropped for a bad CRC
+       on the wire (training messages pass); A sets ``PM_REQ`` = 0; then the drops stop.
+       Seeds 1 2 3.
+     - A sends ``LM_WAKE_REQ`` 1 + ``TMR_RESEND_LIMIT`` (5) times; A captures ``ERR_PM_TIMEOUT``
+       (context L1) no earlier than ``TMR_LSM_TIMEOUT`` after the request; both dies report
+       ``LINK_DOWN``; ``CNT_SB_CRC_DROP`` of B equals the packets dropped; both train again by
+       themselves; traffic after it (scoreboard).
+   * - ``pm_l2_param``
+     - RF-control pair in L2 (asked by A); A leaves it and, while A is in L2.WAKE, the sideband
+       model delivers to A a copy of B's bring-up ``LM_PARAM_REQ`` (B's latest attempt number,
+       CRC-16 recomputed by the test), as from a partner that lost its state. Seeds 1 2 3.
+     - Both dies report ``LINK_DOWN`` and ``LINK_UP``, neither sends ``LM_LINKERROR`` nor
+       captures an error nor reports ``TRAIN_ERROR``; each sends a new ``LM_PARAM_REQ``; both
+       ACTIVE with the ``LINK_PARAMS`` of bring-up; writes before and after (scoreboard).
+   * - ``pm_mixed``
+     - Mixed pair (``dv/tb/tb_mixed.f``, RDI 256 against 32 bytes): L1 asked and left by A, L2 by
+       B, L2 by A, L1 by B, writes both ways between the steps (all answered SLVERR locally).
+       Seeds 1 2.
+     - Per entry: LSM and LTSM of both dies in the state, ``PM_ENTRY``, the active module's power
+       STANDBY or OFF, a remote read of the partner's ``VERSION``; per exit: ``PM_EXIT``, power
+       on, ``LINK_PARAMS`` (rate, format, width per die, module mask) as negotiated and
+       ``WIDTH_MISMATCH``; every write answered locally (model); no ``LINK_DOWN``.
    * - ``regs_top``
      - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
        ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B that spare
@@ -326,6 +375,18 @@ Top level
        earlier than ``TMR_REMOTE_TIMEOUT``, a write whose answer was lost executed, accesses with
        the timeout 0 completed (0 never expires), the partner's ``MBOX_ADDR`` untouched, no
        ``LINK_DOWN`` in the interleaved part.
+   * - ``sb_corrupt``
+     - RF-control pair; the sideband model corrupts chosen packets with a bad CRC or an unknown
+       code (0xEE, good CRC): TRAIN packets during bring-up (three from A, two from B), A's
+       ``LM_PM_REQ`` (CRC) and ``LM_WAKE_REQ`` (unknown), a ``REG_RD_REQ`` from A (CRC) and a
+       ``REG_RD_CPL`` from B (unknown). Seeds 1 2 3.
+     - The link trains; first errors ``ERR_SB_CRC`` or ``ERR_SB_UNKNOWN`` with the received header
+       bits of the packet hit, ``FERR_MORE_COUNT`` for the others; the L1 entry times out
+       (``ERR_PM_TIMEOUT``) and completes when asked again; the exit completes by the resend
+       without an error at A; each damaged mailbox access ends in a timeout no earlier than
+       ``TMR_REMOTE_TIMEOUT`` (``ERR_REMOTE_TIMEOUT`` with the address), then a remote write and
+       read of ``SCRATCH`` succeed; ``CNT_SB_CRC_DROP`` of each die equals the bad-CRC packets
+       sent to it; no ``LINK_DOWN``; writes between the steps (scoreboard).
 
 Training at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -674,6 +735,12 @@ changes come from the rules of the chapter "Die-to-die adapter".
        Raw on RF-control. LINK_PARAMS.FORMAT, scoreboard, and on the clean link no CRC error,
        nak, replay, escalation, retrain, credit error or ID drop, and flits received equal to the
        partner's flits sent.
+   * - ``f68_zero_word``
+     - Mixed pair (RF-control 32-byte words against a 256-byte granule, the only pair where the
+       logical PHY inserts zero words; F68): 300 FDI beats with foreign identifiers from each die
+       (``dnb_adapter_sva_inject``) in bursts of 1 to 6 with gaps of 0 to 40 cycles. CNT_ID_DROP of
+       each die equal to the beats the partner sent; no CRC error, framing error, nak, replay or
+       retrain; flits received equal to the partner's flits sent; no ``LINK_DOWN``. Seeds 1 2.
    * - ``err_random_f68``, ``err_random_f256``
      - Random bit errors under full traffic; CRC error, nak and replay counters against the
        corruptions the channel model reports.

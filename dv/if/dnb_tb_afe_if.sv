@@ -122,6 +122,10 @@ interface dnb_tb_afe_if (
   int fwd_lock_cycles = 16;
   bit fwd_lock_fail[MAX_MODULES] = '{default: 1'b0};
   bit fwd_lock_drop[MAX_MODULES] = '{default: 1'b0};
+  // Receive strobe loss: the next rx_strobe_drop[m] receive strobes of module m are not
+  // presented (the words are lost), while the forwarded clock stays locked; the model counts
+  // the knob down and the dropped strobes in rx_strobes_dropped[m].
+  int rx_strobe_drop[MAX_MODULES] = '{default: 0};
 
   // ---------------------------------------------------------------------------------------------
   // Sideband serializer, channel and deserializer, per module
@@ -140,6 +144,36 @@ interface dnb_tb_afe_if (
   int sb_err_module[MAX_SB_ERRORS] = '{default: 0};
   longint sb_err_index[MAX_SB_ERRORS] = '{default: 0};
   logic [7:0] sb_err_mask[MAX_SB_ERRORS] = '{default: 8'h00};
+  // Packet errors. The model follows the packets in each module's transmitted bytes (chapter
+  // "Sideband controller": SB_SOP0, SB_SOP1, header, data when has_data, CRC) and applies an
+  // error to a chosen packet: SB_PKT_CRC flips bit 0 of its last CRC byte (the receiver drops it
+  // for a bad CRC); SB_PKT_UNKNOWN replaces its code by SB_UNKNOWN_CODE, unknown in every class,
+  // and sends the CRC of the changed bytes (the receiver drops it as unknown). A directed error
+  // hits packet number sb_pkt_err_index[k] (see sb_class_pkts) of class sb_pkt_err_class[k] on
+  // module sb_pkt_err_module[k], then disarms (add_sb_pkt_error()); sb_class_err_kind[c] hits
+  // every packet of class c while it is not SB_PKT_NONE. Classes: 0 TRAIN, 1 LINKMGMT, 2 REGREQ,
+  // 3 REGCPL.
+  localparam int SB_PKT_NONE = 0;
+  localparam int SB_PKT_CRC = 1;
+  localparam int SB_PKT_UNKNOWN = 2;
+  localparam logic [7:0] SB_UNKNOWN_CODE = 8'hEE;
+  localparam int SB_CLASSES = 4;
+  localparam int MAX_SB_PKT_ERRORS = 16;
+  bit sb_pkt_err_armed[MAX_SB_PKT_ERRORS] = '{default: 1'b0};
+  int sb_pkt_err_module[MAX_SB_PKT_ERRORS] = '{default: 0};
+  int sb_pkt_err_class[MAX_SB_PKT_ERRORS] = '{default: 0};
+  longint sb_pkt_err_index[MAX_SB_PKT_ERRORS] = '{default: 0};
+  int sb_pkt_err_kind[MAX_SB_PKT_ERRORS] = '{default: 0};
+  int sb_class_err_kind[SB_CLASSES] = '{default: 0};
+  // Injection: the model inserts the sb_inject_len bytes of sb_inject_bytes into the transmitted
+  // bytes of module sb_inject_module at the next gap between packets when sb_inject_req is set
+  // (and clears it); the die's own bytes are held back meanwhile and follow unchanged, the delay
+  // being given back in a later run of idle bytes. Use inject_sb_bytes().
+  localparam int MAX_SB_INJECT = 20;
+  logic [7:0] sb_inject_bytes[MAX_SB_INJECT] = '{default: 8'h00};
+  int sb_inject_len = 0;
+  int sb_inject_module = 0;
+  bit sb_inject_req = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Checks of the transmitting die's AFE control outputs
@@ -161,12 +195,26 @@ interface dnb_tb_afe_if (
   logic [15:0] last_word_err_valid = 16'h0000;
   int sb_errors = 0;  // sideband errors injected (random and directed)
   int sb_slips = 0;  // sideband elastic buffer under- or overflows
+  // Sideband packets transmitted per module and class (the index of directed packet errors),
+  // LINKMGMT packets per code (low 4 bits), packet errors applied per kind, the header of the
+  // first packet error applied per kind (received header bits 15:0 as the receiver sees them),
+  // the attempt field of the last TRAIN or LINKMGMT packet, the last LM_PARAM_REQ packet whole
+  // (SB_SOP0 to the last CRC byte, 20 bytes) and the packets injected.
+  longint sb_class_pkts[MAX_MODULES][SB_CLASSES] = '{default: '{default: 0}};
+  longint sb_lm_code_pkts[MAX_MODULES][16] = '{default: '{default: 0}};
+  int sb_pkt_errors[3] = '{default: 0};
+  logic [15:0] sb_first_err_hdr[3] = '{default: 16'h0000};
+  logic [7:0] sb_last_attempt[MAX_MODULES] = '{default: 8'h00};
+  logic [7:0] sb_param_req_bytes[MAX_MODULES][MAX_SB_INJECT] = '{default: '{default: 8'h00}};
+  bit sb_param_req_seen[MAX_MODULES] = '{default: 1'b0};
+  int sb_injected = 0;
   int relock_requests = 0;
   longint last_relock_req_cycle = 0;
   longint last_lock_rise_cycle = 0;
   logic pll_locked = 1'b0;
   logic [1:0] pll_rate = 2'd0;  // rate the PLL runs at (dnb_pkg::rate_e)
   logic [MAX_MODULES-1:0] rx_clk_locked = '0;
+  longint rx_strobes_dropped[MAX_MODULES] = '{default: 0};
   logic [1:0] mb_power[MAX_MODULES] = '{default: 2'd0};  // transmitting die's afe_mb_power
   logic [3:0] tx_eq_preset[MAX_MODULES] = '{default: 4'h0};
   logic [3:0] rx_eq_preset[MAX_MODULES] = '{default: 4'h0};
@@ -223,6 +271,29 @@ interface dnb_tb_afe_if (
       end
     end
     return 1'b0;
+  endfunction
+
+  // Arm a directed sideband packet error; returns 0 when the table is full.
+  function automatic bit add_sb_pkt_error(int module_idx, int cls, longint index, int kind);
+    for (int k = 0; k < MAX_SB_PKT_ERRORS; k++) begin
+      if (!sb_pkt_err_armed[k]) begin
+        sb_pkt_err_module[k] = module_idx;
+        sb_pkt_err_class[k]  = cls;
+        sb_pkt_err_index[k]  = index;
+        sb_pkt_err_kind[k]   = kind;
+        sb_pkt_err_armed[k]  = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Ask for the injection of n bytes (at most MAX_SB_INJECT) on module module_idx.
+  function automatic void inject_sb_bytes(int module_idx, logic [7:0] bytes[MAX_SB_INJECT], int n);
+    sb_inject_bytes  = bytes;
+    sb_inject_len    = n;
+    sb_inject_module = module_idx;
+    sb_inject_req    = 1'b1;
   endfunction
 
   // Record a violation of the AFE port rules by the transmitting die.

@@ -10,7 +10,8 @@
 // stream delayed by skew_ui bits, through a 64-word history), stuck-at. The result enters a
 // delay line of latency_cycles link-clock cycles (plus module_delay_cycles per module) and is
 // presented in the receiving die's link clock with the
-// strobe afe_rx_strobe[m], while the forwarded clock of module m is locked. afe_rx_clk_lock[m]
+// strobe afe_rx_strobe[m], while the forwarded clock of module m is locked (less the strobes
+// rx_strobe_drop asks to lose). afe_rx_clk_lock[m]
 // rises fwd_lock_cycles after the forwarded clock arrives (transmit PLL locked and the module
 // powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations connect
 // lane a of module m to lane a of module m where both exist.
@@ -253,6 +254,7 @@ module dnb_afe_lane_channel #(
     int delay;
     int slot;
     bit lock;
+    bit present;
     latency = knobs.latency_cycles;
     if (latency < 1) latency = 1;
     if (latency > MAX_LATENCY) latency = MAX_LATENCY;
@@ -269,8 +271,14 @@ module dnb_afe_lane_channel #(
           !knobs.fwd_lock_fail[m] && !knobs.fwd_lock_drop[m];
       afe_rx_clk_lock[m] <= lock;
       knobs.rx_clk_locked[m] = lock;
-      afe_rx_strobe[m] <= line_strobe[slot] && lock;
-      if (line_strobe[slot] && lock) begin
+      present = line_strobe[slot] && lock;
+      if (present && knobs.rx_strobe_drop[m] > 0) begin
+        knobs.rx_strobe_drop[m]--;
+        knobs.rx_strobes_dropped[m]++;
+        present = 1'b0;
+      end
+      afe_rx_strobe[m] <= present;
+      if (present) begin
         for (int a = 0; a < RX_P; a++) begin
           int x;
           x = m * RX_P + a;

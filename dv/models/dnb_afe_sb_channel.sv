@@ -5,9 +5,12 @@
 // next 8 bits on afe_sb_rx_data. The receive word boundary is sb_bit_offset[m] bits away from the
 // transmit one, and the delay is sb_delay_words[m] words plus that offset. Random
 // (sb_err_ppm) and directed (add_sb_error) bit errors are applied to the delivered words; sb_cut
-// replaces the transmitted bits by idle (0). The two sideband clocks should have equal periods;
-// an elastic buffer under- or overflow (unequal periods) re-centres the buffer and is counted in
-// sb_slips. Knobs: dnb_tb_afe_if.
+// replaces the transmitted bits by idle (0). Before the bit buffer the model follows the packets
+// of each module's transmitted bytes: it counts them, applies packet errors (a bad CRC or an
+// unknown code with a good CRC, add_sb_pkt_error, sb_class_err_kind), records the last
+// LM_PARAM_REQ, and inserts injected bytes between packets (inject_sb_bytes). The two sideband
+// clocks should have equal periods; an elastic buffer under- or overflow (unequal periods)
+// re-centres the buffer and is counted in sb_slips. Knobs: dnb_tb_afe_if.
 module dnb_afe_sb_channel #(
     parameter int TX_NM = 1,
     parameter int RX_NM = 1,
@@ -35,12 +38,175 @@ module dnb_afe_sb_channel #(
   longint rd_bit[RX_NM];
   bit     primed[RX_NM];
 
+  // Packet follower per module, on the transmitted bytes (chapter "Sideband controller"): hunt
+  // for SB_SOP0 then SB_SOP1, then the body (8 header bytes, 8 data bytes when has_data, 2 CRC
+  // bytes), during which pkt_pos counts the body bytes.
+  localparam logic [7:0] SOP0 = 8'h5A;
+  localparam logic [7:0] SOP1 = 8'hC3;
+  localparam int CLASS_LINKMGMT = 1;
+  localparam logic [7:0] LM_PARAM_REQ = 8'h01;
+  localparam int IDLE_RUN_SAFE = 24;  // idle bytes after which no packet is in progress
+  typedef enum int {
+    PK_HUNT,
+    PK_SOP1,
+    PK_BODY
+  } pk_state_e;
+  pk_state_e pk_state[RX_NM];
+  int pkt_pos[RX_NM];
+  int pkt_len[RX_NM];
+  int pkt_kind[RX_NM];
+  int pkt_class[RX_NM];
+  logic [15:0] pkt_crc[RX_NM];
+  logic [7:0] pkt_bytes[RX_NM][20];
+  // Injection per module: bytes of the die held back while injected bytes go out.
+  logic [7:0] held[RX_NM][$];
+  bit inj_active[RX_NM];
+  int inj_pos[RX_NM];
+  int idle_out_run[RX_NM];
+
+  // CRC-16 of the chapter: polynomial 0x1021, initial value 0xFFFF, bytes most significant bit
+  // first, no final XOR.
+  function automatic logic [15:0] crc16_byte(logic [15:0] crc, logic [7:0] b);
+    logic [15:0] c;
+    c = crc;
+    for (int i = 7; i >= 0; i--) begin
+      if (c[15] ^ b[i]) c = (c << 1) ^ 16'h1021;
+      else c = c << 1;
+    end
+    return c;
+  endfunction
+
+  // The kind of packet error for the packet of class cls starting now on module m.
+  function automatic int pkt_error_kind(int m, int cls);
+    int kind;
+    kind = knobs.sb_class_err_kind[cls];
+    for (int k = 0; k < knobs.MAX_SB_PKT_ERRORS; k++) begin
+      if (knobs.sb_pkt_err_armed[k] && knobs.sb_pkt_err_module[k] == m && knobs.sb_pkt_err_class[
+          k] == cls && knobs.sb_pkt_err_index[k] <= knobs.sb_class_pkts[m][cls]) begin
+        if (knobs.sb_pkt_err_index[k] == knobs.sb_class_pkts[m][cls])
+          kind = knobs.sb_pkt_err_kind[k];
+        knobs.sb_pkt_err_armed[k] = 1'b0;
+      end
+    end
+    return kind;
+  endfunction
+
+  // One transmitted byte of module m through the packet follower: returns the byte to send.
+  function automatic logic [7:0] follow(int m, logic [7:0] b_in);
+    logic [7:0] b;
+    b = b_in;
+    case (pk_state[m])
+      PK_HUNT: if (b == SOP0) pk_state[m] = PK_SOP1;
+      PK_SOP1: begin
+        if (b == SOP1) begin
+          pk_state[m] = PK_BODY;
+          pkt_pos[m] = 0;
+          pkt_crc[m] = 16'hFFFF;
+          pkt_bytes[m][0] = SOP0;
+          pkt_bytes[m][1] = SOP1;
+        end else if (b != SOP0) begin
+          pk_state[m] = PK_HUNT;
+        end
+      end
+      PK_BODY: begin
+        int p;
+        p = pkt_pos[m];
+        pkt_bytes[m][p+2] = b;
+        if (p == 0) begin
+          pkt_class[m] = int'(b[1:0]);
+          pkt_len[m]   = b[2] ? 18 : 10;
+          pkt_kind[m]  = pkt_error_kind(m, pkt_class[m]);
+          knobs.sb_class_pkts[m][pkt_class[m]]++;
+          if (pkt_kind[m] == knobs.SB_PKT_UNKNOWN) b[7:4] = knobs.SB_UNKNOWN_CODE[3:0];
+        end else if (p == 1 && pkt_kind[m] == knobs.SB_PKT_UNKNOWN) begin
+          b[3:0] = knobs.SB_UNKNOWN_CODE[7:4];
+        end
+        if (p == 1 && pkt_kind[m] != knobs.SB_PKT_NONE) begin
+          if (knobs.sb_pkt_errors[pkt_kind[m]] == 0) begin
+            knobs.sb_first_err_hdr[pkt_kind[m]] = {
+              b,
+              (pkt_kind[m] == knobs.SB_PKT_UNKNOWN) ?
+                  {knobs.SB_UNKNOWN_CODE[3:0], pkt_bytes[m][2][3:0]} : pkt_bytes[m][2]
+            };
+          end
+          knobs.sb_pkt_errors[pkt_kind[m]]++;
+        end
+        if (p == 2 && pkt_class[m] < 2) begin
+          knobs.sb_last_attempt[m] = {b[3:0], pkt_bytes[m][3][7:4]};
+        end
+        if (p < pkt_len[m] - 2) begin
+          pkt_crc[m] = crc16_byte(pkt_crc[m], b);
+        end else if (pkt_kind[m] == knobs.SB_PKT_UNKNOWN) begin
+          b = (p == pkt_len[m] - 2) ? pkt_crc[m][15:8] : pkt_crc[m][7:0];
+        end else if (pkt_kind[m] == knobs.SB_PKT_CRC && p == pkt_len[m] - 1) begin
+          b[0] = ~b[0];
+        end
+        pkt_pos[m] = p + 1;
+        if (pkt_pos[m] == pkt_len[m]) begin
+          logic [7:0] code;
+          pk_state[m] = PK_HUNT;
+          code = {pkt_bytes[m][3][3:0], pkt_bytes[m][2][7:4]};
+          if (pkt_class[m] == CLASS_LINKMGMT) begin
+            knobs.sb_lm_code_pkts[m][code[3:0]]++;
+            if (code == LM_PARAM_REQ && pkt_len[m] == 18) begin
+              for (int i = 0; i < 20; i++) knobs.sb_param_req_bytes[m][i] = pkt_bytes[m][i];
+              knobs.sb_param_req_seen[m] = 1'b1;
+            end
+          end
+        end
+      end
+      default: pk_state[m] = PK_HUNT;
+    endcase
+    return b;
+  endfunction
+
+  // Injection on module m: the byte to send in place of the die's byte b (already followed).
+  function automatic logic [7:0] inject(int m, logic [7:0] b);
+    logic [7:0] out;
+    bit all_idle;
+    if (!inj_active[m] && knobs.sb_inject_req && knobs.sb_inject_module == m &&
+        held[m].size() == 0 && pk_state[m] == PK_HUNT && b == 8'h00 && idle_out_run[m] >= 2) begin
+      inj_active[m] = 1'b1;
+      inj_pos[m] = 0;
+      knobs.sb_inject_req = 1'b0;
+    end
+    if (inj_active[m]) begin
+      held[m].push_back(b);
+      out = knobs.sb_inject_bytes[inj_pos[m]];
+      inj_pos[m]++;
+      if (inj_pos[m] >= knobs.sb_inject_len) begin
+        inj_active[m] = 1'b0;
+        knobs.sb_injected++;
+      end
+    end else if (held[m].size() != 0) begin
+      // Give the delay back only where no packet can be in progress: a long run of idle bytes
+      // sent and idle bytes held.
+      all_idle = 1'b1;
+      for (int i = 0; i < held[m].size(); i++) if (held[m][i] != 8'h00) all_idle = 1'b0;
+      if (!(b == 8'h00 && all_idle && idle_out_run[m] >= IDLE_RUN_SAFE)) held[m].push_back(b);
+      out = held[m].pop_front();
+    end else begin
+      out = b;
+    end
+    idle_out_run[m] = (out == 8'h00) ? idle_out_run[m] + 1 : 0;
+    return out;
+  endfunction
+
   initial begin
     for (int m = 0; m < RX_NM; m++) begin
       wr_bit[m] = 0;
       rd_bit[m] = 0;
       primed[m] = 1'b0;
       for (int i = 0; i < BUF_BITS; i++) bits[m][i] = 1'b0;
+      pk_state[m] = PK_HUNT;
+      pkt_pos[m] = 0;
+      pkt_len[m] = 10;
+      pkt_kind[m] = 0;
+      pkt_class[m] = 0;
+      pkt_crc[m] = 16'hFFFF;
+      inj_active[m] = 1'b0;
+      inj_pos[m] = 0;
+      idle_out_run[m] = 0;
     end
     afe_sb_rx_data = '0;
   end
@@ -50,6 +216,7 @@ module dnb_afe_sb_channel #(
     for (int m = 0; m < RX_NM; m++) begin
       logic [SBW-1:0] word;
       word = (m < TX_NM && !knobs.sb_cut[m]) ? afe_sb_tx_data[m*SBW+:SBW] : '0;
+      word = inject(m, follow(m, word));
       for (int i = 0; i < SBW; i++) bits[m][int'((wr_bit[m]+longint'(i))%BUF_BITS)] = word[i];
       wr_bit[m] = wr_bit[m] + SBW;
     end

@@ -40,6 +40,7 @@ class dnb_sb_reads;
   longint responses[NUM_DIES] = '{default: 0};  // R bursts reported by the manager agent
   longint slverr_beats[NUM_DIES] = '{default: 0};
   longint failed_reads[NUM_DIES] = '{default: 0};  // at risk, with at least one filler beat
+  longint slverr_reads[NUM_DIES] = '{default: 0};  // bursts with at least one SLVERR beat
   longint late_reads = 0;
   bit port_was_reset[NUM_DIES] = '{default: 1'b0};
   longint s_ar[NUM_DIES] = '{default: 0};
@@ -96,6 +97,7 @@ class dnb_sb_reads;
   function void completed(int d, dnb_axi_txn t);
     dnb_ref_exp_resp r;
     int idx;
+    bit any_slverr;
     responses[d]++;
     idx = -1;
     for (int i = 0; i < $size(pend[d]); i++) begin
@@ -121,9 +123,14 @@ class dnb_sb_reads;
       fail($sformatf("%s returned %0d beats for ARLEN %0d", r.text(), t.data.size(), t.len));
       return;
     end
+    any_slverr = 1'b0;
     foreach (t.resp[i]) begin
-      if (t.resp[i] == RESP_SLVERR) slverr_beats[d]++;
+      if (t.resp[i] == RESP_SLVERR) begin
+        slverr_beats[d]++;
+        any_slverr = 1'b1;
+      end
     end
+    if (any_slverr) slverr_reads[d]++;
     if (r.kind == dnb_ref_exp_resp::RSP_SLVERR) check_local(r, t);
     else check_forwarded(r, t);
     info($sformatf("R %s done", r.text()), 3);

@@ -91,6 +91,15 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_mixed_degrade/dnb_train_mixed_degrade_test.svh"
   `include "dv/tests/top/train_retrain_repair_bbdfe/dnb_train_retrain_repair_bbdfe_test.svh"
   `include "dv/tests/top/pm_late_rsp/dnb_pm_late_rsp_test.svh"
+  `include "dv/tests/top/case_common/dnb_case_test_base.svh"
+  `include "dv/tests/top/pm_mixed/dnb_pm_mixed_test.svh"
+  `include "dv/tests/top/pm_l2_param/dnb_pm_l2_param_test.svh"
+  `include "dv/tests/top/pm_drain_timeout/dnb_pm_drain_timeout_test.svh"
+  `include "dv/tests/top/pm_wake_timeout/dnb_pm_wake_timeout_test.svh"
+  `include "dv/tests/top/retrain_align_loss/dnb_retrain_align_loss_test.svh"
+  `include "dv/tests/top/f68_zero_word/dnb_f68_zero_word_test.svh"
+  `include "dv/tests/top/sb_corrupt/dnb_sb_corrupt_test.svh"
+  `include "dv/tests/top/die_reset/dnb_die_reset_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -401,6 +410,38 @@ package dnb_tests_pkg;
         dnb_pm_late_rsp_test t = new();
         test = t;
       end
+      "pm_mixed": begin
+        dnb_pm_mixed_test t = new();
+        test = t;
+      end
+      "pm_l2_param": begin
+        dnb_pm_l2_param_test t = new();
+        test = t;
+      end
+      "pm_drain_timeout": begin
+        dnb_pm_drain_timeout_test t = new();
+        test = t;
+      end
+      "pm_wake_timeout": begin
+        dnb_pm_wake_timeout_test t = new();
+        test = t;
+      end
+      "retrain_align_loss": begin
+        dnb_retrain_align_loss_test t = new();
+        test = t;
+      end
+      "f68_zero_word": begin
+        dnb_f68_zero_word_test t = new();
+        test = t;
+      end
+      "sb_corrupt": begin
+        dnb_sb_corrupt_test t = new();
+        test = t;
+      end
+      "die_reset": begin
+        dnb_die_reset_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -427,7 +468,9 @@ package dnb_tests_pkg;
       " train_repair_half_bbdfe train_reversal_bbdfe train_eq_presets_rfctl",
       " train_sb_delay_rfctl train_late_reset_rfctl train_mixed train_sb_stale_rfctl",
       " train_cmd_retrain_rfctl train_half_degrade_rfctl train_half_repair_rfctl",
-      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp"
+      " train_mixed_repair train_mixed_degrade train_retrain_repair_bbdfe pm_late_rsp",
+      " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
+      " f68_zero_word sb_corrupt die_reset"
     };
   endfunction
 

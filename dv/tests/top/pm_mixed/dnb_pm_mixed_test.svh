@@ -1,0 +1,137 @@
+// pm_mixed: L1 and L2 entry and exit between dies of different RDI widths, a Baseband-DFE die A
+// (256-byte RDI, 64-lane modules) against an RF-control die B (32-byte RDI, 16 lanes): the mixed
+// pair of dv/tb/tb_mixed.f, which trains to 4 GT/s, one module, die A at quarter width, F68
+// (chapter "Link training state machine", MBINIT.PARAM; chapter "Die-to-die adapter", parameter
+// exchange). The protocol widths differ, so every AXI4 write is answered SLVERR locally (the
+// reference model predicts it and the scoreboard checks it) and no traffic wakes the link; the
+// entries and exits are asked through LINK_CTRL.PM_REQ. Sequence: L1 asked and left by die A, L2
+// asked and left by die B, L2 asked and left by die A, L1 asked and left by
+// die B. Checks per entry: both LSMs and LTSMs in the state with the link up, IRQ_STATUS.PM_ENTRY
+// on both, the front-end power of the active module STANDBY (L1) or OFF (L2) on both dies, a
+// remote register read over the sideband (the partner's VERSION) while in the state; per exit:
+// both ACTIVE, IRQ_STATUS.PM_EXIT on both, power ON, LINK_PARAMS (rate, format, width per die,
+// module mask) as the negotiation rules give for the pair, WIDTH_MISMATCH still 1; writes in both
+// directions between the steps; the link never went down.
+class dnb_pm_mixed_test extends dnb_case_test_base;
+
+  longint pm_timeout = 80_000;  // cycles for one entry or exit (L2 exit trains the mainband)
+
+  function new();
+    sw_bring_up = 1'b0;
+  endfunction
+
+  virtual function string name();
+    return "pm_mixed";
+  endfunction
+
+  virtual task configure();
+    if (die[DIE_A].cfg.num_modules * dnb_pkg::rdi_bytes(
+            die[DIE_A].cfg
+        ) == die[DIE_B].cfg.num_modules * dnb_pkg::rdi_bytes(
+            die[DIE_B].cfg
+        )) begin
+      fail("this test needs a pair of different RDI widths (dv/tb/tb_mixed.f)");
+    end
+    super.configure();
+  endtask
+
+  // Front-end power of the negotiated (active) modules of die d; the others stay off.
+  function void expect_active_power(int d, int exp, string what);
+    for (int m = 0; m < die[d].cfg.num_modules; m++) begin
+      int want;
+      want = (m < expect_modules()) ? exp : MB_OFF;
+      if (int'(die[d].afe_tx.mb_power[m]) != want) begin
+        fail($sformatf(
+             "die %s: %s: module %0d power %0d, expected %0d",
+             die[d].name,
+             what,
+             m,
+             die[d].afe_tx.mb_power[m],
+             want
+             ));
+      end
+    end
+  endfunction
+
+  // The link parameters of both dies as the negotiation rules give for the pair.
+  task check_params(string what);
+    foreach (die[d]) begin
+      expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_RATE_LSB, 2, expect_rate(), {
+                   what, ": LINK_PARAMS.RATE"});
+      expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_FORMAT_LSB, 2, expect_format(), {
+                   what, ": LINK_PARAMS.FORMAT"});
+      expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_WIDTH_LSB, 2, expect_width(die[d]), {
+                   what, ": LINK_PARAMS.WIDTH"});
+      expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_MODULES_LSB, 4, (1 << expect_modules()) - 1,
+                   {what, ": LINK_PARAMS.MODULES"});
+      expect_field(die[d], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 1, {
+                   what, ": LINK_STATUS.WIDTH_MISMATCH"});
+    end
+  endtask
+
+  task check_entered(int pm, string what);
+    int lsm;
+    int ltsm;
+    bit up;
+    foreach (die[d]) begin
+      read_lsm(d, lsm, ltsm, up);
+      if (!in_pm_state(pm, lsm, ltsm, up)) begin
+        fail($sformatf(
+             "die %s: %s: LINK_UP %0b, LSM %0d, LTSM %0d", die[d].name, what, up, lsm, ltsm));
+      end
+      expect_irq(d, IRQ_PM_ENTRY, 1'b1, {what, ": PM_ENTRY"});
+      expect_active_power(d, (pm == PM_L2) ? MB_OFF : MB_STANDBY, what);
+    end
+    // The sideband stays up in the power state: a remote read of the partner's VERSION.
+    foreach (die[d]) expect_remote(d, 1'b0, REG_VERSION, '0, MBOX_OK, VERSION_VALUE, 1'b1);
+  endtask
+
+  task check_left(string what);
+    foreach (die[d]) begin
+      expect_irq(d, IRQ_PM_EXIT, 1'b1, {what, ": PM_EXIT"});
+      expect_active_power(d, MB_ON, what);
+    end
+    check_params(what);
+  endtask
+
+  task enter(int requester, int pm, string what);
+    set_pm_req(requester, pm);
+    wait_pm_settled(pm, pm_timeout, what);
+    check_entered(pm, what);
+  endtask
+
+  task leave(int d, string what);
+    set_pm_req(d, PM_NONE);
+    wait_both_lsm(LSM_ACTIVE, pm_timeout, what);
+    check_left(what);
+    traffic(4, 4);
+  endtask
+
+  virtual task body();
+    check_params("after bring-up");
+    foreach (die[d]) expect_irq(d, IRQ_PM_EXIT, 1'b0, "PM_EXIT before any entry");
+    traffic(6, 6);
+    enter(DIE_A, PM_L1, "L1 asked by A");
+    leave(DIE_A, "L1 left by A");
+    enter(DIE_B, PM_L2, "L2 asked by B");
+    leave(DIE_B, "L2 left by B");
+    enter(DIE_A, PM_L2, "L2 asked by A");
+    leave(DIE_A, "L2 left by A");
+    enter(DIE_B, PM_L1, "L1 asked by B");
+    leave(DIE_B, "L1 left by B");
+    expect_no_link_down("PM entries and exits on the mixed pair");
+    foreach (die[d]) begin
+      if (model.accepted[d] != longint'(writes_sent[d]) ||
+          model.answered_locally[d] != longint'(writes_sent[d])) begin
+        fail($sformatf(
+             "die %s: %0d writes sent, the model saw %0d and answered %0d locally",
+             die[d].name,
+             writes_sent[d],
+             model.accepted[d],
+             model.answered_locally[d]
+             ));
+      end
+    end
+  endtask
+
+endclass
