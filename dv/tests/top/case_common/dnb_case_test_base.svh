@@ -14,6 +14,7 @@ virtual class dnb_case_test_base extends dnb_regs_top_test_base;
   localparam int ERR_PM_TIMEOUT_CODE = 'h22;
   localparam int ERR_DESKEW_CODE = 'h38;
   localparam int ERR_SB_CRC_CODE = 'h50;
+  localparam int ERR_SB_STALE_CODE = 'h51;
   localparam int ERR_SB_UNKNOWN_CODE = 'h53;
   localparam int ERR_REMOTE_TIMEOUT_CODE = 'h54;
   localparam int ERR_CODE_BITS = 8;

@@ -8,8 +8,8 @@
 // the link down without LM_LINKERROR and reports no error, then runs the parameter exchange; its
 // LM_PARAM_REQ reaches die B in L2.WAKE or L2's ACTIVE handshake, which takes die B through the
 // same row. Checks: the injected packet went out; IRQ_STATUS.LINK_DOWN then LINK_UP on both dies;
-// no LM_LINKERROR on the sideband in either direction; no error captured on either die; no
-// TRAIN_ERROR interrupt; at least one more LM_PARAM_REQ from each die after the injection; both
+// no LM_LINKERROR on the sideband in either direction; no error captured on either die but
+// ERR_SB_STALE (see below); no TRAIN_ERROR interrupt; at least one more LM_PARAM_REQ from each die after the injection; both
 // ACTIVE with LINK_PARAMS as at bring-up; writes before and after, checked by the scoreboard
 // (nothing was outstanding when the link went down).
 class dnb_pm_l2_param_test extends dnb_case_test_base;
@@ -114,7 +114,23 @@ class dnb_pm_l2_param_test extends dnb_case_test_base;
       if (die[d].afe_tx.sb_lm_code_pkts[0][LM_PARAM_REQ] == param0[d]) begin
         fail($sformatf("die %s sent no LM_PARAM_REQ after the injected one", die[d].name));
       end
-      expect_no_ferr(d, "partner's LM_PARAM_REQ in L2.WAKE");
+      // No error is reported for the partner's restart. Stale messages are allowed (counted in
+      // CNT_SB_STALE, ERR_SB_STALE): a link-management message of the L2 exit still on its way
+      // (LM_WAKE_RSP, LM_ACTIVE_REQ) reaches a die already in RESET, and die B, whose state was
+      // not lost, also sends LM_PARAM_REQ, so die A answers twice.
+      die[d].apb.read(REG_FERR_STATUS, v);
+      if (v[FERR_STATUS_VALID]) begin
+        reg_data_t code;
+        die[d].apb.read(REG_FERR_CODE, code);
+        if (int'(code[ERR_CODE_BITS-1:0]) != ERR_SB_STALE_CODE) begin
+          fail($sformatf(
+               "die %s: error 0x%02h captured after the partner's LM_PARAM_REQ",
+               die[d].name,
+               code[ERR_CODE_BITS-1:0]
+               ));
+        end
+        info($sformatf("die %s: ERR_SB_STALE captured", die[d].name), 0);
+      end
       expect_irq(d, IRQ_TRAIN_ERROR, 1'b0, "TRAIN_ERROR");
       die[d].apb.read(REG_LINK_PARAMS, p);
       if (p != params_up[d]) begin
