@@ -1,17 +1,17 @@
-// pm_l2_param: LM_PARAM_REQ arriving in L2.WAKE (chapter "Die-to-die adapter", transition table
-// row "L2.WAKE, L2's ACTIVE handshake: receive LM_PARAM_REQ (the partner lost its state)", and the
+// pm_l2_param: LM_PARAM_REQ arriving in L2.WAKE (chapter "Die-to-die adapter", transition table row
+// "L2.WAKE, L2's ACTIVE handshake: receive LM_PARAM_REQ (the partner lost its state)", and the
 // acceptance table, where L2.WAKE expects it), RF-control pair. Both dies enter L2 (asked by die
 // A); die A leaves it (PM_REQ = 0), and while die A is in L2.WAKE with its mainband training, the
 // sideband channel model delivers to die A a copy of the LM_PARAM_REQ die B sent at bring-up (as
 // captured on the wire, with the attempt field of die B's latest sideband packet and the CRC-16
-// computed by the test), as a partner that lost its state sends it. The rows say: die A takes
-// the link down without LM_LINKERROR and reports no error, then runs the parameter exchange; its
+// computed by the test), as a partner that lost its state sends it. The rows say: die A takes the
+// link down without LM_LINKERROR and reports no error, then runs the parameter exchange; its
 // LM_PARAM_REQ reaches die B in L2.WAKE or L2's ACTIVE handshake, which takes die B through the
 // same row. Checks: the injected packet went out; IRQ_STATUS.LINK_DOWN then LINK_UP on both dies;
 // no LM_LINKERROR on the sideband in either direction; no error captured on either die but
-// ERR_SB_STALE (see below); no TRAIN_ERROR interrupt; at least one more LM_PARAM_REQ from each die after the injection; both
-// ACTIVE with LINK_PARAMS as at bring-up; writes before and after, checked by the scoreboard
-// (nothing was outstanding when the link went down).
+// ERR_SB_STALE (see below); no TRAIN_ERROR interrupt; at least one more LM_PARAM_REQ from each die
+// after the injection; both ACTIVE with LINK_PARAMS as at bring-up; writes before and after,
+// checked by the scoreboard (nothing was outstanding when the link went down).
 class dnb_pm_l2_param_test extends dnb_case_test_base;
 
   localparam int SB_PKT_BYTES = 20;  // a sideband packet with data (chapter "Sideband controller")

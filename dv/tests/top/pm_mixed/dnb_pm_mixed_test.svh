@@ -2,16 +2,17 @@
 // (256-byte RDI, 64-lane modules) against an RF-control die B (32-byte RDI, 16 lanes): the mixed
 // pair of dv/tb/tb_mixed.f, which trains to 4 GT/s, one module, die A at quarter width, F68
 // (chapter "Link training state machine", MBINIT.PARAM; chapter "Die-to-die adapter", parameter
-// exchange). The protocol widths differ, so every AXI4 write is answered SLVERR locally (the
+// exchange). First a retrain asked by die A (the L1 exit is a retrain): both ACTIVE again with the
+// same parameters. The protocol widths differ, so every AXI4 write is answered SLVERR locally (the
 // reference model predicts it and the scoreboard checks it) and no traffic wakes the link; the
 // entries and exits are asked through LINK_CTRL.PM_REQ. Sequence: L1 asked and left by die A, L2
-// asked and left by die B, L2 asked and left by die A, L1 asked and left by
-// die B. Checks per entry: both LSMs and LTSMs in the state with the link up, IRQ_STATUS.PM_ENTRY
-// on both, the front-end power of the active module STANDBY (L1) or OFF (L2) on both dies, a
-// remote register read over the sideband (the partner's VERSION) while in the state; per exit:
-// both ACTIVE, IRQ_STATUS.PM_EXIT on both, power ON, LINK_PARAMS (rate, format, width per die,
-// module mask) as the negotiation rules give for the pair, WIDTH_MISMATCH still 1; writes in both
-// directions between the steps; the link never went down.
+// asked and left by die B, L2 asked and left by die A, L1 asked and left by die B. Checks per
+// entry: both LSMs and LTSMs in the state with the link up, IRQ_STATUS.PM_ENTRY on both, the
+// front-end power of the active module STANDBY (L1) or OFF (L2) on both dies, a remote register
+// read over the sideband (the partner's VERSION) while in the state; per exit: both ACTIVE,
+// IRQ_STATUS.PM_EXIT on both, power ON, LINK_PARAMS (rate, format, width per die, module mask) as
+// the negotiation rules give for the pair, WIDTH_MISMATCH still 1; writes in both directions
+// between the steps; the link never went down.
 class dnb_pm_mixed_test extends dnb_case_test_base;
 
   longint pm_timeout = 80_000;  // cycles for one entry or exit (L2 exit trains the mainband)
@@ -94,10 +95,63 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
     check_params(what);
   endtask
 
+  // Print every change of LINK_STATUS (LSM, LTSM, link up) and of TRAIN_STATUS.ATTEMPT of both
+  // dies while watching is set: the record of a failing entry or exit.
+  bit watching = 1'b0;
+  task watch();
+    reg_data_t last[NUM_DIES];
+    reg_data_t now;
+    reg_data_t attempt;
+    foreach (last[d]) last[d] = '1;
+    while (watching) begin
+      foreach (die[d]) begin
+        die[d].apb.read(REG_LINK_STATUS, now);
+        if (now != last[d]) begin
+          die[d].apb.read(REG_TRAIN_STATUS, attempt);
+          info($sformatf(
+               "die %s: LINK_STATUS 0x%08h (LSM %0d, LTSM %0d), TRAIN_STATUS 0x%08h at cycle %0d",
+               die[d].name,
+               now,
+               now[LINK_STATUS_LSM_LSB+:3],
+               now[LINK_STATUS_LTSM_LSB+:5],
+               attempt,
+               die[DIE_A].cycles()
+               ), 0);
+          last[d] = now;
+        end
+      end
+      die[DIE_A].wait_lclk(40);
+    end
+  endtask
+
   task enter(int requester, int pm, string what);
     set_pm_req(requester, pm);
     wait_pm_settled(pm, pm_timeout, what);
     check_entered(pm, what);
+  endtask
+
+  // LINK_CMD.RETRAIN on die d: both dies back to ACTIVE with the negotiated parameters (the L1
+  // exit is a retrain, chapter "Link training state machine", L1 and RETRAIN).
+  task retrain_once(int d, string what);
+    longint n0;
+    longint n;
+    longint deadline;
+    read_counter(d, CNT_RETRAIN, n0);
+    die[d].apb.write(REG_LINK_CMD, 32'(1'b1) << LINK_CMD_RETRAIN);
+    deadline = die[DIE_A].cycles() + pm_timeout;
+    forever begin
+      read_counter(d, CNT_RETRAIN, n);
+      if (n != n0) break;
+      if (die[DIE_A].cycles() > deadline) fail({what, ": no retrain counted"});
+      die[DIE_A].wait_lclk(20);
+    end
+    wait_both_lsm(LSM_ACTIVE, pm_timeout, what);
+    foreach (die[x]) begin
+      int ltsm;
+      read_field(die[x], REG_LINK_STATUS, LINK_STATUS_LTSM_LSB, 5, ltsm);
+      if (ltsm != LTSM_ACTIVE) fail($sformatf("die %s: %s: LTSM %0d", die[x].name, what, ltsm));
+    end
+    check_params(what);
   endtask
 
   task leave(int d, string what);
@@ -108,7 +162,13 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
   endtask
 
   virtual task body();
+    watching = 1'b1;
+    fork
+      watch();
+    join_none
     check_params("after bring-up");
+    // The L1 exit retrains the mainband: a retrain first, on its own.
+    retrain_once(DIE_A, "retrain asked by A on the mixed pair");
     foreach (die[d]) expect_irq(d, IRQ_PM_EXIT, 1'b0, "PM_EXIT before any entry");
     traffic(6, 6);
     enter(DIE_A, PM_L1, "L1 asked by A");
@@ -120,6 +180,7 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
     enter(DIE_B, PM_L1, "L1 asked by B");
     leave(DIE_B, "L1 left by B");
     expect_no_link_down("PM entries and exits on the mixed pair");
+    watching = 1'b0;
     foreach (die[d]) begin
       if (model.accepted[d] != longint'(writes_sent[d]) ||
           model.answered_locally[d] != longint'(writes_sent[d])) begin
