@@ -335,16 +335,21 @@ Top level
        model delivers to A a copy of B's bring-up ``LM_PARAM_REQ`` (B's latest attempt number,
        CRC-16 recomputed by the test), as from a partner that lost its state. Seeds 1 2 3.
      - Both dies report ``LINK_DOWN`` and ``LINK_UP``, neither sends ``LM_LINKERROR`` nor
-       captures an error nor reports ``TRAIN_ERROR``; each sends a new ``LM_PARAM_REQ``; both
+       captures an error other than ``ERR_SB_STALE`` (a link-management message of the
+       interrupted exit, or a second ``LM_PARAM_RSP``) nor reports ``TRAIN_ERROR``; each sends a new ``LM_PARAM_REQ``; both
        ACTIVE with the ``LINK_PARAMS`` of bring-up; writes before and after (scoreboard).
    * - ``pm_mixed``
-     - Mixed pair (``dv/tb/tb_mixed.f``, RDI 256 against 32 bytes): L1 asked and left by A, L2 by
-       B, L2 by A, L1 by B, writes both ways between the steps (all answered SLVERR locally).
+     - Mixed pair (``dv/tb/tb_mixed.f``, RDI 256 against 32 bytes): a ``LINK_CMD.RETRAIN`` by A
+       (both ACTIVE again with the same ``LINK_PARAMS``); L1 asked and left by A, L2 by B, L2 by
+       A, L1 by B, writes both ways between the steps (all answered SLVERR locally); every
+       change of ``LINK_STATUS`` printed.
        Seeds 1 2.
      - Per entry: LSM and LTSM of both dies in the state, ``PM_ENTRY``, the active module's power
        STANDBY or OFF, a remote read of the partner's ``VERSION``; per exit: ``PM_EXIT``, power
        on, ``LINK_PARAMS`` (rate, format, width per die, module mask) as negotiated and
-       ``WIDTH_MISMATCH``; every write answered locally (model); no ``LINK_DOWN``.
+       ``WIDTH_MISMATCH``; every write answered locally (model); no ``LINK_DOWN``. Fails: each
+       L1 entry ends in a retrain (``dv/tests/known_failing.txt``); the retrain asked first
+       passes.
    * - ``regs_top``
      - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
        ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B that spare
@@ -741,6 +746,8 @@ changes come from the rules of the chapter "Die-to-die adapter".
        (``dnb_adapter_sva_inject``) in bursts of 1 to 6 with gaps of 0 to 40 cycles. CNT_ID_DROP of
        each die equal to the beats the partner sent; no CRC error, framing error, nak, replay or
        retrain; flits received equal to the partner's flits sent; no ``LINK_DOWN``. Seeds 1 2.
+       Fails: CRC errors, escalations and retrains toward die A and a beat missing
+       (``dv/tests/known_failing.txt``).
    * - ``err_random_f68``, ``err_random_f256``
      - Random bit errors under full traffic; CRC error, nak and replay counters against the
        corruptions the channel model reports.
