@@ -107,15 +107,20 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
       foreach (die[d]) begin
         die[d].apb.read(REG_LINK_STATUS, now);
         if (now != last[d]) begin
+          reg_data_t ferr;
+          reg_data_t code;
           die[d].apb.read(REG_TRAIN_STATUS, attempt);
+          die[d].apb.read(REG_FERR_STATUS, ferr);
+          die[d].apb.read(REG_FERR_CODE, code);
           info($sformatf(
-               "die %s: LINK_STATUS 0x%08h (LSM %0d, LTSM %0d), TRAIN_STATUS 0x%08h at cycle %0d",
+               "die %s: LINK_STATUS 0x%08h (LSM %0d, LTSM %0d), TRAIN_STATUS 0x%08h, %s 0x%02h",
                die[d].name,
                now,
                now[LINK_STATUS_LSM_LSB+:3],
                now[LINK_STATUS_LTSM_LSB+:5],
                attempt,
-               die[DIE_A].cycles()
+               ferr[FERR_STATUS_VALID] ? "first error" : "no error, code",
+               code[ERR_CODE_BITS-1:0]
                ), 0);
           last[d] = now;
         end
@@ -125,6 +130,8 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
   endtask
 
   task enter(int requester, int pm, string what);
+    // The first error of a failed entry is then the entry's own.
+    foreach (die[d]) clear_ferr(d);
     set_pm_req(requester, pm);
     wait_pm_settled(pm, pm_timeout, what);
     check_entered(pm, what);
