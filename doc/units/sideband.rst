@@ -326,6 +326,9 @@ compiled there through ``dv/tb/tb_sva.f``, and the common cells' checkers (``dnb
 access (requester and responder, error answers, timeouts, a timeout of 0) runs in ``rra_mailbox``;
 loopback, with one remote read, in ``regs_loopback``, which also measures the latency above; a cut
 sideband in ``rra_mailbox`` and ``pm_timeout``; a delayed one in ``train_sb_delay_rfctl`` and
-``train_sb_stale_rfctl``. No test corrupts sideband bytes (the channel model can:
-``AFE_SB_BER_PPM``, ``add_sb_error``), so the CRC and unknown-code drops and the receive overflow
-are not exercised by any test.
+``train_sb_stale_rfctl``. ``sb_corrupt`` has the channel model corrupt chosen packets
+(``add_sb_pkt_error``: a bad CRC, or an unknown code with a good CRC) in training, in a PM entry
+and exit and in mailbox accesses, and checks ``CNT_SB_CRC_DROP``, ``ERR_SB_CRC`` and
+``ERR_SB_UNKNOWN`` with the received header and the recovery by resends and timeouts;
+``pm_wake_timeout`` drops every link-management packet of one direction. The receive overflow is
+not exercised by any test.
