@@ -101,6 +101,15 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_sb_delay_retrain_rfctl/dnb_train_sb_delay_retrain_rfctl_test.svh"
   `include "dv/tests/top/train_sb_delay_retrain_bbdfe/dnb_train_sb_delay_retrain_bbdfe_test.svh"
   `include "dv/tests/top/pm_abort/dnb_pm_abort_test.svh"
+  `include "dv/tests/top/case_common/dnb_case_test_base.svh"
+  `include "dv/tests/top/pm_mixed/dnb_pm_mixed_test.svh"
+  `include "dv/tests/top/pm_l2_param/dnb_pm_l2_param_test.svh"
+  `include "dv/tests/top/pm_drain_timeout/dnb_pm_drain_timeout_test.svh"
+  `include "dv/tests/top/pm_wake_timeout/dnb_pm_wake_timeout_test.svh"
+  `include "dv/tests/top/retrain_align_loss/dnb_retrain_align_loss_test.svh"
+  `include "dv/tests/top/f68_zero_word/dnb_f68_zero_word_test.svh"
+  `include "dv/tests/top/sb_corrupt/dnb_sb_corrupt_test.svh"
+  `include "dv/tests/top/die_reset/dnb_die_reset_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -447,6 +456,36 @@ package dnb_tests_pkg;
       end
       "pm_abort": begin
         dnb_pm_abort_test t = new();
+      "pm_mixed": begin
+        dnb_pm_mixed_test t = new();
+        test = t;
+      end
+      "pm_l2_param": begin
+        dnb_pm_l2_param_test t = new();
+        test = t;
+      end
+      "pm_drain_timeout": begin
+        dnb_pm_drain_timeout_test t = new();
+        test = t;
+      end
+      "pm_wake_timeout": begin
+        dnb_pm_wake_timeout_test t = new();
+        test = t;
+      end
+      "retrain_align_loss": begin
+        dnb_retrain_align_loss_test t = new();
+        test = t;
+      end
+      "f68_zero_word": begin
+        dnb_f68_zero_word_test t = new();
+        test = t;
+      end
+      "sb_corrupt": begin
+        dnb_sb_corrupt_test t = new();
+        test = t;
+      end
+      "die_reset": begin
+        dnb_die_reset_test t = new();
         test = t;
       end
       default: test = null;
@@ -479,7 +518,9 @@ package dnb_tests_pkg;
       " train_lane_ber_rfctl",
       " bringup_cfg train_retrain_lane_cfg train_repair_m4x16 train_skew_m4x16",
       " train_reversal_m4x16 train_degrade_m2x16",
-      " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort"
+      " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort",
+      " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
+      " f68_zero_word sb_corrupt die_reset"
     };
   endfunction
 
