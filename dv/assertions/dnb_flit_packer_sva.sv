@@ -2,18 +2,19 @@
 // Checks: the message inputs (valid held with stable data until ready, num_units equal to
 //   dnb_pkg::msg_units of the header, header type of the input's class); the arbitration (selects
 //   one-hot, distinct, only to valid classes, at most two messages per cycle, ready only with
-//   valid); the FDI transmit handshake (lp_valid held with stable data and IDs until pl_trdy,
-//   protocol ID 0); the unit buffer never holding more than its ring; work conservation at the
-//   handshake, by a model of the tail flit built from the messages taken: a message placed after
-//   a PAD only when no other waiting message could have been placed without one (a credit return
-//   kept out by the one-credit-return limit excepted: it has strict priority), the second message
-//   of a cycle never after a PAD, and the packer's tail offset equal to the model's; and the
-//   packing rules on every transferred flit, by a behavioural walk of the unit stream that carries
-//   the message in progress across flits: at most 4 headers, 2 ends per class and 1 credit return
-//   per flit, no reserved type, PAD only where a header starts with the rest of the flit zero, the
-//   units outside the payload zero, no empty flit, and a flit ending in PAD only when it was closed
-//   by the partial-flit timeout with nothing waiting or when the next message in the stream could
-//   not have been placed in it (4 headers, a second credit return, a third end of its class).
+//   valid; a credit return never second, passed over in at most CRED_WAIT_MAX - 1 cycles that
+//   take a message);
+//   the FDI transmit handshake (lp_valid held with stable data and IDs until pl_trdy, protocol ID
+//   0); the unit buffer never holding more than its ring; work conservation at the handshake, by
+//   a model of the tail flit built from the messages taken: a message placed after a PAD only
+//   when no other waiting message could have been placed without one (a credit return at its wait
+//   bound excepted), the second message of a cycle never after a PAD, and the packer's tail
+//   offset equal to the model's; and the packing rules on every transferred flit, by a
+//   behavioural walk of the unit stream that carries the message in progress across flits: at
+//   most 4 headers, 2 ends per class and 1 credit return per flit, no reserved type, PAD only
+//   where a header starts with the rest of the flit zero, the units outside the payload zero, no
+//   empty flit, and a flit ending in PAD only when it was closed by the partial-flit timeout with
+//   nothing waiting or when the next message in the stream could not have been placed in it.
 module dnb_flit_packer_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int S = dnb_pkg::fdi_units(CFG),
@@ -111,10 +112,39 @@ module dnb_flit_packer_sva #(
   ) <= 2) && (msg_ready == ((take ? sel0 : '0) | (dual ? sel1 : '0))))
   else $error("packer: more than two messages taken, or ready not matching the grant");
 
-  a_cred_first :
-  assert
-      property (@(posedge clk) disable iff (!rst_n) take && msg_valid[CLS_CRED] |-> sel0[CLS_CRED])
-  else $error("packer: a pending credit return did not take the first place");
+  // Wait bound of a credit return (chapter "Protocol layer", rule P2): in the cycles that take a
+  // message it is passed over at most CRED_WAIT_MAX - 1 times, so it is taken at the latest in the
+  // CRED_WAIT_MAX-th. The count is the checker's own, from the handshakes.
+  int cred_wait;
+  bit cred_due_now;  // the checker's count has reached the bound
+  bit cred_passed;
+
+  assign cred_passed  = take && msg_valid[CLS_CRED] && !msg_ready[CLS_CRED];
+  assign cred_due_now = msg_valid[CLS_CRED] && (cred_wait >= CRED_WAIT_MAX - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !msg_valid[CLS_CRED] || msg_ready[CLS_CRED]) begin
+      cred_wait <= 0;
+    end else if (cred_passed) begin
+      cred_wait <= cred_wait + 1;
+    end
+  end
+
+  a_cred_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) cred_passed |-> !cred_due_now)
+  else
+    $error("packer: a credit return passed over in %0d cycles that took a message", cred_wait + 1);
+
+  a_cred_due_first :
+  assert property (@(posedge clk) disable iff (!rst_n) take && cred_due_now |-> sel0[CLS_CRED])
+  else $error("packer: a credit return at its wait bound did not take the first place");
+
+  c_cred_due :
+  cover property (@(posedge clk) disable iff (!rst_n) take && cred_due_now);
+
+  a_cred_not_second :
+  assert property (@(posedge clk) disable iff (!rst_n) dual |-> !sel1[CLS_CRED])
+  else $error("packer: a credit return took the second place");
 
   // -----------------------------------------------------------------------------------------
   // FDI transmit handshake
@@ -238,7 +268,7 @@ module dnb_flit_packer_sva #(
     if (close_now) tm_d = tail_fresh();
     fit_waiting = 1'b0;
     for (int c = 0; c < NCLS; c++) begin
-      if ((c != int'(CLS_CRED)) && msg_valid[c] && !needs_pad(tm_q, c, int'(msg_len[c]), pay)) begin
+      if (msg_valid[c] && !needs_pad(tm_q, c, int'(msg_len[c]), pay)) begin
         fit_waiting = 1'b1;
       end
     end
@@ -252,9 +282,10 @@ module dnb_flit_packer_sva #(
     end
   end
 
+  // A credit return at its wait bound goes first even after a PAD (the one-credit-return limit).
   a_pad_forced :
-  assert property (
-      @(posedge clk) disable iff (!rst_n || !run) take && pad0 && !sel0[CLS_CRED] |-> !fit_waiting)
+  assert property (@(posedge clk) disable iff (!rst_n || !run) take && pad0 &&
+                   !(sel0[CLS_CRED] && cred_due_now) |-> !fit_waiting)
   else $error("packer: message placed after a PAD while another waiting message would have fit");
 
   a_second_no_pad :

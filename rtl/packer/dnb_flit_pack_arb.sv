@@ -1,22 +1,23 @@
 // dnb_flit_pack_arb: class arbitration of the flit packer.
-// Function: picks up to two messages per cycle, at most one per class. A pending credit return
-//   (CRED) always takes the first place. The other places go to REQ, RSP and STRM by weighted
-//   round robin (dnb_wrr_arb over the waiting classes, weights from class_weight): the first place
-//   to its grant; when CRED is absent, the second place to the next eligible class after the
-//   first in round-robin order. Eligible for the first place is a class whose message needs no
-//   PAD before it (first_ok), for the second place one that cannot need a PAD after the first
-//   (second_ok). A grant to a class that is not eligible passes, for this cycle only, to another
-//   eligible class and is not counted as used (the holder keeps its turn); a per-class share
-//   balance has such places repaid later, so the shares follow the weights. The tail flit is thus
-//   closed with PAD only when no waiting message could be placed in it. The second place is used
-//   only when stage 1 allows two messages (dual_allowed: buffer space, format, header room). All
+// Function: picks up to two messages per cycle, at most one per class, by weighted round robin
+//   over the four classes REQ, RSP, STRM, CRED (dnb_wrr_arb, weights from class_weight): the first
+//   place to the grant, the second place to the next class after the first that is eligible for
+//   it in round-robin order (REQ, RSP, STRM cyclic; never CRED). Eligible for the first place is a
+//   class whose message needs no PAD before it (first_ok), for the second place one that cannot
+//   need a PAD after the first (second_ok). A grant to a class that is not eligible passes, for this cycle
+//   only, to another eligible class; a per-class share balance has such places repaid later, so
+//   the places follow the weighted grants within the balance range.
+//   Wait bound: a credit return passed over in CRED_WAIT_MAX - 1 cycles that took a message is
+//   urgent; it then takes the first place (after a PAD if the tail flit has one) and leaves the
+//   weighted grant the second place, so it is taken at the latest in the CRED_WAIT_MAX-th such
+//   cycle. The second place is used only when stage 1 allows two messages (dual_allowed). All
 //   places are computed for every possible grant in parallel with the weighted arbiter and then
 //   selected by the grant.
-// Latency: combinational (grants, ready); the round-robin state moves on a used grant.
+// Latency: combinational (grants, ready); the round-robin state, the share balances and the
+//   credit-return wait count move on the clock edge.
 // Handshakes: ready[c] is high only with valid[c]; valid never depends on ready.
 module dnb_flit_pack_arb #(
-    localparam int NCLS = dnb_pkg::NUM_CLASSES,
-    localparam int NWRR = 3  // REQ, RSP, STRM
+    localparam int NCLS = dnb_pkg::NUM_CLASSES
 ) (
     // Clock and reset
     input  logic                 clk,
@@ -27,7 +28,7 @@ module dnb_flit_pack_arb #(
     input  logic [NCLS-1:0]      second_ok,
     input  logic                 take_allowed,
     input  logic                 dual_allowed,
-    input  logic [NWRR-1:0][7:0] class_weight,  // REQ, RSP, STRM
+    input  logic [NCLS-1:0][7:0] class_weight,  // REQ, RSP, STRM, CRED
     // Result
     output logic                 take,
     output logic                 dual,
@@ -39,23 +40,57 @@ module dnb_flit_pack_arb #(
   import dnb_pkg::*;
 
   localparam int CRED = int'(CLS_CRED);
+  localparam logic [NCLS-1:0] CRED_MASK = NCLS'(1) << CRED;
+  localparam int WAIT_W = $clog2(CRED_WAIT_MAX);
 
-  logic [NWRR-1:0] wrr_req;
-  logic [NWRR-1:0] wrr_gnt;
+  if (CRED_WAIT_MAX < 2) begin : g_bad_wait
+    $error("dnb_flit_pack_arb: CRED_WAIT_MAX must be at least 2");
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Credit-return wait bound
+  // -----------------------------------------------------------------------------------------
+
+  // Cycles that took a message while the credit return waited and was passed over. It counts
+  // only such cycles, so FDI backpressure (nothing taken) does not make the return urgent.
+  logic [WAIT_W-1:0] cred_wait_q;
+  logic [WAIT_W-1:0] cred_wait_d;
+  logic              cred_urgent;  // the credit return has reached its wait bound
+
+  assign cred_urgent = valid[CRED] && (cred_wait_q == WAIT_W'(CRED_WAIT_MAX - 1));
+
+  always_comb begin
+    if (!valid[CRED] || ready[CRED]) begin
+      cred_wait_d = '0;
+    end else if (take && !cred_urgent) begin
+      cred_wait_d = cred_wait_q + 1'b1;
+    end else begin
+      cred_wait_d = cred_wait_q;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Weighted round robin
+  // -----------------------------------------------------------------------------------------
+
+  logic [NCLS-1:0] wrr_req;
+  logic [NCLS-1:0] wrr_gnt;
   logic            wrr_used;
-  logic            cred_valid;
-  logic [NWRR-1:0] elig_first;
-  logic [NWRR-1:0] elig_second;
+  logic [NCLS-1:0] elig_first;
+  logic [NCLS-1:0] elig_second;
 
-  assign cred_valid  = valid[CRED];
-  assign wrr_req     = valid[NWRR-1:0];
+  // An urgent credit return takes the first place outside the weighted order, so it does not
+  // request there; the grant then names the class of the second place.
+  assign wrr_req     = cred_urgent ? (valid & ~CRED_MASK) : valid;
 
-  // Eligible waiting classes: from the registered tail counters and the offered lengths.
-  assign elig_first  = valid[NWRR-1:0] & first_ok[NWRR-1:0];
-  assign elig_second = valid[NWRR-1:0] & second_ok[NWRR-1:0];
+  // Eligible waiting classes: from the registered tail counters and the offered lengths. A credit
+  // return never takes the second place: taken there, it would fill the tail flit's one credit
+  // return and so refuse its own weighted turn, which comes next after STRM, again and again.
+  assign elig_first  = valid & first_ok;
+  assign elig_second = valid & second_ok & ~CRED_MASK;
 
   dnb_wrr_arb #(
-      .N       (NWRR),
+      .N       (NCLS),
       .WEIGHT_W(8)
   ) u_wrr (
       .clk    (clk),
@@ -66,44 +101,46 @@ module dnb_flit_pack_arb #(
       .gnt    (wrr_gnt)
   );
 
-  // First class of mask after class w in round-robin order (REQ, RSP, STRM cyclic), w itself
+  // First class of mask after class w in round-robin order (REQ, RSP, STRM, CRED cyclic), w itself
   // excluded; one-hot or zero.
-  function automatic logic [NWRR-1:0] next_in(input logic [NWRR-1:0] mask, input int w);
-    logic [NWRR-1:0] r;
-    logic [     1:0] a;
-    logic [     1:0] b;
-    a = 2'(unsigned'((w + 1) % NWRR));
-    b = 2'(unsigned'((w + 2) % NWRR));
+  function automatic logic [NCLS-1:0] next_in(input logic [NCLS-1:0] mask, input int w);
+    logic [NCLS-1:0] r;
+    int              i;
     r = '0;
-    if (mask[a]) begin
-      r[a] = 1'b1;
-    end else if (mask[b]) begin
-      r[b] = 1'b1;
+    for (int k = NCLS - 1; k >= 1; k--) begin
+      i = w + k;
+      if (i >= NCLS) i = i - NCLS;
+      if (mask[i]) r = NCLS'(1) << i;
     end
     return r;
   endfunction
 
+  // -----------------------------------------------------------------------------------------
+  // Share balance
+  // -----------------------------------------------------------------------------------------
+
   // Share balance per class: places a class took on behalf of another (negative) or gave to
-  // another (positive). A grant to a class that would need a PAD passes to an eligible class
-  // without using the grant (the holder keeps its turn) and moves one place from the receiver's
-  // balance to the holder's; a class that owes places repays when it wins a grant while a class it
-  // owes is eligible: that class takes the place and the grant counts as used. The weighted shares
-  // of the places therefore follow the weights although single places are passed on. Balances
-  // saturate at +-BAL_MAX; a place passed on beyond that is not recorded.
+  // another (positive). A grant to a class that would need a PAD passes to an eligible class; the
+  // grant counts as used and one place moves from the receiver's balance to the holder's. A class
+  // that owes places repays when it wins a grant while a class it owes is eligible: that class
+  // takes the place and the grant counts as used. Every used grant is thus one place, taken by its
+  // class or recorded, and the places of a class differ from its weighted grants by its balance,
+  // at most BAL_MAX. A place passed on while the holder's or the receiver's balance is at the
+  // limit is not recorded and does not use the grant: the holder keeps its turn.
   localparam int BAL_W = 4;
   localparam int BAL_MAX = (1 << (BAL_W - 1)) - 1;
 
   typedef logic signed [BAL_W-1:0] bal_t;
 
-  bal_t [NWRR-1:0] bal_q;
-  bal_t [NWRR-1:0] bal_d;
-  logic [NWRR-1:0] owed;  // balance above 0
-  logic [NWRR-1:0] owes;  // balance below 0
-  logic [NWRR-1:0] inc_ok;  // balance below +BAL_MAX
-  logic [NWRR-1:0] dec_ok;  // balance above -BAL_MAX
+  bal_t [NCLS-1:0] bal_q;
+  bal_t [NCLS-1:0] bal_d;
+  logic [NCLS-1:0] owed;  // balance above 0
+  logic [NCLS-1:0] owes;  // balance below 0
+  logic [NCLS-1:0] inc_ok;  // balance below +BAL_MAX
+  logic [NCLS-1:0] dec_ok;  // balance above -BAL_MAX
 
   always_comb begin
-    for (int c = 0; c < NWRR; c++) begin
+    for (int c = 0; c < NCLS; c++) begin
       owed[c]   = (bal_q[c] > bal_t'(0));
       owes[c]   = (bal_q[c] < bal_t'(0));
       inc_ok[c] = (bal_q[c] < bal_t'(BAL_MAX));
@@ -114,17 +151,17 @@ module dnb_flit_pack_arb #(
   // One place for grant w among the classes elig: the class that takes it, whether the grant is
   // used, and the balance to raise (inc) and to lower (dec).
   typedef struct packed {
-    logic [NWRR-1:0] tgt;
+    logic [NCLS-1:0] tgt;
     logic            used;
-    logic [NWRR-1:0] inc;
-    logic [NWRR-1:0] dec;
+    logic [NCLS-1:0] inc;
+    logic [NCLS-1:0] dec;
   } place_t;
 
-  function automatic place_t place_for(input logic [NWRR-1:0] elig, input int w,
-                                       input logic [NWRR-1:0] owed_m, input logic [NWRR-1:0] owes_m,
-                                       input logic [NWRR-1:0] inc_m, input logic [NWRR-1:0] dec_m);
+  function automatic place_t place_for(input logic [NCLS-1:0] elig, input int w,
+                                       input logic [NCLS-1:0] owed_m, input logic [NCLS-1:0] owes_m,
+                                       input logic [NCLS-1:0] inc_m, input logic [NCLS-1:0] dec_m);
     place_t            p;
-    logic   [NWRR-1:0] to_owed;
+    logic   [NCLS-1:0] to_owed;
     p       = '0;
     to_owed = next_in(elig & owed_m, w);
     if (elig == '0) begin
@@ -132,9 +169,12 @@ module dnb_flit_pack_arb #(
       p.tgt[w] = 1'b1;
       p.used   = 1'b1;
     end else if (!elig[w]) begin
-      // Passed on, preferably to a class that is owed places; the turn stays with w.
+      // Passed on, preferably to a class that is owed places. Recorded in the balances, the place
+      // uses a grant of w's turn and is repaid to w later; beyond the balance range it is not
+      // recorded and the turn stays with w.
       p.tgt = (to_owed != '0) ? to_owed : next_in(elig, w);
       if (inc_m[w] && ((p.tgt & dec_m) != '0)) begin
+        p.used   = 1'b1;
         p.inc[w] = 1'b1;
         p.dec    = p.tgt;
       end
@@ -151,18 +191,23 @@ module dnb_flit_pack_arb #(
     return p;
   endfunction
 
-  // Places for each possible grant w: without CRED the first place, and as second place the next
-  // class after the first that is eligible for it; with CRED the second place.
-  place_t [NWRR-1:0]           first_w;
-  place_t [NWRR-1:0]           cred_w;
-  logic   [NWRR-1:0][NWRR-1:0] second_w;
+  // -----------------------------------------------------------------------------------------
+  // Places per possible grant
+  // -----------------------------------------------------------------------------------------
+
+  // For each possible grant w: the first place, and as second place the next class after the
+  // first that is eligible for it; with an urgent credit return (first place CRED) the second
+  // place for w among the other classes.
+  place_t [NCLS-1:0]           first_w;
+  place_t [NCLS-1:0]           urgent_w;
+  logic   [NCLS-1:0][NCLS-1:0] second_w;
 
   always_comb begin
-    for (int w = 0; w < NWRR; w++) begin
+    for (int w = 0; w < NCLS; w++) begin
       first_w[w]  = place_for(elig_first, w, owed, owes, inc_ok, dec_ok);
-      cred_w[w]   = place_for(elig_second, w, owed, owes, inc_ok, dec_ok);
+      urgent_w[w] = place_for(elig_second, w, owed, owes, inc_ok, dec_ok);
       second_w[w] = '0;
-      for (int f = 0; f < NWRR; f++) begin
+      for (int f = 0; f < NCLS; f++) begin
         if (first_w[w].tgt[f]) second_w[w] = next_in(elig_second, f);
       end
     end
@@ -170,17 +215,17 @@ module dnb_flit_pack_arb #(
 
   // Select by the weighted grant (AND-OR over the one-hot grant).
   place_t            first_sel;
-  place_t            cred_sel;
-  logic   [NWRR-1:0] second_wrr;
+  place_t            urgent_sel;
+  logic   [NCLS-1:0] second_wrr;
 
   always_comb begin
     first_sel  = '0;
-    cred_sel   = '0;
+    urgent_sel = '0;
     second_wrr = '0;
-    for (int w = 0; w < NWRR; w++) begin
+    for (int w = 0; w < NCLS; w++) begin
       first_sel  = first_sel | (first_w[w] & place_t'({$bits(place_t) {wrr_gnt[w]}}));
-      cred_sel   = cred_sel | (cred_w[w] & place_t'({$bits(place_t) {wrr_gnt[w]}}));
-      second_wrr = second_wrr | (second_w[w] & {NWRR{wrr_gnt[w]}});
+      urgent_sel = urgent_sel | (urgent_w[w] & place_t'({$bits(place_t) {wrr_gnt[w]}}));
+      second_wrr = second_wrr | (second_w[w] & {NCLS{wrr_gnt[w]}});
     end
   end
 
@@ -189,33 +234,38 @@ module dnb_flit_pack_arb #(
   logic            pair_ok;
 
   always_comb begin
-    if (cred_valid) begin
-      first_cand  = NCLS'(1) << CRED;
-      second_cand = {1'b0, cred_sel.tgt};
+    if (cred_urgent) begin
+      first_cand  = CRED_MASK;
+      second_cand = urgent_sel.tgt;
     end else begin
-      first_cand  = {1'b0, first_sel.tgt};
-      second_cand = {1'b0, second_wrr};
+      first_cand  = first_sel.tgt;
+      second_cand = second_wrr;
     end
     pair_ok = ((first_cand & first_ok) != '0) && ((second_cand & second_ok) != '0);
   end
 
-  assign take = take_allowed && (valid != '0);
-  assign dual = take && dual_allowed && pair_ok;
-  assign sel0 = first_cand;
-  assign sel1 = dual ? second_cand : '0;
+  assign take  = take_allowed && (valid != '0);
+  assign dual  = take && dual_allowed && pair_ok;
+  assign sel0  = first_cand;
+  assign sel1  = dual ? second_cand : '0;
+  assign ready = (take ? sel0 : '0) | sel1;
 
-  // The weighted grant is used when its place is taken (first place without CRED, second place
-  // with it) and not passed on; the balances move with the place taken.
+  // -----------------------------------------------------------------------------------------
+  // State update
+  // -----------------------------------------------------------------------------------------
+
+  // The weighted grant is used when its place is taken (first place, or the second place beside
+  // an urgent credit return) and not passed on; the balances move with the place taken.
   logic            wrr_place;
-  logic [NWRR-1:0] bal_inc;
-  logic [NWRR-1:0] bal_dec;
+  logic [NCLS-1:0] bal_inc;
+  logic [NCLS-1:0] bal_dec;
 
   always_comb begin
-    wrr_place = cred_valid ? dual : take;
-    wrr_used  = wrr_place && (cred_valid ? cred_sel.used : first_sel.used);
-    bal_inc   = wrr_place ? (cred_valid ? cred_sel.inc : first_sel.inc) : '0;
-    bal_dec   = wrr_place ? (cred_valid ? cred_sel.dec : first_sel.dec) : '0;
-    for (int c = 0; c < NWRR; c++) begin
+    wrr_place = cred_urgent ? dual : take;
+    wrr_used  = wrr_place && (cred_urgent ? urgent_sel.used : first_sel.used);
+    bal_inc   = wrr_place ? (cred_urgent ? urgent_sel.inc : first_sel.inc) : '0;
+    bal_dec   = wrr_place ? (cred_urgent ? urgent_sel.dec : first_sel.dec) : '0;
+    for (int c = 0; c < NCLS; c++) begin
       bal_d[c] = bal_q[c];
       if (bal_inc[c]) begin
         bal_d[c] = bal_q[c] + bal_t'(1);
@@ -227,12 +277,12 @@ module dnb_flit_pack_arb #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bal_q <= '0;
+      bal_q       <= '0;
+      cred_wait_q <= '0;
     end else begin
-      bal_q <= bal_d;
+      bal_q       <= bal_d;
+      cred_wait_q <= cred_wait_d;
     end
   end
-
-  assign ready = (take ? sel0 : '0) | sel1;
 
 endmodule

@@ -1,6 +1,6 @@
 // dnb_flit_packer: flit packer and arbiter of the transmit protocol layer.
 // Function: takes messages of the classes REQ, RSP, STRM and CRED, at most two per cycle and one
-//   per class (a pending credit return first, the other places by weighted round robin), appends
+//   per class (weighted round robin over the four classes, a credit return's wait bounded), appends
 //   them to the message unit stream and cuts it into FDI payloads of 31 (F256, unit 31 zero), 8
 //   (F68) or fdi_bytes/8 (Raw) units, enforcing the packing rules of the specification: at most 4
 //   headers, 2 message ends per class and 1 credit return per flit; PAD only where a header would
@@ -133,12 +133,8 @@ module dnb_flit_packer #(
     in_units[CLS_CRED] = cred_msg.data;
   end
 
-  // The CRED weight has no effect: credit returns have strict priority.
-  logic unused_cred_weight;
-  assign unused_cred_weight = ^class_weight[CLS_CRED];
-
-  assign req_msg.ready = msg_ready[CLS_REQ];
-  assign rsp_msg.ready = msg_ready[CLS_RSP];
+  assign req_msg.ready  = msg_ready[CLS_REQ];
+  assign rsp_msg.ready  = msg_ready[CLS_RSP];
   assign strm_msg.ready = msg_ready[CLS_STRM];
   assign cred_msg.ready = msg_ready[CLS_CRED];
 
@@ -170,7 +166,7 @@ module dnb_flit_packer #(
       .second_ok   (second_ok),
       .take_allowed(run && space_single),
       .dual_allowed(space_dual && hdr_room2),
-      .class_weight(class_weight[CLS_STRM:CLS_REQ]),
+      .class_weight(class_weight),
       .take        (take),
       .dual        (dual),
       .sel0        (sel0),

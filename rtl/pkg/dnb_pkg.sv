@@ -160,6 +160,9 @@ package dnb_pkg;
   localparam int MAX_HDRS_PER_FLIT = 4;  // message headers that may start in one flit
   localparam int MAX_CLASS_ENDS_PER_FLIT = 2;  // messages of one class that may end in one flit
   localparam int MAX_CREDIT_MSGS_PER_FLIT = 1;
+  // Packer cycles that take a message in which a waiting credit return may be passed over, plus
+  // one: the return is taken at the latest in the CRED_WAIT_MAX-th (chapter "Protocol layer").
+  localparam int CRED_WAIT_MAX = 16;
   localparam int SEQ_W = 8;  // retry sequence number width
   localparam int TAG_FIELD_W = 8;  // tag field width in AW/AR/W/R/B messages
   localparam int MSG_USER_W = 16;  // user field width in AW/AR/W/R/B messages

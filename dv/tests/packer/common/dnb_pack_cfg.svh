@@ -1,14 +1,17 @@
 // dnb_pack_cfg: configuration of one packer and unpacker test run, derived from the
 // specification chapter "Flit and message formats": data units D = axi_data_w / 64, strobe units
 // S = ceil(axi_data_w / 512), payload units of the format (31 F256, 8 F68, the FDI beat in Raw)
-// and the FDI beat in units. It also holds the programmed partial-flit timeout and class weights
-// and the FDI latency from the packer's transfer to the unpacker's pl_valid.
+// and the FDI beat in units. It also holds the programmed partial-flit timeout and the weights of
+// the four classes, and the FDI latency from the packer's transfer to the unpacker's pl_valid.
 class dnb_pack_cfg;
 
   localparam int CLS_REQ = 0;
   localparam int CLS_RSP = 1;
   localparam int CLS_STRM = 2;
   localparam int CLS_CRED = 3;
+  // Wait bound of a credit return (chapter "Protocol layer", rule P2): taken at the latest in the
+  // 16th cycle, counted from its offer, in which the packer takes a message.
+  localparam int CRED_WAIT_MAX = 16;
 
   int data_units;
   int strb_units;
@@ -18,7 +21,7 @@ class dnb_pack_cfg;
   int max_units;
   string fmt_name;
   int partial_timeout;
-  int weight[3];
+  int weight[4];
   int pl_latency;
 
   function new(int data_w, int fdi_bytes, int flit_fmt);
@@ -42,7 +45,7 @@ class dnb_pack_cfg;
       end
     endcase
     partial_timeout = 0;
-    weight          = '{1, 1, 1};
+    weight          = '{1, 1, 1, 1};
     pl_latency      = 1;
   endfunction
 

@@ -17,7 +17,7 @@ class dnb_pack_env;
   bit                    stats_on;
   bit                    link_req;
   int                    timeout_req;
-  int                    weight_req   [3];
+  int                    weight_req   [4];
   int                    type_count   [8];
   int                    w_strb_count;
   int                    s_keep_count;
@@ -37,7 +37,7 @@ class dnb_pack_env;
     stats_on     = 1'b0;
     link_req     = 1'b0;
     timeout_req  = 0;
-    weight_req   = '{1, 1, 1};
+    weight_req   = '{1, 1, 1, 1};
     type_count   = '{0, 0, 0, 0, 0, 0, 0, 0};
     w_strb_count = 0;
     s_keep_count = 0;
@@ -82,12 +82,10 @@ class dnb_pack_env;
     vif.link_up         = link_req;
     cfg.partial_timeout = timeout_req;
     vif.partial_timeout = unsigned'(dnb_reg_pkg::TIMER_W'(timeout_req));
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < 4; c++) begin
       cfg.weight[c]       = weight_req[c];
       vif.class_weight[c] = unsigned'(8'(weight_req[c]));
     end
-    vif.class_weight[3] =
-        unsigned'(8'(dnb_pack_cfg::urand(0, 255)));  // the CRED weight has no effect
   endfunction
 
   function void drive();
@@ -163,12 +161,13 @@ class dnb_pack_env;
     wait_cycles(4);
   endtask
 
-  function void set_sources(int rate_req, int rate_rsp, int rate_strm, int rate_cred, bit sat);
+  function void set_sources(int rate_req, int rate_rsp, int rate_strm, int rate_cred, bit sat,
+                            bit sat_cred = 1'b0);
     int rate[4];
     rate = '{rate_req, rate_rsp, rate_strm, rate_cred};
     for (int c = 0; c < 4; c++) begin
       src[c].rate_pct = rate[c];
-      src[c].saturate = sat && (c != dnb_pack_cfg::CLS_CRED);
+      src[c].saturate = sat && (c != dnb_pack_cfg::CLS_CRED || sat_cred);
       src[c].enable   = 1'b1;
     end
   endfunction

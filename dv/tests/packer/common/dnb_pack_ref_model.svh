@@ -2,22 +2,23 @@
 // written from the specification chapters "Flit and message formats" (message unit stream,
 // packing rules) and "Protocol layer" (section "Packing and unpacking", arbitration and stream
 // order).
-// Stream: the messages taken by the packer, in handshake order; of two taken in one cycle the
-//   credit return comes first, otherwise either order (the grant order). Each flit taken on the
+// Stream: the messages taken by the packer, in handshake order; of two taken in one cycle either
+//   order (the order of the places: first place, then second place). Each flit taken on the
 //   FDI is re-parsed from unit 0 with the message in progress carried across flits (lengths from
 //   the header unit), and every message is compared whole with the message that was taken.
 // Per flit: units outside the payload zero; at most 4 headers, 2 ends per class, 1 credit return;
 //   no reserved type; a PAD unit only at a header position with the rest of the flit zero; no
 //   empty flit.
-// Per cycle: at most two messages taken; none while the link is down; a waiting credit return is
-//   taken whenever another class is taken.
+// Per cycle: at most two messages taken; none while the link is down; a waiting credit return
+//   passed over in fewer than CRED_WAIT_MAX cycles that take a message (its wait bound).
 // Work conservation: a flit that ends in PAD with fewer than 4 headers is legal only if (a) no
 //   input was valid from the cycle after its last message was taken until the partial timeout
 //   had passed (then it must not leave before the timeout, nor be held once the FDI is ready), or
 //   (b) at the handshake of the next message no waiting message could have been placed in it
 //   within 2 ends per class and 1 credit return (a credit return kept out has priority).
-// Arbitration: in cycles where REQ, RSP and STRM all wait, the first of them in the stream is the
-//   weighted grant; the counts are compared with the programmed weights at the end of a phase.
+// Arbitration: in cycles where every class of stat_mask waits, the first message of the cycle in
+//   the stream took the first place (the weighted grant, or the place passed on); the counts per
+//   class are compared with the programmed weights by the test, overall and per window.
 class dnb_pack_ref_model;
 
   typedef logic [dnb_pack_tb_defs_pkg::FDIU*64-1:0] beat_t;
@@ -52,25 +53,38 @@ class dnb_pack_ref_model;
   } pad_flit_t;
 
   dnb_pack_cfg        cfg;
-  hist_t              hist            [$];
-  dnb_pack_msg        pend            [$];
-  pad_flit_t          pad_q           [$];
+  hist_t              hist                                                                 [$];
+  dnb_pack_msg        pend                                                                 [$];
+  pad_flit_t          pad_q                                                                [$];
   dnb_pack_msg        cur;
-  logic        [63:0] cur_units       [$];
+  logic        [63:0] cur_units                                                            [$];
   int                 cur_need;
   bit                 broken;
   bit                 last_flit_pad;
   longint             flit_no;
   longint             need_next_flit;
   longint             last_stat_cycle;
-  longint             stat_grants     [3];
-  longint             full_flits;
-  longint             pad_flits;
-  longint             hdr_limit_pads;
-  longint             timeout_pads;
-  longint             forced_pads;
-  longint             cross_msgs;
-  longint             parsed;
+  longint             stat_grants                                                          [4];
+  logic        [ 3:0] stat_mask;
+  longint             stat_cycles;
+  int                 cred_wait;
+  int                 cred_wait_max;
+  longint             cred_taken;
+  longint             cred_at_bound;
+  longint             cred_second;  // credit returns that took the second place of a cycle
+  // Windows of win_len counted first places (0: none), the counts per class of each.
+  typedef int win_t[4];
+  int     win_len;
+  int     win_n;
+  win_t   win_cnt;
+  win_t   win_q          [$];
+  longint full_flits;
+  longint pad_flits;
+  longint hdr_limit_pads;
+  longint timeout_pads;
+  longint forced_pads;
+  longint cross_msgs;
+  longint parsed;
 
   function new(dnb_pack_cfg test_cfg);
     cfg             = test_cfg;
@@ -81,7 +95,17 @@ class dnb_pack_ref_model;
     flit_no         = 0;
     need_next_flit  = -1;
     last_stat_cycle = -1;
-    stat_grants     = '{0, 0, 0};
+    stat_grants     = '{0, 0, 0, 0};
+    stat_mask       = 4'b0111;
+    stat_cycles     = 0;
+    cred_wait       = 0;
+    cred_wait_max   = 0;
+    cred_taken      = 0;
+    cred_at_bound   = 0;
+    cred_second     = 0;
+    win_len         = 0;
+    win_n           = 0;
+    win_cnt         = '{0, 0, 0, 0};
     full_flits      = 0;
     pad_flits       = 0;
     hdr_limit_pads  = 0;
@@ -97,7 +121,25 @@ class dnb_pack_ref_model;
   endfunction
 
   function void clear_stats();
-    stat_grants = '{0, 0, 0};
+    stat_grants   = '{0, 0, 0, 0};
+    stat_cycles   = 0;
+    cred_wait_max = 0;
+    cred_taken    = 0;
+    cred_at_bound = 0;
+    cred_second   = 0;
+    win_n         = 0;
+    win_cnt       = '{0, 0, 0, 0};
+    win_q.delete();
+  endfunction
+
+  function void win_note(int cls);
+    win_cnt[cls]++;
+    win_n++;
+    if (win_n == win_len) begin
+      win_q.push_back(win_cnt);
+      win_cnt = '{0, 0, 0, 0};
+      win_n   = 0;
+    end
   endfunction
 
   function void accept(dnb_pack_msg m);
@@ -124,8 +166,30 @@ class dnb_pack_ref_model;
     for (int c = 0; c < 4; c++) n += int'(h.taken[c]);
     if (n > 2) dnb_pack_log::error($sformatf("packer took %0d messages in one cycle", n));
     if (!h.run && h.taken != 4'b0) dnb_pack_log::error("packer took a message while link down");
-    if (h.valid[3] && h.taken[2:0] != 3'b0 && !h.taken[3]) begin
-      dnb_pack_log::error("packer took another class while a credit return waited", "arbitration");
+    if (h.stats && (h.valid & stat_mask) == stat_mask) stat_cycles++;
+    check_cred_wait(h);
+  endfunction
+
+  // Wait of a credit return in cycles that take a message: passed over in at most
+  // CRED_WAIT_MAX - 1 of them. The wait of a return taken counts the cycle that took it.
+  function void check_cred_wait(hist_t h);
+    if (!h.valid[3]) begin
+      cred_wait = 0;
+      return;
+    end
+    if (h.taken == 4'b0) return;
+    cred_wait++;
+    if (h.taken[3]) begin
+      if (cred_wait > cred_wait_max) cred_wait_max = cred_wait;
+      if (cred_wait == dnb_pack_cfg::CRED_WAIT_MAX) cred_at_bound++;
+      cred_taken++;
+      cred_wait = 0;
+    end else if (cred_wait >= dnb_pack_cfg::CRED_WAIT_MAX) begin
+      dnb_pack_log::error($sformatf(
+                          "credit return passed over in %0d cycles that took a message (bound %0d)",
+                          cred_wait,
+                          dnb_pack_cfg::CRED_WAIT_MAX - 1
+                          ), "arbitration");
     end
   endfunction
 
@@ -136,18 +200,15 @@ class dnb_pack_ref_model;
   function dnb_pack_msg match(int cls, logic [63:0] hdr);
     longint      gc;
     int          idx;
-    bit          cred_pend;
     dnb_pack_msg m;
     hist_t       hh;
     if (pend.size() == 0) begin
       dnb_pack_log::error($sformatf("stream: header %h but no message waits to be sent", hdr));
       return null;
     end
-    gc        = pend[0].accept_cycle;
-    idx       = -1;
-    cred_pend = 1'b0;
+    gc  = pend[0].accept_cycle;
+    idx = -1;
     for (int i = 0; i < pend.size() && pend[i].accept_cycle == gc; i++) begin
-      if (pend[i].cls == dnb_pack_cfg::CLS_CRED) cred_pend = 1'b1;
       if (pend[i].cls == cls) idx = i;
     end
     if (idx < 0) begin
@@ -161,20 +222,21 @@ class dnb_pack_ref_model;
                           ));
       return null;
     end
-    if (cred_pend && cls != dnb_pack_cfg::CLS_CRED) begin
-      dnb_pack_log::error(
-          $sformatf(
-          "stream: %s before the credit return taken in cycle %0d", pend[idx].describe(), gc));
-    end
     m = pend[idx];
     pend.delete(idx);
     if (m.unit_q[0] !== hdr) begin
       dnb_pack_log::error($sformatf("stream: header %h, expected %s", hdr, m.describe()));
     end
-    if (cls != dnb_pack_cfg::CLS_CRED && gc != last_stat_cycle) begin
+    if (gc != last_stat_cycle) begin
+      // First message of its cycle: the first place.
       last_stat_cycle = gc;
       hh              = hist[gc];
-      if (hh.stats && hh.valid[2:0] == 3'b111) stat_grants[cls]++;
+      if (hh.stats && (hh.valid & stat_mask) == stat_mask && stat_mask[cls]) begin
+        stat_grants[cls]++;
+        if (win_len > 0) win_note(cls);
+      end
+    end else if (cls == dnb_pack_cfg::CLS_CRED) begin
+      cred_second++;
     end
     return m;
   endfunction

@@ -9,3 +9,4 @@ dv/assertions/dnb_flit_unpacker_sva.sv
 dv/tests/packer/common/dnb_pack_tb_defs_pkg.sv
 dv/tests/packer/common/dnb_pack_tb_if.sv
 dv/tests/packer/common/dnb_pack_tb_pkg.sv
+dv/tests/packer/common/dnb_pack_tb_harness.sv
