@@ -173,8 +173,15 @@ R6b. Bypass: a beat of a read whose tag is the head of its ID goes straight to R
 buffer write and read when nothing is buffered for that read and the return engine can take it in
 the cycle it reaches the response queue head: either its burst is the one being returned, or it is
 the burst's first beat, no burst is being returned and no other burst is ready to start (the
-engine then starts the burst with this beat). Otherwise the beat is written into the buffer (R5)
-and returned from there. The bypass changes latency only, never order or content.
+engine then starts the burst with this beat). The first beat of a read whose ID's earlier bursts
+have completed on R (its tag the head of its ID) that reaches the head while another burst is being
+returned, with no other burst ready, is held in a one-beat staging register instead (the tag counts
+as started) and starts its burst in the first cycle after the active burst's last beat, before any
+burst that became ready meanwhile; one such beat is held at a time. Otherwise the beat is written
+into the buffer (R5) and returned from there. The bypass changes latency only, never order or
+content: a staged first beat is returned right after the active burst's last beat, where a
+buffered one would cost up to 2 aclk cycles (the buffer's count and the pick) when it arrives in
+the last two cycles of the active burst, and nothing when it arrived earlier.
 
 R7. An R message whose tag is not outstanding in the current epoch, or that exceeds the burst's beat
 count, is dropped and counted (``ERR_MSG_RSVD``, context names the tag).
@@ -311,16 +318,38 @@ Within REQ the TX bridge merges three queues (AW, W, AR) round-robin among those
 WREQ_HDR credit, W with a WREQ_DATA credit and its AW sent (rule W7), AR with an RREQ_HDR credit. A
 W beat without credit never blocks an AR or an AW.
 
-P2. The packer takes up to two messages per cycle, at most one per class. A pending credit return
-(CRED) is always taken first. The remaining places go to REQ, RSP and STRM by weighted round robin
-with the weights of ``ARB_WEIGHT`` (REQ, RSP, STRM fields; 0 acts as 1): a class keeps the grant for
-up to its weight consecutive grants while another class is waiting, then the grant rotates. The
-arbiter is work-conserving: a class with a message is never refused a place that no other class
-wants. ``ARB_WEIGHT.CRED`` has no effect (credit returns have strict priority, which bounds the
-credit round trip that the throughput budget relies on).
+P2. The packer takes up to two messages per cycle, at most one per class, by weighted round robin
+over the four classes REQ, RSP, STRM and CRED with the weights of ``ARB_WEIGHT`` (0 acts as 1): a
+class keeps the grant for up to its weight consecutive grants while another class is waiting, then
+the grant rotates in the order REQ, RSP, STRM, CRED. The grant takes the first place of the cycle;
+the second place goes to the next class after it in that order that can take it without a PAD,
+never to CRED. A credit return is therefore taken on its own weighted turn, or at its wait bound.
+The arbiter is work-conserving: a class with a message is never refused a place that no other class
+wants.
 
-P3. The packer appends accepted messages to the unit stream in acceptance order (the CRED message
-first, then the other in grant order) and cuts the stream into payloads of ``payload_units`` units:
+P2a. Wait bound. A waiting credit return (CRED valid) is passed over in at most ``CRED_WAIT_MAX`` -
+1 = 15 cycles in which the packer takes a message; in the 16th it takes the first place whatever the
+weights and the round-robin state (after a PAD if the flit under construction already holds a
+credit return), and the weighted grant takes the second place. Cycles in which the packer takes
+nothing (FDI backpressure, link not up) are not counted: no message of any class moves in them. The
+bound caps what the arbitration adds to the credit round trip at 15 cycles at full rate (see
+"Round-trip check" below). With the reset weights (REQ, RSP, STRM 4, CRED 1) a credit return's turn
+comes after at most 12 grants of the other classes, so the bound is reached only when places are
+passed on or the other weights sum to more than 15.
+
+P2b. Shares. While the packer takes one message per cycle (FDI backpressure or a nearly full unit
+buffer) the weights decide the shares: over any window of N consecutive cycles that take a message
+while all four classes wait, class c takes N x w_c / W first places within +-(w_c + 14), with W
+the sum of the four weights; w_c covers a partial turn at each end of the window and 14 the range
+of the packer's share balance, which repays a place passed on to avoid a PAD (chapter "Flit packer
+and arbiter", section "Arbitration"). The bound assumes that no credit return is at its wait bound
+and that no class asks for more places than the per-flit limits let it take (a CRED weight above 1
+beside short messages can ask for more than one credit return per flit); the excess then goes to
+the next class in round-robin order. With two places per cycle every class that can be placed is
+served in each cycle and the weights decide only the first place.
+
+P3. The packer appends accepted messages to the unit stream in acceptance order (of two in one
+cycle, the first place first) and cuts the stream into payloads of ``payload_units`` units:
 31 (F256), 8 (F68) or ``fdi_bytes / 8`` (Raw). It presents one FDI beat per cycle when a full
 payload is available. It sends a partly filled payload (rest PAD) only under packing rule 5 of the
 chapter "Flit and message formats": nothing waits and ``TMR_PARTIAL_FLIT`` cycles have passed since
@@ -468,8 +497,8 @@ period).
 C5. When due, the TX side builds one credit-return message with all six pending counts (each at most
 its pool, so 8 bits suffice), presents it on the CRED input and keeps it unchanged until the packer
 takes it; at that handshake the sent counts are subtracted from the pending counts (credits freed
-meanwhile stay pending). The CRED input has strict priority (P2); at most one credit return per
-flit.
+meanwhile stay pending). The CRED input is arbitrated by weight and taken within the wait bound of
+P2a; at most one credit return per flit.
 
 C6. The TX bridge adds each count of a received credit return to the pool's available counter
 (``release_valid``, ``release_count``).
@@ -482,8 +511,9 @@ holds only request credits. The response ingress buffers always drain: a B needs
 table entry, which exists from AW acceptance; an R beat needs one reorder slot, which was reserved
 at AR acceptance (R2). So the response that would free a request slot is never waiting for a request
 slot, and RSP credits always come back. Write and read requests have separate pools, so a write
-waiting for W credit never blocks a read. Credit returns are never credited and have priority, so
-they cannot be blocked by the traffic they release.
+waiting for W credit never blocks a read. Credit returns are never credited and are taken within the
+wait bound of P2a whenever the packer takes anything, so the traffic they release cannot block
+them.
 
 Invariants
 ~~~~~~~~~~

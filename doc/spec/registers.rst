@@ -798,13 +798,14 @@ Arbitration weights
      - 31:24
      - RW
      - 1
-     - ``CRED``: credit-return class; stored, but without effect in release 1
+     - ``CRED``: credit-return class (its wait is bounded, chapter "Protocol layer", rule P2a)
      -
 
-The packer takes a pending credit return first (strict priority, which bounds the credit round
-trip). The other places go to REQ, RSP and STRM by weighted round robin (``dnb_wrr_arb``): a class
-keeps the grant for up to its weight consecutive grants while another class waits, then the grant
-rotates; the arbiter is work-conserving. A weight of 0 acts as 1. See chapter "Protocol layer".
+The packer gives its places to REQ, RSP, STRM and CRED by weighted round robin (``dnb_wrr_arb``):
+a class keeps the grant for up to its weight consecutive grants while another class waits, then the
+grant rotates; the arbiter is work-conserving. A credit return is taken at the latest in the 16th
+cycle that takes a message after it was offered, whatever the weights. A weight of 0 acts as 1.
+See chapter "Protocol layer", rules P2 to P2b.
 
 Equalization presets
 --------------------

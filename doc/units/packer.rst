@@ -19,7 +19,7 @@ Structure
               stage 1 (cycle t)                          stage 2 (cycle t+1)          t+2
    REQ  --+                                      +-> message reg 0 -> rotate -+
    RSP  --+--> dnb_flit_pack_arb ---- sel0 ------+                            +-> unit buffer
-   STRM --+    CRED first, WRR       sel1 -------+-> message reg 1 -> rotate -+   4 slots x S units
+   STRM --+    WRR of 4, CRED bound  sel1 -------+-> message reg 1 -> rotate -+   4 slots x S units
    CRED --+    (dnb_wrr_arb)          |                                           + unit valid bits
            |                          v                                                |
            +--> dnb_flit_pack_place: tail flit address, offset, counts               head flit
@@ -38,8 +38,9 @@ Structure
    * - ``dnb_flit_packer``
      - top: run control (link up and a supported format), class inputs, message select, instances
    * - ``dnb_flit_pack_arb``
-     - credit-return priority, weighted round robin over REQ, RSP, STRM (``dnb_wrr_arb``), places
-       only to classes that need no PAD while one waits (share balance), second place, ``ready``
+     - weighted round robin over REQ, RSP, STRM, CRED (``dnb_wrr_arb``), credit-return wait bound,
+       places only to classes that need no PAD while one waits (share balance), second place,
+       ``ready``
    * - ``dnb_flit_pack_place``
      - stage 1: tail state, placement of the messages taken, packing rules, buffer space, partial
        flit timeout
@@ -84,7 +85,7 @@ the one fixed for the unit, no port was added.
      - stack ID sent with every flit (the partner's, from the parameter exchange)
    * - ``class_weight[4][8]``
      - in
-     - weights of REQ, RSP, STRM (``ARB_WEIGHT``); the CRED weight has no effect (rule P2)
+     - weights of REQ, RSP, STRM, CRED (``ARB_WEIGHT``, rule P2)
    * - ``partial_timeout[24]``
      - in
      - cycles a partly filled flit waits after the last message was taken; 0 = at once
@@ -126,48 +127,61 @@ packer is 2. Throughput: one flit per cycle.
 Arbitration
 -----------
 
-Rule P2: at most two messages per cycle, at most one per class. A pending credit return takes the
-first place. The other places go to REQ, RSP and STRM through one ``dnb_wrr_arb`` (three
-requesters: the waiting classes; weights ``class_weight[0..2]``; a weight of 0 acts as 1 inside the
-cell).
+Rules P2 to P2b of the chapter "Protocol layer": at most two messages per cycle, at most one per
+class, by weighted round robin over REQ, RSP, STRM and CRED through one ``dnb_wrr_arb`` (four
+requesters: the waiting classes; weights ``class_weight[0..3]``; a weight of 0 acts as 1 inside the
+cell), with a wait bound for credit returns.
 
 Eligibility. Stage 1 reports per class whether its waiting message needs a PAD before it as the
 first message of the cycle (``first_ok`` low: a credit return into a partly filled flit that has
 one, or a third end of the class in a partly filled flit) and whether it cannot need one as the
 second message (``second_ok``); see "Packing rules". Both come from the registered tail counters
 (offset, per-class end flags, credit flag) and the offered ``num_units`` only, not from the grant.
-A class is eligible for a place when it waits and passes the test of that place.
+A class is eligible for a place when it waits and passes the test of that place. CRED is never
+eligible for the second place.
 
-* CRED valid: first place CRED, second place the weighted grant if it is eligible for the second
-  place, else the next class after it in round-robin order (REQ, RSP, STRM cyclic) that is.
-* CRED not valid: first place the weighted grant if it is eligible for the first place, or if no
-  waiting class is (then the PAD is forced by the per-flit limits); else the next class after the
-  grant in round-robin order that is eligible. Second place: the next class after the first-place
-  class in round-robin order that is eligible for the second place.
+* First place: the weighted grant if it is eligible for the first place, or if no waiting class is
+  (then the PAD is forced by the per-flit limits); else the place is passed on (below).
+* Second place: the next class after the first-place class in round-robin order (REQ, RSP, STRM
+  cyclic) that is eligible for the second place.
 
-So a flit is closed with PAD before a message only when no waiting REQ, RSP or STRM message could
-have been placed in it without one (packing rule 5). The one accepted exception is a credit return
-kept out of the tail flit by the one-credit-return limit: credit returns have strict priority (rule
-P2), so the credit return goes first after a PAD even if another class could still have filled the
-flit.
+CRED is kept out of the second place because the round-robin order puts it right after STRM: taken
+there, it would fill the tail flit's one credit return and make its own weighted turn, which comes
+next, ineligible again and again (measured in the arbitration test before the rule: the credit
+return lost its turns to REQ, whose share was 0.18 to 0.20 instead of 0.143 with weights
+1/2/3/1).
 
-Places passed on and the weights. When the weighted grant is not eligible and its place goes to
-another class, the grant is not counted as used: the holder of the weighted turn keeps it and its
-remaining uses. To keep the long-run shares equal to the weights, the arbiter keeps a signed balance
-per class (4 bits, saturating at +-7): a place passed on from the grant w to class f raises the
-balance of w and lowers that of f; a place passed on goes preferably to a class with a positive
-balance. A class with a negative balance that wins the grant while an eligible class with a positive
-balance waits gives the place to that class, and the grant counts as used (repayment). A place
-passed on while a balance is saturated is not recorded. Balances are reset only by ``rst_n`` (a
-link down does not change the weighted state either).
+Wait bound (rule P2a). A counter (4 bits) counts the cycles that take a message while CRED waits
+and is passed over; it clears when the credit return is taken or withdrawn. At ``CRED_WAIT_MAX`` - 1
+= 15 (``dnb_pkg``) the credit return is *urgent*: it takes the first place (after a PAD if the tail
+flit holds a credit return) and leaves the weighted round robin, which then requests for REQ, RSP
+and STRM only and gives the second place (its grant if eligible, else the next eligible class, with
+the same passing and balance rules). So a credit return is taken at the latest in the 16th cycle
+that takes a message after it was offered. The counter and the compare come from registers, so the
+urgent path adds only the choice between two precomputed place sets.
 
-The first and second place are computed for each of the three possible grants in parallel with the
-arbiter (from the eligibility bits and the balance signs) and then selected by the one-hot grant.
-The weighted arbiter advances when its grant is used (first place without CRED, second place with
-CRED, in both cases not passed on). The stream order of the two messages is the order of the
-places (CRED first, rule P3). The weights decide the shares whenever the packer takes only one
-message per cycle, which is the case under FDI backpressure or a nearly full unit buffer (see
-"Buffer space"); when two places are free every eligible class is served.
+Places passed on and the weights. When the weighted grant is not eligible, its place goes to
+another eligible class, preferably one with a positive balance, else the next eligible class in
+round-robin order. The arbiter keeps a signed balance per class (4 bits, saturating at +-7): a place
+passed on from the grant w to class f raises the balance of w and lowers that of f, and the grant
+counts as used (one of w's turn). A class with a negative balance that wins the grant while an
+eligible class with a positive balance waits gives the place to that class, and the grant counts as
+used (repayment). Every used grant is therefore one place, taken by its own class or recorded, and
+the first places of a class differ from its weighted grants by its balance, at most 7 at any time:
+over any window the difference changes by at most 14, which with a partial turn at each end gives
+the window bound of rule P2b. A place passed on while the holder's or the receiver's balance is at
+its limit is not recorded and does not use the grant (the holder keeps its turn); only then do the
+shares leave that bound. Balances are reset only by ``rst_n`` (a link down does not change the
+weighted state either).
+
+The first and second place are computed for each of the four possible grants in parallel with the
+arbiter (from the eligibility bits and the balance signs), for the normal and the urgent case, and
+then selected by the one-hot grant and the registered urgent bit. The weighted arbiter advances when
+its grant is used (first place, or the second place beside an urgent credit return). The stream
+order of the two messages is the order of the places (rule P3). The weights decide the shares
+whenever the packer takes only one message per cycle, which is the case under FDI backpressure or a
+nearly full unit buffer (see "Buffer space"); when two places are free every eligible class is
+served.
 
 A second message is taken only when ``dual_allowed`` (format with messages shorter than a flit,
 buffer space for two, at most two headers in the tail flit) and both places hold an eligible class.
@@ -250,8 +264,9 @@ flag for a credit return, and per class whether one or two messages end in it.
        end (then it cannot end in the tail flit whatever comes before it); the second message
        never gets a PAD.
    * - 3: at most 1 credit return per flit
-     - a credit return into a partly filled flit that has one is preceded by PAD and taken alone
-       (strict priority: it is taken first even if another class could still fill the flit).
+     - a credit return into a partly filled flit that has one is not eligible: its place passes to
+       another class; only at its wait bound (rule P2a) is it preceded by PAD and taken first
+       even if another class could still fill the flit.
    * - 4: at most two messages per cycle, one per class
      - arbitration (two places, one-hot selects of different classes).
    * - 5: partly filled flit only when nothing waits and the timeout has passed, or a rule forces it
@@ -260,7 +275,8 @@ flag for a credit return, and per class whether one or two messages end in it.
        24 bits, the width of ``TMR_PARTIAL_FLIT``, saturating at its largest value). Otherwise PAD
        appears only through rules 1 to 3 above, and through
        rules 2 and 3 only when no waiting message of another class could be placed without it
-       (arbitration by eligibility), except for a credit return kept out by rule 3. Messages are
+       (arbitration by eligibility), except for a credit return at its wait bound kept out by
+       rule 3. Messages are
        appended back to back; there is no PAD inside a message.
    * - 6: Raw packs by the same rules
      - Raw is a format with P = S; the same logic applies.
@@ -365,12 +381,15 @@ Known limitations
   measurable loss, but mixes with many short messages of one class take one message per cycle more
   often.
 * A place passed on to another class (its grant class would need a PAD) is repaid through the share
-  balance, so the weights hold over the long run, not for every turn: while a class is not
-  eligible the grant order deviates from the plain weighted round robin. The balances saturate at
-  +-7 places; a place passed on beyond that is not repaid.
+  balance, so the first places follow the weighted grants within the window bound of rule P2b,
+  not in every turn. The balances saturate at +-7 places; a place passed on beyond that is not
+  repaid. A class whose weight asks for more places than the per-flit limits let it take (a CRED
+  weight above 1 beside short messages: more than one credit return per flit) saturates its
+  balance and the excess goes to the next class in round-robin order.
 * F68 on the 256-byte FDI takes one message per cycle.
-* Weights apply to the first place only (the second place with CRED); with two free places per
-  cycle and two requesting classes both are served each cycle regardless of weight.
+* Weights apply to the first place only (the second place beside an urgent credit return); with
+  two free places per cycle and two requesting classes both are served each cycle regardless of
+  weight.
 
 Verification
 ------------
@@ -378,12 +397,13 @@ Verification
 The bound checker ``dnb_flit_packer_sva`` asserts: the input handshake (valid held with stable data
 until ready), ``num_units`` equal to ``dnb_pkg::msg_units`` of the header and a header type of the
 input's class; one-hot and distinct selects, at most two messages per cycle, ``ready`` only with
-``valid``, the credit return first; the FDI handshake (``lp_valid`` held with stable data and stack
-ID until ``pl_trdy``, protocol ID 0, no ``lp_valid`` while the link is down); the buffer never more
-than one ring ahead; no timeout close while a message waits; work conservation at the handshake,
+``valid``, a credit return never in the second place and passed over in at most 15 cycles that
+take a message (its own count from the handshakes), taken first at that bound; the FDI handshake
+(``lp_valid`` held with stable data and stack ID until ``pl_trdy``, protocol ID 0, no ``lp_valid``
+while the link is down); the buffer never more than one ring ahead; no timeout close while a message waits; work conservation at the handshake,
 by its own model of the tail flit built from the messages taken and the packing rules: a message
-placed after a PAD only when no other waiting REQ, RSP or STRM message could have been placed
-without one (a credit return kept out by the one-credit-return limit excepted), the second message
+placed after a PAD only when no other waiting message could have been placed without one (a
+credit return at its wait bound excepted), the second message
 of a cycle never after a PAD, and the packer's tail offset equal to the model's in every cycle;
 and, by a behavioural walk of every transferred flit that carries the message in progress across
 flits, packing rules 1 to 3, no reserved type, PAD all zero to the flit end, units outside the
@@ -391,8 +411,20 @@ payload zero, no empty flit, and a flit ending in PAD only when the timeout clos
 message in the stream could not have been placed in it.
 
 The unit tests ``dv/tests/packer/`` (packer and unpacker back to back, Baseband-DFE F256 seeds 1
-to 3, Baseband-DFE Raw seed 1, RF-control F68 seed 1) pass with this checker bound. They were also
-run on further seeds (F256 4 to 20, Raw 2 to 18, F68 2 to 25), all passing, with the weighted
-shares within 0.03 of the weights (the test allows 0.05). The work-conservation assertion was
+to 3, Baseband-DFE Raw seed 1, RF-control F68 seed 1) pass with this checker bound. Before the
+credit-return class was weighted they were also run on further seeds (F256 4 to 20, Raw 2 to 18,
+F68 2 to 25), all passing, with the weighted shares within 0.03 of the weights (the test allows
+0.05); those further seeds were not repeated since.
+
+``pack_arb_weights`` (Baseband-DFE F256, seeds 1 to 3) saturates all four classes and compares the
+first places with the shares it computes from the programmed weights (w / W, 0 counting as 1):
+over each phase within 0.02 and over every window of 480 first places within w + 14 places (rule
+P2b), for the reset weights 4/4/4/1, 1/2/3/1, 6/1/1/4 and three random sets; it drives weights
+whose sum exceeds the wait bound (7/7/7/1, 255/200/255/1) and requires credit returns taken at the
+bound and none later; and it checks that no credit return takes a second place. Measured with
+``make test TESTS=pack_arb_weights``: every phase's shares equal the weights' to the third decimal
+(0.001 at most apart); the longest credit-return wait with the other weights summing to 12 was 13
+cycles that take a message; with 7/7/7/1 about half the credit returns, with 255/200/255/1 nearly
+all, were taken at the bound of 16. The work-conservation assertion was
 checked to fail on the earlier arbitration, which placed the winning class after a PAD while
 another class could have filled the flit.

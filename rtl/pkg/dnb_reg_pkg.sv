@@ -326,7 +326,7 @@ package dnb_reg_pkg;
   localparam logic [TIMER_W-1:0] TMR_REMOTE_TIMEOUT_TEST = 24'd5_000;
 
   // ARB_WEIGHT (RW): one WEIGHT_W field per packer class, in msg_class_e order; 0 acts as 1.
-  // CRED has no effect: credit returns have strict priority in the packer.
+  // CRED weights the credit returns like the others; their wait is bounded (CRED_WAIT_MAX).
   localparam int ARB_WEIGHT_REQ_LSB = 0;
   localparam int ARB_WEIGHT_RSP_LSB = 8;
   localparam int ARB_WEIGHT_STRM_LSB = 16;
