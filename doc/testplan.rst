@@ -678,9 +678,14 @@ changes come from the rules of the chapter "Die-to-die adapter".
      - Random bit errors under full traffic; CRC error, nak and replay counters against the
        corruptions the channel model reports.
    * - ``err_cost_f256``
-     - 4 KB writes both ways on Baseband-DFE in F256, a clean phase and a phase with one corrupted
-       strobe in 10,000; THROUGHPUT line per direction with the cost beside the 3 % target, fails
-       when the cost is above it.
+     - 4 KB writes both ways on Baseband-DFE in F256 in three phases: clean; dense corruptions
+       (one strobe in 800, never two within 400 strobes); one corrupted strobe in 10,000. The cost
+       at one in 10,000 is scaled from the dense phase with an error bound (section "Error cost"),
+       and measured directly in the third phase; THROUGHPUT lines per direction with both costs
+       beside the 3 % target; fails when the scaled cost plus its bound, or the direct cost, is
+       above it, when the dense phase has fewer than 20 corruptions in a direction, or when its
+       replays overlap (one nak replay per corruption at the sending die, none restarted while
+       running, none by the replay timer, from the retry engine checker's record).
    * - ``err_directed_f68``, ``err_directed_f256``
      - The flit carrying a nak lost (the replay timer fires); the first replayed flit lost (the
        nak timer asks again).
@@ -711,3 +716,36 @@ format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a ru
 ack distance and the retry buffer occupancy; read with ``--coverage-user`` only (not collected in
 the runs above). The checker also prints a LATENCY line with the cycles from a nak decision to the
 first replayed flit.
+
+Error cost
+----------
+
+The requirement's figure, the throughput cost of one corrupted flit in 10,000 (at most 3 %), is
+small against the noise of a throughput measurement: at one in 10,000, a phase of 800 4 KB writes
+per direction (about 27,000 flits) sees two or three corruptions, whose cost (a few tenths of a
+percent) is of the size of the rate's own spread between two phases. ``err_cost_f256`` therefore
+measures the loss per corruption where it is large and scales it, and keeps a direct run at the
+required rate.
+
+Method. Phase 1 runs clean and gives the rate ``r`` (W beats per link-clock cycle at the receiving
+manager port, over the window that skips 64 beats at each end). Phase 2 corrupts one strobe in every
+block of 800 strobes of each direction, at a random strobe of the block's first 400, so that two
+corruptions are at least 400 strobes apart: a replay (nak round trip plus the go-back-N resend,
+about a hundred cycles) ends long before the next corruption. The test checks it: the sending die
+replays once per corruption on a nak, never restarts a running replay and never replays on its
+timer. Over phase 2's window of N beats in T cycles with K corruptions the cycles lost per
+corruption are ``L = (T - N / r) / K``. Because replays do not overlap, each corruption costs the
+same whatever the rate, so at ``s`` strobes per cycle (1 at 8 GT/s full width) one corruption in
+10,000 strobes costs ``L x s / 10,000`` of the throughput.
+
+Error bound. The window of phase 2 is cut into 8 batches of equal beat counts; batch ``b`` has
+``extra_b = T_b - N_b / r`` and ``K_b`` corruptions, and ``L`` is the ratio ``sum(extra_b) /
+sum(K_b)``. Its standard error is ``sqrt(8/7 x sum((extra_b - L K_b)^2)) / K`` (the ratio
+estimator over batches, which contains the spread of the cost per corruption, the cut of a
+corruption's cost by a batch edge and the rate's own noise), combined in quadrature with the part
+that the error of ``r`` brings, ``N / r^2 x se(r) / K``, where ``se(r)`` is the standard error of 8
+batch rates of phase 1. The bound printed is 2.365 times the standard error (Student's t at 97.5 %
+with 7 degrees of freedom), scaled like ``L``. The test fails when the scaled cost plus its bound
+exceeds 3 %. Phase 3 runs at one corruption in 10,000 (a random strobe of every block) and its
+cost, ``1 - rate / r``, is printed and enforced against 3 % too; it shows the scaling's premise on
+the real rate but has no statistical weight of its own.

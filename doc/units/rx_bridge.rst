@@ -343,7 +343,14 @@ of one tag arrive in order, so with nothing buffered for the active tag the head
 The first beat of a burst bypasses the buffer too when no burst is active and no tag is picked: a
 queue head that is an acceptable beat of a head tag with nothing buffered and not picked (so no beat
 of it has arrived yet) starts its burst directly (*direct start*: the tag is marked picked and
-becomes the active burst with ARLEN beats left, and the beat is issued in the same cycle). Otherwise
+becomes the active burst with ARLEN beats left, and the beat is issued in the same cycle). While a
+burst is active and no tag is picked, such a head beat is *staged* instead (rule R6b): it goes into
+a one-beat register (``stg_data_q``, with its tag, last flag and reservation flag), the reorder
+buffer takes it as a bypass (no slot, RAM write or list entry) and the tag is marked picked. In the
+first cycle without an active burst, with room in the output queue, the staged beat is issued and
+its tag becomes the active burst with ARLEN beats left; the pick waits (``take`` is held off while a
+beat is staged, and so is a direct start), so the staged burst follows the active one back to back.
+Its later beats arrive behind it and go into the buffer or bypass as for any active burst. Otherwise
 the first beat goes into the buffer, the tag becomes ready and the pick starts the burst (rule R6b).
 Bursts never interleave either way (rule R6a). RID = ``rd_id``, RLAST on beat ARLEN (counted). A
 failed read thus returns the beats it has, then SLVERR beats (rule E3); a local read returns ARLEN +
@@ -404,7 +411,8 @@ output register adds one aclk cycle to ``m_axis`` (and to ``m_axi`` AW, W, AR). 
 to the ``m_axis`` handshake with equal clocks (budget: crossing 4 plus bridge output 2). A B
 appears on ``s_axi`` 3 aclk cycles after its queue head (tag already head and data done); an R beat
 2 cycles after it is in the reorder buffer, and a bypassed beat (active burst, nothing buffered for
-it) 2 cycles after it is at the R queue head.
+it) 2 cycles after it is at the R queue head; a staged first beat is on R 2 cycles after the cycle
+that issues the active burst's last beat (back to back on R).
 
 Throughput: one entry per cycle per ingress buffer and crossing, one beat per cycle on ``m_axi`` W,
 ``s_axi`` R and ``m_axis``, one B per cycle. Measured in the smoke run: 0.997 ``m_axi`` W beats per
@@ -421,7 +429,9 @@ handshake, WLAST exactly on beat AWLEN, and no AW or AR with an ID still issued 
 completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag
 that has not had its B since its allocation (one B per write), R beats only for a busy head tag,
 RLAST exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag;
-both tag picks one-hot or zero; ``rob_free`` at most ``rob_beats``. In lclk: no ingress overflow
+both tag picks one-hot or zero; ``rob_free`` at most ``rob_beats``. It counts the staged first beats
+and their starts and prints them at the end (``INFO read first beats staged``); with the plusarg
+``+RD_STAGED_EXPECT`` a run without a staged beat, or with a staged beat never started, fails. In lclk: no ingress overflow
 outside Raw format, every ingress occupancy, every pending credit count and their sum within the
 pool, and the credit-return message held until taken.
 
@@ -482,9 +492,11 @@ Known limitations
 * W bursts on ``m_axi`` are framed by AWLEN: WLAST is the counted last beat, equal to the message's
   last flag in every correct stream (rule M2 names the message's flag); a disagreeing flag is not
   reported.
-* The first beat of a burst bypasses the reorder buffer only when the return engine is idle (no
-  active burst, no pick); behind another burst it goes through the RAM and the pick (a few aclk
-  cycles more). The specification gives reads no latency target.
+* The first beat of a burst bypasses the reorder buffer when the return engine is idle (direct
+  start) or, one beat at a time, behind an active burst when no other tag is ready (staging); with
+  a tag already ready, or a beat already staged, it goes through the RAM and the pick, which costs
+  up to 2 aclk cycles of R when it arrives in the last two cycles of the active burst. The
+  specification gives reads no latency target.
 * Ready tags are found by a two-stage round-robin pick over the tag vectors instead of the ready
   FIFOs of rule T3; the tracker's alloc, promote and done events are not used.
 * Same-ID read bursts: the next burst of an ID can start only after the previous one's RLAST

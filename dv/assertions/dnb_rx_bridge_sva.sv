@@ -10,10 +10,11 @@
 // count never exceeds the buffer. In lclk: no ingress buffer overflows outside Raw format, every
 // ingress occupancy stays within its pool, every pending credit count stays within its pool, and
 // the credit-return message holds until the packer takes it.
-// Measurement: per pool, the cycles from the release of a credit (an entry leaving its ingress
-// buffer) to the packer's handshake of the credit-return message that carries it (threshold or
-// timer wait plus the message register and the wait for the packer), printed at the end of the
-// simulation as LATENCY lines for each pool that returned credits.
+// Measurement: read first beats staged behind an active burst (counted, with a final check when
+// the plusarg RD_STAGED_EXPECT is given); per pool, the cycles from the release of a credit (an
+// entry leaving its ingress buffer) to the packer's handshake of the credit-return message that
+// carries it (threshold or timer wait plus the message register and the wait for the packer),
+// printed at the end of the simulation as LATENCY lines for each pool that returned credits.
 // Attached with the bind at the end of this file.
 module dnb_rx_bridge_sva #(
     parameter dnb_pkg::cfg_t CFG  = dnb_pkg::CFG_BASEBAND_DFE,
@@ -69,6 +70,8 @@ module dnb_rx_bridge_sva #(
     input logic [CFG.wr_tags-1:0] b_pick,
     input logic [CFG.rd_tags-1:0] r_pick,
     input logic [$clog2(CFG.rob_beats+1)-1:0] rob_free,
+    input logic r_stage,
+    input logic r_stg_start,
     // lclk
     input logic lclk,
     input logic l_rst_n,
@@ -346,7 +349,31 @@ module dnb_rx_bridge_sva #(
     end
   end
 
+  // First beats of a read staged behind an active burst (bypass of the reorder buffer) and the
+  // R cycles between the active burst's last beat and the staged beat: a test that expects the
+  // staging (+RD_STAGED_EXPECT) fails when none happened.
+  longint unsigned staged_n = 0;
+  longint unsigned staged_starts = 0;
+
+  always_ff @(posedge aclk) begin
+    if (a_rst_n && r_stage) staged_n <= staged_n + 1;
+    if (a_rst_n && r_stg_start) staged_starts <= staged_starts + 1;
+  end
+
+  c_r_staged :
+  cover property (@(posedge aclk) disable iff (!a_rst_n) r_stage);
+
   final begin
+    if (staged_n != 0 || $test$plusargs("RD_STAGED_EXPECT")) begin
+      $display("INFO read first beats staged behind an active burst (%m): %0d, started %0d",
+               staged_n, staged_starts);
+    end
+    if ($test$plusargs("RD_STAGED_EXPECT") && staged_n == 0) begin
+      $error("no read first beat was staged behind an active burst (%m)");
+    end
+    if ($test$plusargs("RD_STAGED_EXPECT") && staged_starts != staged_n) begin
+      $error("%0d staged read first beats, %0d started (%m)", staged_n, staged_starts);
+    end
     for (int p = 0; p < NP; p++) begin
       if (rel_n[p] != 0) begin
         $display("LATENCY credit release to return sent %0s (%m): mean %0.1f max %0d lclk cycles",
@@ -479,6 +506,8 @@ bind dnb_rx_bridge dnb_rx_bridge_sva #(
     .b_pick(u_b_return.pick_onehot),
     .r_pick(u_r_return.pick_onehot),
     .rob_free(trk.rob_free),
+    .r_stage(u_r_return.stage),
+    .r_stg_start(u_r_return.stg_start),
     .lclk(lclk),
     .l_rst_n(l_rst_n),
     .raw_mode(link.raw_mode),

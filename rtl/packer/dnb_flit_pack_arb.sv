@@ -57,7 +57,7 @@ module dnb_flit_pack_arb #(
   logic [WAIT_W-1:0] cred_wait_d;
   logic              cred_urgent;  // the credit return has reached its wait bound
 
-  assign cred_urgent = valid[CRED] && (cred_wait_q == WAIT_W'(CRED_WAIT_MAX - 1));
+  assign cred_urgent = valid[CRED] && (cred_wait_q == WAIT_W'(unsigned'(CRED_WAIT_MAX - 1)));
 
   always_comb begin
     if (!valid[CRED] || ready[CRED]) begin
@@ -110,7 +110,10 @@ module dnb_flit_pack_arb #(
     for (int k = NCLS - 1; k >= 1; k--) begin
       i = w + k;
       if (i >= NCLS) i = i - NCLS;
-      if (mask[i]) r = NCLS'(1) << i;
+      if (mask[i]) begin
+        r    = '0;
+        r[i] = 1'b1;
+      end
     end
     return r;
   endfunction

@@ -1,23 +1,22 @@
 // dnb_rx_r_return: AXI4 subordinate R return in per-ID order, one burst at a time (aclk).
-//
 // Function: a read tag is ready when it is the head of its ID (tracker rd_head) and its first
 //   beat is in the reorder buffer, or it is answered by the bridge (rd_local or rd_failed).
-//   dnb_rx_tag_pick picks one ready tag (round robin over the tag vector, no search); the pick
-//   becomes the active burst when the previous one has issued its last beat, so bursts follow
-//   each other without interleaving. For the active burst, each cycle with room in the output
-//   queue issues one beat: the tag's next beat from the reorder buffer when one is there, else
-//   the R queue head when it is the tag's next beat (bypass: no RAM write and read), else, for a
-//   local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0; otherwise it waits.
-//   With no active burst and no pick, a queue head that is the first beat of a head tag starts
-//   its burst directly (bypass of the first beat). RID = the original ARID; RLAST on beat ARLEN
-//   (counted). A failed read returns the beats it has, then SLVERR beats. Each issued beat of a
-//   reserved read frees one reserved slot while at most rob_beats of its beats remain. The R
-//   handshake with RLAST releases the tag; a picked tag stays masked until then. A failed read
-//   with at least one SLVERR beat counts one slverr_rd.
+//   dnb_rx_tag_pick picks one ready tag (round robin, no search); the pick becomes the active
+//   burst when the previous one has issued its last beat, so bursts never interleave. For the
+//   active burst, each cycle with room in the output queue issues one beat: the tag's next beat
+//   from the reorder buffer, else the R queue head when it is the tag's next beat (bypass: no RAM
+//   write and read), else, for a local or failed read, a beat with RRESP = SLVERR, RDATA = 0,
+//   RUSER = 0. A queue head that is the first beat of a head tag, with no tag picked, starts its
+//   burst at once when no burst is active (direct start), or is staged in a register behind the
+//   active burst and starts it right after that burst, before the pick (one staged beat at a
+//   time). RID = the original ARID; RLAST on beat ARLEN (counted). A failed read returns the beats
+//   it has, then SLVERR beats (one slverr_rd). Each issued beat of a reserved read frees one
+//   reserved slot while at most rob_beats of its beats remain. The R handshake with RLAST
+//   releases the tag; a picked tag stays masked until then.
 // Latency: a beat issued in t (RAM read or bypass) is in the output queue at t + 1, RVALID t + 2.
 // Handshakes: AXI4 R valid/ready from a two-entry output queue (dnb_fifo_sync); a beat is issued
 //   only when the queue will have room for it, so one beat per cycle is sustained.
-// Reset: synchronous; no active burst, output queue empty. Data registers are not reset.
+// Reset: synchronous; no active or staged burst, output queue empty. Data registers not reset.
 module dnb_rx_r_return #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
@@ -106,6 +105,15 @@ module dnb_rx_r_return #(
   logic               direct_last;
   logic               direct_rsv;
 
+  // Staged first beat: the first beat of a head tag that arrives behind the active burst
+  logic               stage;
+  logic               stg_start;
+  logic               stg_valid_q;
+  logic [     TW-1:0] stg_tag_q;
+  logic               stg_last_q;
+  logic               stg_rsv_q;
+  logic [SLOT_DW-1:0] stg_data_q;
+
   // Read stage and output queue
   logic               s1_valid_q;
   logic               s1_from_ram_q;
@@ -145,20 +153,22 @@ module dnb_rx_r_return #(
   // Active burst: one beat per cycle while the output queue has room
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    have        = has_beat[act_tag_q];
-    gen_ok      = rd_local[act_tag_q] || rd_failed[act_tag_q];
-    room        = ((3'(out_count) + 3'(s1_valid_q) - 3'(out_pop)) <= 3'd1);
+    have = has_beat[act_tag_q];
+    gen_ok = rd_local[act_tag_q] || rd_failed[act_tag_q];
+    room = ((3'(out_count) + 3'(s1_valid_q) - 3'(out_pop)) <= 3'd1);
     // Beats of one tag arrive in order, so with nothing buffered for the active tag its next
     // beat is the queue head when the head names that tag.
-    byp_ok      = !have && byp_valid && (byp_tag == act_tag_q);
-    issue       = act_valid_q && (have || byp_ok || gen_ok) && room;
-    gen         = issue && !have && !byp_ok;
-    last        = (act_left_q == LEFT_W'(1'b1));
-    take        = pick_valid && (!act_valid_q || (issue && last));
-    deq_valid   = issue && have;
-    deq_tag     = act_tag_q;
-    rsv_release = (issue && act_rsv_q && (act_left_q <= ROB_BEATS)) || (direct && direct_rsv);
-    slverr_rd   = issue && last && rd_failed[act_tag_q] && (act_gen_q || gen);
+    byp_ok = !have && byp_valid && (byp_tag == act_tag_q);
+    issue = act_valid_q && (have || byp_ok || gen_ok) && room;
+    gen = issue && !have && !byp_ok;
+    last = (act_left_q == LEFT_W'(1'b1));
+    // A staged first beat goes before the pick: it was staged while no tag was ready.
+    take = pick_valid && !stg_valid_q && (!act_valid_q || (issue && last));
+    deq_valid = issue && have;
+    deq_tag = act_tag_q;
+    rsv_release = (issue && act_rsv_q && (act_left_q <= ROB_BEATS)) || (direct && direct_rsv) ||
+        (stg_start && stg_rsv_q);
+    slverr_rd = issue && last && rd_failed[act_tag_q] && (act_gen_q || gen);
   end
 
   // Direct start: with no burst active and none picked, the queue head starts its burst when it
@@ -166,12 +176,22 @@ module dnb_rx_r_return #(
   // The beat is issued in this cycle as a bypass; the rest of the burst follows as usual.
   always_comb begin
     first_ok = byp_valid && rd_head[byp_tag] && !has_beat[byp_tag] && !picked_q[byp_tag];
-    direct = !act_valid_q && !pick_valid && first_ok && room;
+    direct = !act_valid_q && !pick_valid && !stg_valid_q && first_ok && room;
     direct_last = (rd_len[byp_tag] == 8'd0);
     direct_rsv = reserved[byp_tag] && ((LEFT_W'(rd_len[byp_tag]) + LEFT_W'(1'b1)) <= ROB_BEATS);
-    bypass = (issue && byp_ok) || direct;
+    bypass = (issue && byp_ok) || direct || stage;
     direct_onehot = '0;
-    direct_onehot[byp_tag] = direct;
+    direct_onehot[byp_tag] = direct || stage;
+  end
+
+  // Staging: behind an active burst, with no tag ready, such a first beat is taken into a
+  // register instead of the buffer (the tag is marked picked) and starts its burst in the first
+  // cycle without an active burst, before the pick: the R beats stay back to back without a RAM
+  // write, read and pick. It is taken only when it is not the active tag's beat (first_ok: not
+  // picked), so the active burst is never stalled by it.
+  always_comb begin
+    stage     = act_valid_q && !stg_valid_q && !pick_valid && first_ok;
+    stg_start = stg_valid_q && !act_valid_q && room;
   end
 
   always_ff @(posedge clk) begin
@@ -179,8 +199,10 @@ module dnb_rx_r_return #(
       act_valid_q <= 1'b0;
       s1_valid_q  <= 1'b0;
     end else begin
-      act_valid_q <= take || (act_valid_q && !(issue && last)) || (direct && !direct_last);
-      s1_valid_q  <= issue || direct;
+      act_valid_q <= take || (act_valid_q && !(issue && last)) || (direct && !direct_last) ||
+          (stg_start && !stg_last_q);
+      s1_valid_q <= issue || direct || stg_start;
+      stg_valid_q <= stage || (stg_valid_q && !stg_start);
     end
   end
 
@@ -196,6 +218,12 @@ module dnb_rx_r_return #(
       act_id_q   <= rd_id[byp_tag];
       act_left_q <= LEFT_W'(rd_len[byp_tag]);
       act_rsv_q  <= reserved[byp_tag];
+      act_gen_q  <= 1'b0;
+    end else if (stg_start) begin
+      act_tag_q  <= stg_tag_q;
+      act_id_q   <= rd_id[stg_tag_q];
+      act_left_q <= LEFT_W'(rd_len[stg_tag_q]);
+      act_rsv_q  <= reserved[stg_tag_q];
       act_gen_q  <= 1'b0;
     end else if (issue) begin
       act_left_q <= act_left_q - LEFT_W'(1'b1);
@@ -213,13 +241,30 @@ module dnb_rx_r_return #(
       s1_id_q       <= rd_id[byp_tag];
       s1_last_q     <= direct_last;
       s1_tag_q      <= byp_tag;
+    end else if (stg_start) begin
+      s1_from_ram_q <= 1'b0;
+      s1_bypass_q   <= 1'b1;
+      s1_id_q       <= rd_id[stg_tag_q];
+      s1_last_q     <= stg_last_q;
+      s1_tag_q      <= stg_tag_q;
+    end
+    if (stage) begin
+      stg_tag_q  <= byp_tag;
+      stg_last_q <= direct_last;
+      stg_rsv_q  <= direct_rsv;
     end
   end
 
-  // Datapath register of a bypassed beat (its queue entry is gone after the bypass cycle).
+  // Datapath registers of a bypassed beat (its queue entry is gone after the bypass cycle) and of
+  // a staged first beat.
   always_ff @(posedge clk) begin
-    if (bypass) begin
+    if (stg_start) begin
+      s1_byp_data_q <= stg_data_q;
+    end else if ((issue && byp_ok) || direct) begin
       s1_byp_data_q <= byp_data;
+    end
+    if (stage) begin
+      stg_data_q <= byp_data;
     end
   end
 
