@@ -495,6 +495,14 @@ taken from their file headers.
      - Flit packer and unpacker back to back: every message type and length, saturation with
        programmed weights, partial-flit timeout, link down and up; each flit re-parsed from the
        unit layout of the specification, packing rules per flit, delivery once and in class order.
+   * - ``packer/pack_arb_weights``
+     - Flit packer and unpacker back to back, all four classes saturated: the first places per
+       class against the shares the test computes from the programmed weights (w / W), over each
+       phase (within 0.02) and over windows of 480 first places (within w + 14, rule P2b of the
+       chapter "Protocol layer"), for the reset weights and fixed and random sets; weights whose
+       sum exceeds the credit-return wait bound (returns taken at the 16th cycle that takes a
+       message, none later); no credit return in the second place; the checks of
+       ``pack_unpack_random`` on every flit and message.
    * - ``retry/f256_lossy``
      - Retry engine against a partner adapter model over lossy channels: bit and framing
        errors, a nak during a replay, corrupted flits carrying acks, ack loss until the buffer is

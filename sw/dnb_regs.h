@@ -254,7 +254,7 @@
 #define DNB_ARB_WEIGHT_STRM_MASK   0x00FF0000u
 #define DNB_ARB_WEIGHT_CRED_SHIFT  24u
 #define DNB_ARB_WEIGHT_CRED_MASK   0xFF000000u
-#define DNB_ARB_WEIGHT_RESET       0x01040404u
+#define DNB_ARB_WEIGHT_RESET       0x01010101u
 
 #define DNB_NUM_MODULE_SLOTS         4u
 #define DNB_REG_EQ_PRESET(m)         (0x200u + 4u * (unsigned)(m))

@@ -333,9 +333,9 @@ weights and the round-robin state (after a PAD if the flit under construction al
 credit return), and the weighted grant takes the second place. Cycles in which the packer takes
 nothing (FDI backpressure, link not up) are not counted: no message of any class moves in them. The
 bound caps what the arbitration adds to the credit round trip at 15 cycles at full rate (see
-"Round-trip check" below). With the reset weights (REQ, RSP, STRM 4, CRED 1) a credit return's turn
-comes after at most 12 grants of the other classes, so the bound is reached only when places are
-passed on or the other weights sum to more than 15.
+"Round-trip check" below). With the reset weights (all 1) a credit return's turn comes after at
+most 3 grants of the other classes; the bound is reached only when places are passed on or the
+other weights sum to more than 15.
 
 P2b. Shares. While the packer takes one message per cycle (FDI backpressure or a nearly full unit
 buffer) the weights decide the shares: over any window of N consecutive cycles that take a message

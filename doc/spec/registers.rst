@@ -776,21 +776,21 @@ Arbitration weights
      - ``ARB_WEIGHT``
      - 7:0
      - RW
-     - 4
+     - 1
      - ``REQ``: grants in a row for the request class (AW, W, AR) of the flit packer
      - implemented
    * -
      -
      - 15:8
      - RW
-     - 4
+     - 1
      - ``RSP``: response class (B, R)
      -
    * -
      -
      - 23:16
      - RW
-     - 4
+     - 1
      - ``STRM``: stream class
      -
    * -
@@ -805,7 +805,10 @@ The packer gives its places to REQ, RSP, STRM and CRED by weighted round robin (
 a class keeps the grant for up to its weight consecutive grants while another class waits, then the
 grant rotates; the arbiter is work-conserving. A credit return is taken at the latest in the 16th
 cycle that takes a message after it was offered, whatever the weights. A weight of 0 acts as 1.
-See chapter "Protocol layer", rules P2 to P2b.
+The reset weights are all 1: equal shares and the shortest turns, so that a credit return waits at
+most for one place of each other class (longer turns lengthen the credit round trip by about half
+the other classes' weights; chapter "Protocol layer", section "Round-trip check"). See chapter
+"Protocol layer", rules P2 to P2b.
 
 Equalization presets
 --------------------

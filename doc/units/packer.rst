@@ -419,7 +419,7 @@ F68 2 to 25), all passing, with the weighted shares within 0.03 of the weights (
 ``pack_arb_weights`` (Baseband-DFE F256, seeds 1 to 3) saturates all four classes and compares the
 first places with the shares it computes from the programmed weights (w / W, 0 counting as 1):
 over each phase within 0.02 and over every window of 480 first places within w + 14 places (rule
-P2b), for the reset weights 4/4/4/1, 1/2/3/1, 6/1/1/4 and three random sets; it drives weights
+P2b), for the reset weights 1/1/1/1, 4/4/4/1, 1/2/3/1, 6/1/1/4 and three random sets; it drives weights
 whose sum exceeds the wait bound (7/7/7/1, 255/200/255/1) and requires credit returns taken at the
 bound and none later; and it checks that no credit return takes a second place. Measured with
 ``make test TESTS=pack_arb_weights``: every phase's shares equal the weights' to the third decimal

@@ -331,7 +331,7 @@ package dnb_reg_pkg;
   localparam int ARB_WEIGHT_RSP_LSB = 8;
   localparam int ARB_WEIGHT_STRM_LSB = 16;
   localparam int ARB_WEIGHT_CRED_LSB = 24;
-  localparam logic [REG_DATA_W-1:0] ARB_WEIGHT_RESET = 32'h0104_0404;
+  localparam logic [REG_DATA_W-1:0] ARB_WEIGHT_RESET = 32'h0101_0101;
 
   // EQ_PRESET_M<m> (RW): TX and RX preset per rate, EQ_PRESET_W bits each
   localparam int EQ_PRESET_TX_GT2_LSB = 0;

@@ -198,6 +198,7 @@ module dnb_rx_r_return #(
     if (!rst_n) begin
       act_valid_q <= 1'b0;
       s1_valid_q  <= 1'b0;
+      stg_valid_q <= 1'b0;
     end else begin
       act_valid_q <= take || (act_valid_q && !(issue && last)) || (direct && !direct_last) ||
           (stg_start && !stg_last_q);

@@ -218,9 +218,12 @@ module dnb_tb_pack_arb #(
     env.wait_cycles(4);
 
     // (1) Weighted shares: the reset weights, fixed sets and random sets.
-    w = '{4, 4, 4, 1};
+    w = '{1, 1, 1, 1};
     saturate(w, 3 * n, rnd(30, 60));
     check_shares("reset weights", w);
+    w = '{4, 4, 4, 1};
+    saturate(w, 3 * n, rnd(30, 60));
+    check_shares("weights 4/4/4/1", w);
     w = '{1, 2, 3, 1};
     saturate(w, 3 * n, rnd(30, 60));
     check_shares("weights 1/2/3/1", w);
@@ -246,7 +249,7 @@ module dnb_tb_pack_arb #(
 
     // (3) Two messages per cycle at the reset weights. The weights decide only the first place,
     // so the shares are not compared here; a credit return never takes the second place.
-    w = '{4, 4, 4, 1};
+    w = '{1, 1, 1, 1};
     saturate(w, 2 * n, 100);
     check_shares_bound("reset weights, no backpressure", 1'b0);
     if (env.model.cred_second != 0) begin

@@ -139,7 +139,7 @@ class dnb_regs_model;
     add_tmr("TMR_PARTIAL_FLIT", 'h168, 24, 0, 0);
     add_tmr("TMR_REMOTE_TIMEOUT", 'h180, 24, 100_000, 5_000);
     // Arbitration weights and equalization presets (slots of present modules only)
-    add("ARB_WEIGHT", 'h1C0, ACC_RW, 32'h0104_0404, 32'hFFFF_FFFF);
+    add("ARB_WEIGHT", 'h1C0, ACC_RW, 32'h0101_0101, 32'hFFFF_FFFF);
     for (int m = 0; m < nm; m++) begin
       add($sformatf("EQ_PRESET_M%0d", m), 16'('h200 + 4 * unsigned'(m)), ACC_RW, 0, 32'h0FFF_0FFF);
     end

@@ -240,10 +240,13 @@ test).
 - **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
   spares, not the negotiated ones; the AXI checker of `s_axi` does not check WLAST in a test that
   drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only).
-- **Packer:** credit returns have strict priority, so their arbitration weight has no effect; when
-  a class is passed over to avoid a PAD, a small share balance pays it back, so short-term grant
-  order is not plain weighted round robin (long-run shares follow the weights).
+- **Packer:** the weighted shares hold within the window bound of chapter "Protocol layer" (rule
+  P2b) only while no share balance saturates: a class whose weight asks for more places than the
+  per-flit limits allow (a CRED weight above 1 beside short messages) gets what the limits allow
+  and the excess goes to the next class (`pack_arb_weights` tests weights within the limits).
 - **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
-  behind another active burst goes through the reorder buffer.
+  behind another active burst bypasses the reorder buffer only when no other read is ready and no
+  other first beat is staged (else up to 2 aclk cycles of R are lost when it arrives in the last
+  two cycles of the active burst).
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
