@@ -179,9 +179,6 @@ module dnb_rx_r_return #(
     direct = !act_valid_q && !pick_valid && !stg_valid_q && first_ok && room;
     direct_last = (rd_len[byp_tag] == 8'd0);
     direct_rsv = reserved[byp_tag] && ((LEFT_W'(rd_len[byp_tag]) + LEFT_W'(1'b1)) <= ROB_BEATS);
-    bypass = (issue && byp_ok) || direct || stage;
-    direct_onehot = '0;
-    direct_onehot[byp_tag] = direct || stage;
   end
 
   // Staging: behind an active burst, with no tag ready, such a first beat is taken into a
@@ -192,6 +189,13 @@ module dnb_rx_r_return #(
   always_comb begin
     stage     = act_valid_q && !stg_valid_q && !pick_valid && first_ok;
     stg_start = stg_valid_q && !act_valid_q && room;
+  end
+
+  // The queue head taken without a buffer slot, and the tag a direct start or staging picks.
+  always_comb begin
+    bypass = (issue && byp_ok) || direct || stage;
+    direct_onehot = '0;
+    direct_onehot[byp_tag] = direct || stage;
   end
 
   always_ff @(posedge clk) begin
