@@ -446,7 +446,16 @@ counter. Its budget is about 47 lclk cycles: TX bridge output register 1, packer
 unpacker 2 (the ingress bypass and drain free the credit in the delivery cycle), threshold wait
 (mean about 4, at most about 9 at 0.9 beats per cycle with a threshold of 8), credit-return
 register 1, return message 20 (packer 2, FDI to FDI 14, unpacker 2, plus the flit it waits for),
-counter update 1. Of these only the three registers and the threshold wait are in the bridges.
+counter update 1. The return message's packer stage also holds its arbitration wait (rule P2a):
+with the reset weights (all 1) at most one place of each other class, at most 15 cycles that take
+a message whatever the weights; the pools below keep their margin with those 15 cycles added.
+Measured with the credit returns weighted at the earlier reset weights REQ, RSP, STRM 4 and CRED 1
+(``make test TESTS="wr_4k_throughput perf_stream"``, seeds 1 2): ``perf_stream`` 52.4 to 55.6
+cycles mean per pool against 46.8 to 48.2 with strict priority, ``wr_4k_throughput`` 67.7 to 71.2
+against 65.5 to 69.4; throughput unchanged within 0.3 % (payload 90.0 to 90.1 %, W 0.955 and
+0.992 beats per cycle). Those weights make a credit return wait for up to 12 places of the other
+classes, hence the reset weights of 1; the runs at weights of 1 did not finish in time and are
+still to be made. Of these only the three registers and the threshold wait are in the bridges.
 Measured (bound checker of the TX bridge, per pool, mean over every credit of the run; test
 ``wr_4k_throughput`` and ``perf_stream``, seeds 1 to 3): WREQ_DATA 67 to 69 cycles (minimum 61),
 STRM_DATA 67, RSP_HDR 66; test ``rd_random_both``: RSP_DATA 69, RREQ_HDR 70 to 72. The threshold

@@ -483,6 +483,16 @@ scoreboard checking per-ID order, data and the per-burst interleaving of rule R6
 (0.958 and 0.994 beats per cycle) passed, and ``perf_stream`` reached a payload of 90.0 % (W 0.895,
 stream 0.905 beats per cycle; 88.8 % with 64) while failing its two latency targets.
 
+Top-level runs of the staging of a first beat behind an active burst (the tests' expected data
+from the reference model; the checker's count printed, and required with ``+RD_STAGED_EXPECT`` in
+``rd_random_both`` and ``rd_random_both_rfctl``): RF-control ``rd_random_both_rfctl`` (seeds 1 2:
+50 to 59 staged first beats per die), ``mixed_both_rfctl`` (18 to 28), ``linkdrop_rd_rfctl``
+(0 and 1) and ``strm_tdest_rfctl`` passed through ``make test``; Baseband-DFE
+``rd_random_both`` seed 1 (2 and 5 staged) and ``mixed_both`` seed 1 (4 and 1) passed, run by hand
+with the runner's command line on the build of ``make test`` because its C++ compile exceeded the
+runner's 30-minute limit on the loaded machine; seed 2 of those, ``linkdrop_rd`` and
+``strm_tdest`` on Baseband-DFE were not run on this state.
+
 Known limitations
 -----------------
 
