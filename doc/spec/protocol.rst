@@ -454,8 +454,10 @@ Measured with the credit returns weighted at the earlier reset weights REQ, RSP,
 cycles mean per pool against 46.8 to 48.2 with strict priority, ``wr_4k_throughput`` 67.7 to 71.2
 against 65.5 to 69.4; throughput unchanged within 0.3 % (payload 90.0 to 90.1 %, W 0.955 and
 0.992 beats per cycle). Those weights make a credit return wait for up to 12 places of the other
-classes, hence the reset weights of 1; the runs at weights of 1 did not finish in time and are
-still to be made. Of these only the three registers and the threshold wait are in the bridges.
+classes, hence the reset weights of 1. At the reset weights of 1, ``wr_4k_throughput`` seed 1 (run
+by hand on the build of ``make test``) gave WREQ_DATA 67.1 and 69.3, RSP_HDR 65.5 and 65.8 cycles,
+the figures of strict priority, and 0.958 and 0.994 beats per cycle; ``perf_stream`` at these
+weights was not run. Of these only the three registers and the threshold wait are in the bridges.
 Measured (bound checker of the TX bridge, per pool, mean over every credit of the run; test
 ``wr_4k_throughput`` and ``perf_stream``, seeds 1 to 3): WREQ_DATA 67 to 69 cycles (minimum 61),
 STRM_DATA 67, RSP_HDR 66; test ``rd_random_both``: RSP_DATA 69, RREQ_HDR 70 to 72. The threshold
