@@ -757,3 +757,11 @@ with 7 degrees of freedom), scaled like ``L``. The test fails when the scaled co
 exceeds 3 %. Phase 3 runs at one corruption in 10,000 (a random strobe of every block) and its
 cost, ``1 - rate / r``, is printed and enforced against 3 % too; it shows the scaling's premise on
 the real rate but has no statistical weight of its own.
+
+What was run of it: on this state only a shortened run, ``+NUM_WRITES=250`` (seed 1, by hand on
+the build of ``make test``): the W beat counts and CNT_CRC_ERR of all three phases and the
+no-overlap check of phase 2 (one nak replay per corruption, none restarted or timed out) passed
+toward die B, and the run then failed as it must on its 6 corruptions in phase 2's window (at
+least 20 required). The full-length test (800 writes per phase, seeds 1 2), and with it the scaled
+cost, its bound and the per-seed run time, was not run: the machine's load kept its build past
+the runner's limit.
