@@ -687,7 +687,7 @@ changes come from the rules of the chapter "Die-to-die adapter".
        corruptions the channel model reports.
    * - ``err_cost_f256``
      - 4 KB writes both ways on Baseband-DFE in F256 in three phases: clean; dense corruptions
-       (one strobe in 800, never two within 400 strobes); one corrupted strobe in 10,000. The cost
+       (one strobe in 400, never two within 200 strobes); one corrupted strobe in 10,000. The cost
        at one in 10,000 is scaled from the dense phase with an error bound (section "Error cost"),
        and measured directly in the third phase; THROUGHPUT lines per direction with both costs
        beside the 3 % target; fails when the scaled cost plus its bound, or the direct cost, is
@@ -737,9 +737,9 @@ required rate.
 
 Method. Phase 1 runs clean and gives the rate ``r`` (W beats per link-clock cycle at the receiving
 manager port, over the window that skips 64 beats at each end). Phase 2 corrupts one strobe in every
-block of 800 strobes of each direction, at a random strobe of the block's first 400, so that two
-corruptions are at least 400 strobes apart: a replay (nak round trip plus the go-back-N resend,
-about a hundred cycles) ends long before the next corruption. The test checks it: the sending die
+block of 400 strobes of each direction, at a random strobe of the block's first 200, so that two
+corruptions are at least 200 strobes apart: a replay (nak round trip plus the go-back-N resend,
+about a hundred cycles) ends before the next corruption. The test checks it: the sending die
 replays once per corruption on a nak, never restarts a running replay and never replays on its
 timer. Over phase 2's window of N beats in T cycles with K corruptions the cycles lost per
 corruption are ``L = (T - N / r) / K``. Because replays do not overlap, each corruption costs the
@@ -762,6 +762,9 @@ What was run of it: on this state only a shortened run, ``+NUM_WRITES=250`` (see
 the build of ``make test``): the W beat counts and CNT_CRC_ERR of all three phases and the
 no-overlap check of phase 2 (one nak replay per corruption, none restarted or timed out) passed
 toward die B, and the run then failed as it must on its 6 corruptions in phase 2's window (at
-least 20 required). The full-length test (800 writes per phase, seeds 1 2), and with it the scaled
+least 20 required). A second shortened run (``+NUM_WRITES=650``) had only 10 in the window with
+blocks of 800 strobes (a strobe carries about 1.8 W beats, so 800 writes are about 14,000
+strobes): the blocks were then halved to 400 strobes with a guard of 200, about 30 corruptions in
+the window at 800 writes, not run. The full-length test (800 writes per phase, seeds 1 2), and with it the scaled
 cost, its bound and the per-seed run time, was not run: the machine's load kept its build past
 the runner's limit.

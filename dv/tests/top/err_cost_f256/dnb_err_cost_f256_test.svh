@@ -24,8 +24,8 @@ class dnb_err_cost_f256_test extends dnb_traffic_test_base;
   localparam int BEAT_SIZE = 7;  // 128 bytes
   localparam int SKIP_BEATS = 64;  // excluded at each end of a window
   localparam int BLOCK_STROBES = 10_000;  // the requirement: one corrupted flit in 10,000
-  localparam int DENSE_BLOCK = 800;  // phase 2: one corruption per block of this many strobes
-  localparam int DENSE_GUARD = 400;  // ... never in its last DENSE_GUARD strobes
+  localparam int DENSE_BLOCK = 400;  // phase 2: one corruption per block of this many strobes
+  localparam int DENSE_GUARD = 200;  // ... never in its last DENSE_GUARD strobes
   localparam int MIN_DENSE = 20;  // corruptions per direction in phase 2's window, at least
   localparam int BATCHES = 8;  // batch means of the error bound
   localparam real T_97_5 = 2.365;  // Student t, 7 degrees of freedom, 97.5 %
