@@ -640,6 +640,14 @@ taken from their file headers.
      - The logical PHY receiver's pipelined population count at widths 18, 136, 8 and 33:
        random and extreme vectors with gaps and a reset in traffic; every count and the 4-cycle
        latency against ``$countones``.
+   * - ``packer/pack_arb_weights``
+     - Flit packer and unpacker back to back, all four classes saturated: the first places per
+       class against the shares the test computes from the programmed weights (w / W), over each
+       phase (within 0.02) and over windows of 480 first places (within w + 14, rule P2b of the
+       chapter "Protocol layer"), for the reset weights and fixed and random sets; weights whose
+       sum exceeds the credit-return wait bound (returns taken at the 16th cycle that takes a
+       message, none later); no credit return in the second place; the checks of
+       ``pack_unpack_random`` on every flit and message.
    * - ``retry/f256_lossy``
      - Retry engine against a partner adapter model over lossy channels: bit and framing
        errors, a nak during a replay, corrupted flits carrying acks, ack loss until the buffer is
@@ -866,9 +874,14 @@ changes come from the rules of the chapter "Die-to-die adapter".
      - Random bit errors under full traffic; CRC error, nak and replay counters against the
        corruptions the channel model reports.
    * - ``err_cost_f256``
-     - 4 KB writes both ways on Baseband-DFE in F256, a clean phase and a phase with one corrupted
-       strobe in 10,000; THROUGHPUT line per direction with the cost beside the 3 % target, fails
-       when the cost is above it.
+     - 4 KB writes both ways on Baseband-DFE in F256 in three phases: clean; dense corruptions
+       (one strobe in 400, never two within 200 strobes); one corrupted strobe in 10,000. The cost
+       at one in 10,000 is scaled from the dense phase with an error bound (section "Error cost"),
+       and measured directly in the third phase; THROUGHPUT lines per direction with both costs
+       beside the 3 % target; fails when the scaled cost plus its bound, or the direct cost, is
+       above it, when the dense phase has fewer than 20 corruptions in a direction, or when its
+       replays overlap (one nak replay per corruption at the sending die, none restarted while
+       running, none by the replay timer, from the retry engine checker's record).
    * - ``err_directed_f68``, ``err_directed_f256``
      - The flit carrying a nak lost (the replay timer fires); the first replayed flit lost (the
        nak timer asks again).
@@ -899,3 +912,47 @@ format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a ru
 ack distance and the retry buffer occupancy; read with ``--coverage-user`` only (not collected in
 the runs above). The checker also prints a LATENCY line with the cycles from a nak decision to the
 first replayed flit.
+
+Error cost
+----------
+
+The requirement's figure, the throughput cost of one corrupted flit in 10,000 (at most 3 %), is
+small against the noise of a throughput measurement: at one in 10,000, a phase of 800 4 KB writes
+per direction (about 27,000 flits) sees two or three corruptions, whose cost (a few tenths of a
+percent) is of the size of the rate's own spread between two phases. ``err_cost_f256`` therefore
+measures the loss per corruption where it is large and scales it, and keeps a direct run at the
+required rate.
+
+Method. Phase 1 runs clean and gives the rate ``r`` (W beats per link-clock cycle at the receiving
+manager port, over the window that skips 64 beats at each end). Phase 2 corrupts one strobe in every
+block of 400 strobes of each direction, at a random strobe of the block's first 200, so that two
+corruptions are at least 200 strobes apart: a replay (nak round trip plus the go-back-N resend,
+about a hundred cycles) ends before the next corruption. The test checks it: the sending die
+replays once per corruption on a nak, never restarts a running replay and never replays on its
+timer. Over phase 2's window of N beats in T cycles with K corruptions the cycles lost per
+corruption are ``L = (T - N / r) / K``. Because replays do not overlap, each corruption costs the
+same whatever the rate, so at ``s`` strobes per cycle (1 at 8 GT/s full width) one corruption in
+10,000 strobes costs ``L x s / 10,000`` of the throughput.
+
+Error bound. The window of phase 2 is cut into 8 batches of equal beat counts; batch ``b`` has
+``extra_b = T_b - N_b / r`` and ``K_b`` corruptions, and ``L`` is the ratio ``sum(extra_b) /
+sum(K_b)``. Its standard error is ``sqrt(8/7 x sum((extra_b - L K_b)^2)) / K`` (the ratio
+estimator over batches, which contains the spread of the cost per corruption, the cut of a
+corruption's cost by a batch edge and the rate's own noise), combined in quadrature with the part
+that the error of ``r`` brings, ``N / r^2 x se(r) / K``, where ``se(r)`` is the standard error of 8
+batch rates of phase 1. The bound printed is 2.365 times the standard error (Student's t at 97.5 %
+with 7 degrees of freedom), scaled like ``L``. The test fails when the scaled cost plus its bound
+exceeds 3 %. Phase 3 runs at one corruption in 10,000 (a random strobe of every block) and its
+cost, ``1 - rate / r``, is printed and enforced against 3 % too; it shows the scaling's premise on
+the real rate but has no statistical weight of its own.
+
+What was run of it: on this state only a shortened run, ``+NUM_WRITES=250`` (seed 1, by hand on
+the build of ``make test``): the W beat counts and CNT_CRC_ERR of all three phases and the
+no-overlap check of phase 2 (one nak replay per corruption, none restarted or timed out) passed
+toward die B, and the run then failed as it must on its 6 corruptions in phase 2's window (at
+least 20 required). A second shortened run (``+NUM_WRITES=650``) had only 10 in the window with
+blocks of 800 strobes (a strobe carries about 1.8 W beats, so 800 writes are about 14,000
+strobes): the blocks were then halved to 400 strobes with a guard of 200, about 30 corruptions in
+the window at 800 writes, not run. The full-length test (800 writes per phase, seeds 1 2), and with it the scaled
+cost, its bound and the per-seed run time, was not run: the machine's load kept its build past
+the runner's limit.

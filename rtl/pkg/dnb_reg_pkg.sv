@@ -326,12 +326,12 @@ package dnb_reg_pkg;
   localparam logic [TIMER_W-1:0] TMR_REMOTE_TIMEOUT_TEST = 24'd5_000;
 
   // ARB_WEIGHT (RW): one WEIGHT_W field per packer class, in msg_class_e order; 0 acts as 1.
-  // CRED has no effect: credit returns have strict priority in the packer.
+  // CRED weights the credit returns like the others; their wait is bounded (CRED_WAIT_MAX).
   localparam int ARB_WEIGHT_REQ_LSB = 0;
   localparam int ARB_WEIGHT_RSP_LSB = 8;
   localparam int ARB_WEIGHT_STRM_LSB = 16;
   localparam int ARB_WEIGHT_CRED_LSB = 24;
-  localparam logic [REG_DATA_W-1:0] ARB_WEIGHT_RESET = 32'h0104_0404;
+  localparam logic [REG_DATA_W-1:0] ARB_WEIGHT_RESET = 32'h0101_0101;
 
   // EQ_PRESET_M<m> (RW): TX and RX preset per rate, EQ_PRESET_W bits each
   localparam int EQ_PRESET_TX_GT2_LSB = 0;
