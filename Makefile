@@ -1,19 +1,26 @@
 # Danube-D2D build entry points. See doc/flow.rst.
 #   make lint    Verilator -Wall, slang and Verible format check (scripts/lint.sh)
-#   make test    build and run every test under dv/tests (scripts/run_tests.py)
+#   make test    build and run every test under dv/tests (scripts/run_tests.py); with
+#                COVERAGE=1 (the default) the builds are instrumented and every seed writes its
+#                coverage data
+#   make coverage  merge the coverage data of the last make test in BUILD and report RTL line
+#                and branch coverage and the covergroup bins against the targets
+#                (scripts/coverage_report.py); run after make test
 #   make elab    Yosys elaboration check: latches, loops, undriven and multiply driven nets
 #   make all     lint test elab
 #   make synth   synthesis of one configuration with the OpenROAD flow (CONFIG=rfctl or bbdfe;
 #                syn/synth.mk, syn/README.rst)
 #   make clean   remove the build folder
-# Variables: BUILD (build folder), JOBS (parallel jobs), TESTS (test name filters for make test).
+# Variables: BUILD (build folder), JOBS (parallel jobs), TESTS (test name filters for make test
+# and make coverage), COVERAGE (1: instrumented test builds, 0: plain builds).
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
 TESTS ?=
+COVERAGE ?= 1
 PYTHON ?= python3
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab coverage clean
 
 all: lint test elab
 
@@ -23,7 +30,11 @@ lint:
 	scripts/lint.sh $(BUILD) $(JOBS)
 
 test:
-	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TESTS)
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+
+coverage:
+	$(PYTHON) scripts/coverage_report.py --build $(BUILD) $(TESTS)
 
 elab:
 	scripts/elab.sh $(BUILD) $(JOBS)

@@ -17,7 +17,15 @@ Make targets
   Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
   (``scripts/run_tests.py``). ``make test TESTS=fifo`` runs the tests whose folder path contains
   ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob. ``scripts/run_tests.py --build-only``
-  builds the selected tests and runs no seed.
+  builds the selected tests and runs no seed. With ``COVERAGE=1`` (the default; ``--coverage``
+  of the runner) every build is instrumented for coverage and every seed writes its coverage data
+  (section "Coverage"); ``COVERAGE=0`` builds without it.
+
+``make coverage``
+  Run after ``make test`` on the same ``BUILD``: merges the coverage data of every seed of every
+  test (``TESTS`` narrows the selection as for ``make test``) and reports line and branch
+  coverage of the RTL and the covergroup bins against the targets (``scripts/coverage_report.py``,
+  section "Coverage"). It builds and runs nothing.
 
 ``make elab``
   Yosys reads every design target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS``
@@ -163,6 +171,60 @@ A listed test still runs. Its failures are reported as ``KNOWN-FAIL`` and do not
 it passes, it is reported as passing with a note to remove it from the list. An entry without a
 reason, or one that names no test, fails the run.
 
+Coverage
+--------
+
+Instrumentation. With ``--coverage`` the runner verilates every build with
+``--coverage-line --coverage-user dv/coverage/dnb_coverage.vlt``: line and branch counters in the
+RTL, the covergroups of the testbench compiled (without ``--coverage-user`` they are ignored), and
+a configuration file whose ``coverage_off -file "dv/*"`` leaves the testbench, the reference
+model, the agents and the bound checkers without line and branch counters (they are not measured,
+and their counters would slow every seed; the rule does not touch the covergroups). Each seed runs
+with ``+verilator+coverage+file+coverage.dat`` and writes ``coverage.dat`` in its own folder
+(``BUILD/tests/<group>/<name>/seed<N>/``); the runner removes the file of an earlier run of the
+seed before it starts, so a seed that did not finish leaves none. The pass rule of a seed is
+unchanged. The suite is built and run once; ``make coverage`` only merges and reports.
+
+What is counted. Verilator's line points are the statement blocks of the RTL, each arm of an
+``if`` that has an ``else`` and each ``case`` item; its branch points are the two arms of an
+``if`` without an ``else`` and of a ``?:`` operator. The report counts:
+
+- lines: every line point;
+- branches: every decision outcome, that is every branch point and every line point that is an
+  arm of an ``if`` or a ``case`` item (an ``if`` with its ``else``, a ``case`` with its items and
+  a ``?:`` with both its arms: nothing counted twice within one figure).
+
+A point is identified by its file, line, column and kind, and counted as reached when any seed of
+any build reached it in any instance or parameter set: both configurations, the mixed pair and
+the unit benches are merged, so a branch that is constant in one configuration and taken in the
+other counts as reached. Only files under ``rtl/`` are counted. The per-unit table has one row per
+folder of ``rtl/`` (``common`` includes ``common/tech``).
+
+Cover points. Every bin of every covergroup of the testbench is read from the merged data
+(``get_coverage()`` returns 0 in Verilator 5.052): the report lists per covergroup the bins hit
+and fails on a bin that no seed hit and that the exclusions do not name. It also fails when a
+covergroup declared in a file under ``dv/`` is in no data file (a covergroup no build compiles
+would otherwise go unchecked).
+
+Exclusions. ``dv/coverage/exclusions.txt`` holds every exclusion, one a line with its reason:
+``line rtl/FILE:LINE[-LINE]``, ``branch rtl/FILE:LINE[-LINE] [ARM]`` or ``bin NAME`` (a glob over
+``covergroup.coverpoint.bin``), then ``#`` and the reason. Reasons are a constant branch of the
+other configuration, an elaboration-time check, an assertion-only line or a bin the specification
+makes unreachable; code that no test reaches gets a test instead. An excluded point counts in
+neither figure. An exclusion that matches nothing, or a point or bin that a seed reached, fails
+the report (so an exclusion cannot outlive its reason).
+
+The check. ``make coverage`` fails (exit 1) when the line or the branch figure is below 90 %, when
+a bin is unhit and not excluded, when a seed of a selected test has no data file, when a data file
+cannot be read to its last line, holds no reached RTL point or is not in Verilator's format, when
+``verilator_coverage`` is missing or fails, and when an exclusion has no reason, matches nothing or
+matches a reached point. It merges with ``verilator_coverage --write BUILD/coverage/merged.dat``
+and writes ``BUILD/coverage/report.txt`` (the tables, every unreached line and branch point and
+every unhit bin); it prints the tables, the first 40 unreached points of each kind, the unhit
+bins, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with both figures.
+``verilator_coverage --annotate <folder> BUILD/coverage/merged.dat`` writes the sources with the
+counts beside each line, for finding what a point is.
+
 Run times
 ---------
 
@@ -224,5 +286,6 @@ What the checks do not check
 - Elaboration does not synthesize, map or time the design, and treats the RAM macros as black
   boxes. It reports a continuous ``'x`` assignment as an undriven net.
 - Tests check what their testbenches assert; the runner only judges the exit code, the markers
-  in the log and the time-out. Coverage, formal proofs and mutation runs are not part of these
-  targets.
+  in the log and the time-out. Formal proofs and mutation runs are not part of these targets.
+- Coverage counts what the seeds executed, not what they checked: a reached line can still be
+  wrong; and it counts no toggle, expression or FSM coverage.

@@ -46,6 +46,13 @@ MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 # then build in about half the CPU time (doc/flow.rst).
 SERIAL_BELOW = 30_000_000
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+# Coverage (--coverage; make coverage, doc/flow.rst): every build is instrumented for line and
+# branch coverage and for the covergroups; the configuration file turns line and branch coverage
+# off for the testbench (dv/), so only the RTL is measured. Each seed writes COVERAGE_FILE in its
+# own folder (an earlier seed's file there is removed first); scripts/coverage_report.py merges
+# them.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/dnb_coverage.vlt"]
+COVERAGE_FILE = "coverage.dat"
 CFG_KEYS = {"TOP", "FILES", "SEEDS", "TIMEOUT", "ARGS", "VFLAGS"}
 CFG_REQUIRED = ("TOP", "FILES", "SEEDS", "TIMEOUT")
 FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
@@ -304,9 +311,10 @@ def read_times(paths):
 
 
 class Runner:
-    def __init__(self, root, build, known, jobs, build_only=False):
+    def __init__(self, root, build, known, jobs, build_only=False, coverage=False):
         self.root = root
         self.build_only = build_only
+        self.coverage = coverage
         self.build = build
         self.known = known
         self.jobs = jobs
@@ -456,7 +464,8 @@ class Runner:
         log = work / "build.log"
         groups = ["--output-groups", str(max(2, GROUPS_PER_JOB * self.jobs))]
         cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, *groups, "--top-module", cfg["TOP"],
-               "-Mdir", str(work / "obj"), "-o", "sim", *cfg.get("VFLAGS", "").split()]
+               "-Mdir", str(work / "obj"), "-o", "sim",
+               *(COVERAGE_FLAGS if self.coverage else []), *cfg.get("VFLAGS", "").split()]
         for item in cfg["FILES"].split():
             cmd += ["-f", item] if item.endswith(".f") else [item]
         try:
@@ -536,8 +545,12 @@ class Runner:
         work = self.build / "tests" / short(test) / f"seed{seed}"
         work.mkdir(parents=True, exist_ok=True)
         log = work.with_suffix(".log")
+        # a coverage file left by an earlier run of this seed never stands for this run
+        (work / COVERAGE_FILE).unlink(missing_ok=True)
         plusargs = cfg.get("ARGS", "").replace("{root}", str(self.root)).split()
         cmd = [str(build.binary), *RUN_FLAGS, f"+verilator+seed+{seed}", *plusargs]
+        if self.coverage:
+            cmd.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
         rc, output, usage = run_logged(cmd, log, work, cfg["TIMEOUT"])
         with self.lock:
             self.sim_usage = self.sim_usage + usage
@@ -585,6 +598,9 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-only", action="store_true",
                         help="build the selected tests, run no seed")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument the builds for line, branch and user coverage; each seed "
+                             f"writes {COVERAGE_FILE} in its folder")
     args = parser.parse_args()
     root = args.root.resolve()
     build = (args.build or root / "build").resolve()
@@ -610,7 +626,7 @@ def main():
 
     for error in errors:
         say(f"ERROR {error}")
-    runner = Runner(root, build, known, jobs, args.build_only)
+    runner = Runner(root, build, known, jobs, args.build_only, args.coverage)
     builds = {}
     for test, (cfg, error) in tests.items():
         if error:

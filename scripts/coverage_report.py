@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+"""Merge the coverage data of the test seeds and report RTL line and branch coverage and the bins.
+
+make test (scripts/run_tests.py --coverage) leaves one Verilator coverage file per seed in the
+seed's folder. This script checks that every seed of every selected test has one, merges them
+with verilator_coverage, and reports line and branch coverage of the RTL (the files under rtl/)
+over the whole design and per unit (one row per folder of rtl/), and every bin of the
+testbench's covergroups. Exclusions come from one file, each with its reason. It fails below the
+targets, on an unhit bin that is not excluded, on a missing or unreadable data file, a data file
+without RTL coverage, an exclusion without a reason or one that matches nothing or a reached
+point, and on a covergroup of the testbench that no data file holds. Definitions, file format
+and output: chapter "Build and check flow", make coverage.
+"""
+
+import argparse
+import collections
+import fnmatch
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402  (test.cfg parsing and test selection of make test)
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+HEADER = "# SystemC::Coverage-3"
+# A data line: C '<key>' <count>; the key holds fields of a name and a value, each field opened
+# by \001 and its name ended by \002.
+DATA_LINE = re.compile(r"^C '((?:\x01[^\x01\x02']+\x02[^\x01']*)+)' (\d+)$")
+# Verilator's line points (--coverage-line): a statement block, an arm of an if with an else
+# ("elsif" is the taken arm of an if whose else is another if), a case item; its branch points:
+# the two arms of an if without an else and of a ?: operator.
+LINE_KINDS = {"block", "if", "elsif", "else", "case"}
+BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
+# Decision outcomes counted as branches: every arm of an if, a case and a ?: operator.
+DECISION_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+LISTED = 40  # unreached points printed (all of them are in the report file)
+
+
+def fields(key):
+    return dict(item.split("\x02", 1) for item in key.split("\x01")[1:])
+
+
+def read_data(path, errors):
+    """Yield (fields, count) of every point of a coverage file; errors gets each fault."""
+    try:
+        with open(path, encoding="utf-8", errors="replace") as data:
+            first = data.readline().rstrip("\n")
+            if first != HEADER:
+                errors.append(f"{path}: first line is not '{HEADER}'")
+                return
+            for number, raw in enumerate(data, 2):
+                match = DATA_LINE.match(raw.rstrip("\n"))
+                if not match:
+                    errors.append(f"{path}:{number}: cannot parse: {raw[:120]!r}")
+                    return
+                yield fields(match.group(1)), int(match.group(2))
+    except OSError as err:
+        errors.append(f"{path}: {err.strerror}")
+
+
+def code_point(item):
+    """(kind, identity) of an RTL point, kind 'line' or 'branch'; identity (file, line, column,
+    type, arm) merges the copies of a point across instances, parameter sets and builds."""
+    kind = item.get("t")
+    arm = item.get("o", "")
+    return kind, (item["f"], int(item.get("l", 0)), int(item.get("n", 0)), kind, arm)
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "(rtl)"
+
+
+def parse_exclusions(path, errors):
+    """Entries (kind, pattern, arm or None, first, last, reason, text) of the exclusions file:
+    'line FILE:LINE[-LINE] # reason', 'branch FILE:LINE[-LINE] [ARM] # reason' and
+    'bin COVERGROUP.COVERPOINT.BIN # reason' (the bin as a glob)."""
+    entries = []
+    if not path.exists():
+        errors.append(f"{path}: not found")
+        return entries
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        body, _, reason = text.partition("#")
+        words = body.split()
+        where = f"{path.name}:{number}"
+        if not reason.strip():
+            errors.append(f"{where}: exclusion without '# reason'")
+            continue
+        if len(words) == 2 and words[0] == "bin":
+            entries.append(("bin", words[1], None, 0, 0, reason.strip(), where))
+            continue
+        match = (re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", words[1])
+                 if len(words) in (2, 3) and words[0] in ("line", "branch") else None)
+        if not match or (len(words) == 3 and words[2] not in DECISION_KINDS):
+            errors.append(f"{where}: expected 'line|branch rtl/FILE:LINE[-LINE] [ARM] # reason' "
+                          f"or 'bin NAME # reason'")
+            continue
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        arm = words[2] if len(words) == 3 else None
+        entries.append((words[0], match.group(1), arm, first, last, reason.strip(), where))
+    return entries
+
+
+def excluded_by(entries, kind, ident):
+    path, line, _, _, arm = ident
+    for entry in entries:
+        ekind, pattern, earm, first, last = entry[:5]
+        if ekind == kind and pattern == path and first <= line <= last and earm in (None, arm):
+            return entry
+    return None
+
+
+def declared_covergroups(root):
+    """Names of the covergroups declared in the testbench (dv/)."""
+    names = set()
+    for path in sorted((root / "dv").rglob("*.sv*")):
+        for match in re.finditer(r"^\s*covergroup\s+(\w+)", path.read_text(errors="replace"),
+                                 re.MULTILINE):
+            names.add(match.group(1))
+    return names
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    root = Path(__file__).resolve().parent.parent
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("filters", nargs="*", help="tests as for make test (default: all)")
+    parser.add_argument("--build", type=Path, default=root / "build",
+                        help="build folder of make test (default: %(default)s)")
+    args = parser.parse_args()
+    build = args.build.resolve()
+    out_dir = build / "coverage"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    errors = []
+
+    # Every seed of every selected test must have left its data file.
+    tests = run_tests.select_tests(
+        {str(path.parent.relative_to(root)): run_tests.parse_cfg(path)
+         for path in sorted((root / "dv" / "tests").glob("**/test.cfg"))}, args.filters)
+    if not tests:
+        errors.append("no test selected")
+    files = []
+    for test, (cfg, error) in sorted(tests.items()):
+        if error:
+            errors.append(f"{test}: {error}")
+            continue
+        for seed in cfg["SEEDS"]:
+            path = build / "tests" / run_tests.short(test) / f"seed{seed}" / run_tests.COVERAGE_FILE
+            if path.is_file():
+                files.append((test, seed, path))
+            else:
+                errors.append(f"{test} seed={seed}: no coverage data ({path}); run make test "
+                              "with coverage first")
+
+    # Each file readable to its last line and holding RTL points of which one at least was hit.
+    for test, seed, path in files:
+        rtl_points = rtl_hits = 0
+        for item, count in read_data(path, errors):
+            if item.get("f", "").startswith("rtl/"):
+                rtl_points += 1
+                rtl_hits += count > 0
+        if not rtl_points or not rtl_hits:
+            errors.append(f"{test} seed={seed}: {path} holds no reached RTL point")
+
+    merged = out_dir / "merged.dat"
+    merged.unlink(missing_ok=True)
+    tool = shutil.which("verilator_coverage")
+    if tool is None:
+        errors.append("verilator_coverage not found on PATH")
+    elif files:
+        # verilator_coverage sums the counts of equal points over the files
+        cmd = [tool, "--write", str(merged), *(str(path) for _, _, path in files)]
+        result = subprocess.run(cmd, capture_output=True, text=True)
+        if result.returncode != 0 or not merged.is_file():
+            errors.append(f"verilator_coverage --write failed (exit code {result.returncode}): "
+                          + (result.stderr or result.stdout).strip()[:500])
+
+    exclusions = parse_exclusions(root / EXCLUSIONS, errors)
+    used = collections.Counter()
+    points = {"line": collections.Counter(), "branch": collections.Counter()}
+    bins = collections.Counter()  # (covergroup, bin path) -> hits
+    bin_files = {}
+    if merged.is_file():
+        for item, count in read_data(merged, errors):
+            kind = item.get("t")
+            if kind == "covergroup":
+                group = item.get("page", "").removeprefix("v_covergroup/")
+                name = item.get("h", "")
+                if not group or not name:
+                    errors.append(f"{merged}: covergroup point without a name: {item}")
+                    continue
+                bins[(group, name)] += count
+                bin_files[(group, name)] = item.get("f", "")
+                continue
+            path = item.get("f", "")
+            if not path.startswith("rtl/"):
+                continue
+            arm = item.get("o", "")
+            if (kind == "line" and arm not in LINE_KINDS) or (kind == "branch"
+                                                              and arm not in BRANCH_KINDS):
+                errors.append(f"{merged}: RTL point of unknown type {kind}/{arm}: {item}")
+                continue
+            if kind not in ("line", "branch"):
+                errors.append(f"{merged}: RTL point of type {kind} (only line and branch "
+                              f"coverage is built): {item}")
+                continue
+            _, ident = code_point(item)
+            if kind == "line":
+                points["line"][ident] += count
+            if arm in DECISION_KINDS:
+                points["branch"][ident] += count
+
+    # Exclusions: a point excluded is counted in neither figure; an excluded point that a test
+    # reaches means the exclusion is wrong.
+    totals = {}
+    per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, br hit, br
+    missed = {"line": [], "branch": []}
+    for kind, column in (("line", 0), ("branch", 2)):
+        hit = total = 0
+        for ident, count in sorted(points[kind].items()):
+            entry = excluded_by(exclusions, kind, ident)
+            if entry is not None:
+                used[entry[6]] += 1
+                if count:
+                    errors.append(f"{entry[6]}: excludes {ident[0]}:{ident[1]} {ident[4]}, "
+                                  f"which is reached ({count} times)")
+                continue
+            unit = per_unit[unit_of(ident[0])]
+            unit[column + 1] += 1
+            total += 1
+            if count:
+                unit[column] += 1
+                hit += 1
+            else:
+                missed[kind].append(ident)
+        totals[kind] = (hit, total)
+
+    bin_lines = []
+    unhit = []
+    groups = collections.defaultdict(lambda: [0, 0, 0])  # hit, total, excluded
+    for (group, name), count in sorted(bins.items()):
+        entry = next((e for e in exclusions if e[0] == "bin" and fnmatch.fnmatchcase(name, e[1])),
+                     None)
+        if entry is not None:
+            used[entry[6]] += 1
+            groups[group][2] += 1
+            if count:
+                errors.append(f"{entry[6]}: excludes bin {name}, which is hit ({count} times)")
+            continue
+        groups[group][1] += 1
+        if count:
+            groups[group][0] += 1
+        else:
+            unhit.append(f"{group}: {name} ({bin_files[(group, name)]})")
+    for group, (hit, total, skipped) in sorted(groups.items()):
+        bin_lines.append(f"  {group:28} {hit:5} of {total:5} bins hit"
+                         + (f", {skipped} excluded" if skipped else ""))
+    for name in sorted(declared_covergroups(root) - set(groups)):
+        errors.append(f"covergroup {name} of the testbench is in no coverage data file")
+    for entry in exclusions:
+        if not used[entry[6]]:
+            errors.append(f"{entry[6]}: exclusion '{entry[1]}' matches no point")
+
+    # Report
+    line_hit, line_total = totals.get("line", (0, 0))
+    br_hit, br_total = totals.get("branch", (0, 0))
+    line_pct, br_pct = percent(line_hit, line_total), percent(br_hit, br_total)
+    text = [f"coverage: {len(files)} data files of {len(tests)} tests merged into {merged}",
+            "", f"{'unit (rtl/)':16} {'lines':>18} {'branches':>18}"]
+    for unit, (lh, lt, bh, bt) in sorted(per_unit.items()):
+        text.append(f"{unit:16} {lh:6}/{lt:6} {percent(lh, lt):5.1f}% "
+                    f"{bh:6}/{bt:6} {percent(bh, bt):5.1f}%")
+    text.append(f"{'whole RTL':16} {line_hit:6}/{line_total:6} {line_pct:5.1f}% "
+                f"{br_hit:6}/{br_total:6} {br_pct:5.1f}%")
+    text += ["", "covergroups (bins of the testbench's covergroups):", *bin_lines]
+    details = []
+    for kind in ("line", "branch"):
+        details.append(f"unreached {kind} points ({len(missed[kind])}):")
+        details += [f"  {path}:{line}:{col} {arm}" for path, line, col, _, arm in missed[kind]]
+    details.append(f"unhit bins ({len(unhit)}):")
+    details += ["  " + name for name in unhit]
+    failures = list(errors)
+    if line_pct < LINE_TARGET:
+        failures.append(f"line coverage {line_pct:.1f}% is below the target {LINE_TARGET:.0f}%")
+    if br_pct < BRANCH_TARGET:
+        failures.append(f"branch coverage {br_pct:.1f}% is below the target "
+                        f"{BRANCH_TARGET:.0f}%")
+    if unhit:
+        failures.append(f"{len(unhit)} bins not hit and not excluded")
+    verdict = (f"coverage: {'FAIL' if failures else 'PASS'} (lines {line_pct:.1f}%, branches "
+               f"{br_pct:.1f}%, targets {LINE_TARGET:.0f}% and {BRANCH_TARGET:.0f}%; "
+               f"{len(unhit)} unhit bins)")
+    report = out_dir / "report.txt"
+    report.write_text("\n".join(text + [""] + details + [""] + ["ERROR " + item for item in
+                                                                  failures] + [verdict]) + "\n")
+    print("\n".join(text))
+    for kind in ("line", "branch"):
+        shown = missed[kind][:LISTED]
+        print(f"\nunreached {kind} points: {len(missed[kind])}"
+              + (f" (first {len(shown)}; all in {report})" if len(shown) < len(missed[kind])
+                 else ""))
+        for path, line, col, _, arm in shown:
+            print(f"  {path}:{line}:{col} {arm}")
+    print(f"\nunhit bins: {len(unhit)}")
+    for name in unhit:
+        print("  " + name)
+    for item in failures:
+        print("ERROR " + item)
+    print(f"report: {report}")
+    print(verdict)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
