@@ -61,7 +61,7 @@ FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
 FIGURE_PREFIXES = ("THROUGHPUT", "LATENCY")
 TAIL_LINES = 20
 LOG_LIMIT = 50 * 1024 * 1024
-BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps
+BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps (--build-timeout)
 # Measured times that order the work (doc/flow.rst, "Scheduling"): the table of a full run,
 # committed, and the BUILD/test_times.txt of the last run in the build folder, which overrides it.
 # A test in neither is expected to take DEFAULT_SEED_SHARE of its TIMEOUT per seed, a build
@@ -311,8 +311,10 @@ def read_times(paths):
 
 
 class Runner:
-    def __init__(self, root, build, known, jobs, build_only=False, coverage=False):
+    def __init__(self, root, build, known, jobs, build_only=False, coverage=False,
+                 build_timeout=BUILD_TIMEOUT):
         self.root = root
+        self.build_timeout = build_timeout
         self.build_only = build_only
         self.coverage = coverage
         self.build = build
@@ -469,7 +471,7 @@ class Runner:
         for item in cfg["FILES"].split():
             cmd += ["-f", item] if item.endswith(".f") else [item]
         try:
-            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT)
+            rc, output, usage = run_logged(cmd, log, self.root, self.build_timeout)
         except OSError as err:  # e.g. verilator missing: the tests fail, the run goes on
             self.fail_build(build, f"build error: {err!r}", log, ())
             return
@@ -503,7 +505,7 @@ class Runner:
         with self.lock:
             self.compiling[work / "obj"] = (model + runtime, build.chain(), not serial)
         try:
-            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT, env=env,
+            rc, output, usage = run_logged(cmd, log, self.root, self.build_timeout, env=env,
                                            pass_fds=(self.slots.read_fd, self.slots.write_fd),
                                            append=True)
         except OSError as err:
@@ -601,6 +603,9 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="instrument the builds for line, branch and user coverage; each seed "
                              f"writes {COVERAGE_FILE} in its folder")
+    parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT,
+                        help="seconds allowed for each of a build's two steps (default: "
+                             "%(default)g)")
     args = parser.parse_args()
     root = args.root.resolve()
     build = (args.build or root / "build").resolve()
@@ -626,7 +631,7 @@ def main():
 
     for error in errors:
         say(f"ERROR {error}")
-    runner = Runner(root, build, known, jobs, args.build_only, args.coverage)
+    runner = Runner(root, build, known, jobs, args.build_only, args.coverage, args.build_timeout)
     builds = {}
     for test, (cfg, error) in tests.items():
         if error:
