@@ -389,6 +389,17 @@ class Runner:
                 return entry
         return None
 
+    def restore_slots(self):
+        """Put back the slots that a make killed at its time-out took with it (its compiles
+        held them and could not return them). While no compile runs, every slot not held by a
+        task is free; the caller holds one."""
+        with self.lock:
+            if self.compiling:
+                return
+            missing = self.jobs - self.running - 1 - self.slots.free()
+        if missing > 0:
+            self.slots.release(b"+" * missing)
+
     def start(self, token, entry):
         _, _, name, function, args = entry
 
@@ -421,6 +432,7 @@ class Runner:
                 if not self.pending:
                     break
             token = self.slots.acquire()
+            self.restore_slots()
             entry = self.pick()
             if entry is None:
                 # nothing may start: leave the slot to make and look again when a task is
