@@ -140,12 +140,15 @@ builds are not slowed by the seeds and builds of the smaller ones, and no slot s
 work waits. Expected times come from ``scripts/test_times.txt`` (a full run's ``test_times.txt``,
 committed), overridden by the ``BUILD/test_times.txt`` of the last run in the build folder; a test
 in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build 60 s. They only order
-the work: a wrong figure costs time, never a result.
+the work: a wrong figure costs time, never a result. A make killed at its time-out cannot give back
+the slots its compiles held; the runner puts them back once no compile runs.
 
 A seed passes only if the simulation exits with code 0 within ``TIMEOUT``, prints a line starting
 ``TEST PASSED`` and prints no line containing ``TEST FAILED``, ``%Error`` or ``%Fatal``. A time-out
 is a failure, and so is a build failure, for every seed of the test. A test that cannot run
-(a bad ``test.cfg``) fails. A run that finds no test fails.
+(a bad ``test.cfg``) fails. A run that finds no test fails. Each of a build's two steps may take
+1,800 s of wall time (``--build-timeout`` changes it; on a heavily loaded machine a two-die compile
+can take longer).
 
 Output: a ``BUILT`` line per build with its wall time (verilation and C++), its CPU time and the
 peak memory of its largest process; one line per test and seed, ``PASS``, ``FAIL`` or
@@ -224,6 +227,31 @@ every unhit bin); it prints the tables, the first 40 unreached points of each ki
 bins, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with both figures.
 ``verilator_coverage --annotate <folder> BUILD/coverage/merged.dat`` writes the sources with the
 counts beside each line, for finding what a point is.
+
+Cost. Measured side by side (the same tree built into two build folders with and without
+``--coverage``, three jobs each, at the same time, on the shared 8-core machine at a load of 17 to
+56; seeds run in pairs at the same moment, CPU time of the simulation):
+
+- builds: RF-control two-die testbench 376 s of CPU time without and 465 s with (+24 %),
+  ``phy_pair_skew`` 169 s and 231 s (+37 %), ``crc_random`` 58 s and 62 s (+7 %); the verilation
+  took the same time (89 s and 89 s, 101 s and 104 s of wall time): the cost is in the C++
+  compile of the counters. The Baseband-DFE build was not compared: at that load its instrumented
+  compile exceeded the 1,800 s build time-out (it was completed later with ``--build-timeout``).
+- seeds: ``bringup_rfctl`` seeds 1 to 3 5.61, 5.04, 5.33 s without and 7.34, 6.56, 7.27 s with
+  (+30 to +36 %); ``regs_top`` seeds 1 and 2 11.65 and 11.91 s, 15.33 and 18.23 s (+32 %, +53 %);
+  ``phy_pair_skew`` seeds 1 and 2 10.99 and 8.98 s, 14.49 and 14.36 s (+32 %, +60 %; that bench
+  has no covergroup, so its cost is the line and branch counters of the logical PHY);
+  ``bringup_bbdfe`` seed 1 24.83 s and 32.70 s (+32 %); ``crc_random`` under 1 s either way.
+
+So instrumentation costs about a third more CPU time in the simulations and a quarter more in the
+two-die builds. That is the cheapest correct scheme of those considered: a separate coverage run
+builds and runs the suite twice (+100 % or more); instrumenting only some seeds needs a second
+build of every testbench (the builds are about a third of the suite's CPU time, so a second build
+costs more than the counters save); leaving the covergroups out (``--coverage-line`` alone) does
+not collect the test plan's cover points, and leaving the RTL's hot blocks out would not measure
+them. On the figures of the last CI run (README), about +30 % on the 37 min 47 s of ``make test``
+on two cores gives about 50 min, and about 12 to 21 min on 8 cores, inside the 100-minute limit
+and the 30-minute aim; the 2-core figure was estimated, not run. ``COVERAGE=0`` builds without.
 
 Run times
 ---------

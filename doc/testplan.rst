@@ -100,19 +100,13 @@ Coverage (``dv/coverage``)
   0, 1, 2-3, 4-7, 8-15, 16-63, 64 and more). ``dnb_cov_credit``, bound into ``dnb_tx_credits``,
   classes the available count of each of the six partner pools every cycle with credits loaded:
   empty (0), low (at most a quarter of the pool), high, full (the whole pool). The covergroups are
-  compiled only when Verilator is given ``--coverage-user``; without it (the runner's default)
-  they are ignored and cost nothing. ``get_coverage()`` returns 0 in Verilator 5.052, so no test
-  asserts on coverage. How the coverage is read: build a top-level test with the flag, for example
-  ``VFLAGS=--coverage-user`` added to a copy of its ``test.cfg``, or by hand ``verilator
-  --binary --timing --assert --coverage-user --top-module dnb_tb_top -f dv/tb/tb_rfctl.f``; each
-  run writes ``coverage.dat`` in its working folder, one line per bin with its hit count
-  (covergroup, coverpoint or cross and bin name in the line's key); ``verilator_coverage
-  --write-info`` or a ``grep`` of the bin names reads it, and runs of several tests are merged with
-  ``verilator_coverage --write merged.dat a.dat b.dat``. No coverage run is part of ``make test``.
-  The crosses are plain (Verilator 5.052), so they hold bins that the specification makes
-  unreachable: FIXED above 16 beats, WRAP of one beat or above 16, sizes above
-  the bus width of the configuration; a missing bin is judged against that list, never counted as
-  a hole by itself.
+  compiled only when Verilator is given ``--coverage-user``, which ``make test`` does by default
+  (``COVERAGE=1``); ``get_coverage()`` returns 0 in Verilator 5.052, so no test asserts on
+  coverage. Each seed writes ``coverage.dat`` in its folder, and ``make coverage`` reads every bin
+  from the merged data (section "Coverage targets"). The crosses are plain (Verilator 5.052), so
+  they hold bins that the specification makes unreachable: FIXED above 16 beats, WRAP of one beat
+  or above 16, sizes above the bus width of the configuration; each such bin is named in
+  ``dv/coverage/exclusions.txt`` with its reason.
 
 FDI probes (``dnb_fdi_probe``)
   Bound into every DUT top: they record each transmit FDI handshake (``lp_valid`` and
@@ -708,6 +702,6 @@ changes come from the rules of the chapter "Die-to-die adapter".
 
 Coverage of the retry engine (``dnb_retry_engine_sva``): covergroups of the transmitted flit
 format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a running replay, the
-ack distance and the retry buffer occupancy; read with ``--coverage-user`` only (not collected in
-the runs above). The checker also prints a LATENCY line with the cycles from a nak decision to the
+ack distance and the retry buffer occupancy; read by ``make coverage`` (section "Coverage
+targets"). The checker also prints a LATENCY line with the cycles from a nak decision to the
 first replayed flit.

@@ -14,7 +14,6 @@ and output: chapter "Build and check flow", make coverage.
 
 import argparse
 import collections
-import fnmatch
 import re
 import shutil
 import subprocess
@@ -38,6 +37,7 @@ LINE_KINDS = {"block", "if", "elsif", "else", "case"}
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
 # Decision outcomes counted as branches: every arm of an if, a case and a ?: operator.
 DECISION_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+ANON = "__vlAnonCG_"
 LISTED = 40  # unreached points printed (all of them are in the report file)
 
 
@@ -78,8 +78,10 @@ def unit_of(path):
 
 def parse_exclusions(path, errors):
     """Entries (kind, pattern, arm or None, first, last, reason, text) of the exclusions file:
-    'line FILE:LINE[-LINE] # reason', 'branch FILE:LINE[-LINE] [ARM] # reason' and
-    'bin COVERGROUP.COVERPOINT.BIN # reason' (the bin as a glob)."""
+    'line FILE:LINE[-LINE] # reason', 'branch FILE:LINE[-LINE] [ARM] # reason', 'point
+    FILE:LINE[-LINE] [ARM] # reason' (line and branch points), 'bin COVERGROUP.COVERPOINT.BIN #
+    reason' and 'cover INSTANCE.LABEL # reason' (a cover property of a checker), the name as a
+    pattern with '*' for any text."""
     entries = []
     if not path.exists():
         errors.append(f"{path}: not found")
@@ -94,14 +96,17 @@ def parse_exclusions(path, errors):
         if not reason.strip():
             errors.append(f"{where}: exclusion without '# reason'")
             continue
-        if len(words) == 2 and words[0] == "bin":
-            entries.append(("bin", words[1], None, 0, 0, reason.strip(), where))
+        if len(words) >= 2 and words[0] in ("bin", "cover"):
+            # several names on one line share the reason; each must match
+            for name in words[1:]:
+                entries.append((words[0], name, None, 0, 0, reason.strip(), f"{where} {name}"))
             continue
         match = (re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", words[1])
-                 if len(words) in (2, 3) and words[0] in ("line", "branch") else None)
+                 if len(words) in (2, 3) and words[0] in ("line", "branch", "point") else None)
         if not match or (len(words) == 3 and words[2] not in DECISION_KINDS):
-            errors.append(f"{where}: expected 'line|branch rtl/FILE:LINE[-LINE] [ARM] # reason' "
-                          f"or 'bin NAME # reason'")
+            errors.append(f"{where}: expected 'line|branch|point rtl/FILE:LINE[-LINE] [ARM] # "
+                          "reason' "
+                          f"or 'bin|cover NAME # reason'")
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
@@ -114,9 +119,17 @@ def excluded_by(entries, kind, ident):
     path, line, _, _, arm = ident
     for entry in entries:
         ekind, pattern, earm, first, last = entry[:5]
-        if ekind == kind and pattern == path and first <= line <= last and earm in (None, arm):
+        if (ekind in (kind, "point") and pattern == path and first <= line <= last
+                and earm in (None, arm)):
             return entry
     return None
+
+
+def bin_matches(pattern, name):
+    """A bin pattern: '*' stands for any text, every other character for itself (bin names hold
+    brackets, as in cp_size.s[7])."""
+    regex = ".*".join(re.escape(part) for part in pattern.split("*"))
+    return re.fullmatch(regex, name) is not None
 
 
 def declared_covergroups(root):
@@ -191,13 +204,15 @@ def main():
     used = collections.Counter()
     points = {"line": collections.Counter(), "branch": collections.Counter()}
     bins = collections.Counter()  # (covergroup, bin path) -> hits
+    covers = collections.Counter()  # cover property (instance.label) -> hits
     bin_files = {}
     if merged.is_file():
         for item, count in read_data(merged, errors):
             kind = item.get("t")
             if kind == "covergroup":
-                group = item.get("page", "").removeprefix("v_covergroup/")
-                name = item.get("h", "")
+                # a covergroup declared in a class is named __vlAnonCG_<name> in the data
+                group = item.get("page", "").removeprefix("v_covergroup/").removeprefix(ANON)
+                name = item.get("h", "").removeprefix(ANON)
                 if not group or not name:
                     errors.append(f"{merged}: covergroup point without a name: {item}")
                     continue
@@ -205,6 +220,18 @@ def main():
                 bin_files[(group, name)] = item.get("f", "")
                 continue
             path = item.get("f", "")
+            if kind == "user" and path.startswith("dv/"):
+                # a cover property of a checker: named by its instance and its label, so that
+                # the copies of both configurations merge
+                label = item.get("o", "")
+                scope = item.get("h", "").split(".")
+                if not label or len(scope) < 2:
+                    errors.append(f"{merged}: cover property without a name: {item}")
+                    continue
+                name = f"{scope[-2]}.{label}"
+                covers[name] += count
+                bin_files[("cover", name)] = path
+                continue
             if not path.startswith("rtl/"):
                 continue
             arm = item.get("o", "")
@@ -251,8 +278,7 @@ def main():
     unhit = []
     groups = collections.defaultdict(lambda: [0, 0, 0])  # hit, total, excluded
     for (group, name), count in sorted(bins.items()):
-        entry = next((e for e in exclusions if e[0] == "bin" and fnmatch.fnmatchcase(name, e[1])),
-                     None)
+        entry = next((e for e in exclusions if e[0] == "bin" and bin_matches(e[1], name)), None)
         if entry is not None:
             used[entry[6]] += 1
             groups[group][2] += 1
@@ -264,6 +290,22 @@ def main():
             groups[group][0] += 1
         else:
             unhit.append(f"{group}: {name} ({bin_files[(group, name)]})")
+    for name, count in sorted(covers.items()):
+        entry = next((e for e in exclusions if e[0] == "cover" and bin_matches(e[1], name)),
+                     None)
+        group = "cover properties"
+        if entry is not None:
+            used[entry[6]] += 1
+            groups[group][2] += 1
+            if count:
+                errors.append(f"{entry[6]}: excludes cover property {name}, which is hit "
+                              f"({count} times)")
+            continue
+        groups[group][1] += 1
+        if count:
+            groups[group][0] += 1
+        else:
+            unhit.append(f"{group}: {name} ({bin_files[('cover', name)]})")
     for group, (hit, total, skipped) in sorted(groups.items()):
         bin_lines.append(f"  {group:28} {hit:5} of {total:5} bins hit"
                          + (f", {skipped} excluded" if skipped else ""))
@@ -271,7 +313,7 @@ def main():
         errors.append(f"covergroup {name} of the testbench is in no coverage data file")
     for entry in exclusions:
         if not used[entry[6]]:
-            errors.append(f"{entry[6]}: exclusion '{entry[1]}' matches no point")
+            errors.append(f"{entry[6]}: exclusion matches no point")
 
     # Report
     line_hit, line_total = totals.get("line", (0, 0))
@@ -284,7 +326,8 @@ def main():
                     f"{bh:6}/{bt:6} {percent(bh, bt):5.1f}%")
     text.append(f"{'whole RTL':16} {line_hit:6}/{line_total:6} {line_pct:5.1f}% "
                 f"{br_hit:6}/{br_total:6} {br_pct:5.1f}%")
-    text += ["", "covergroups (bins of the testbench's covergroups):", *bin_lines]
+    text += ["", "cover points (bins of the testbench's covergroups, its cover properties):",
+             *bin_lines]
     details = []
     for kind in ("line", "branch"):
         details.append(f"unreached {kind} points ({len(missed[kind])}):")
