@@ -505,8 +505,9 @@ Cover points
 ------------
 
 The requirements' corner cases and invariants, with the test that covers each one and its state.
-No covergroup is collected yet: a "covered" entry below means that the named test drives the case
-and a check of that test fails if the behaviour is wrong, not that a coverage report proves it.
+A "covered" entry below means that the named test drives the case and a check of that test fails
+if the behaviour is wrong; the covergroups and cover properties that ``make coverage`` reads are
+in section "Coverage targets".
 
 .. list-table::
    :header-rows: 1
@@ -585,11 +586,54 @@ and a check of that test fails if the behaviour is wrong, not that a coverage re
      - ``train_retrain_repair_bbdfe``, ``train_retrain_repair_rfctl``
      - met and enforced, see "What was run"
 
-Not built yet
--------------
+Coverage targets
+----------------
 
-* The coverage target (``make coverage``): the covergroups exist and are read from a
-  ``--coverage-user`` build, but no run collects them over the suite.
+``make coverage`` (chapter "Build and check flow", section "Coverage") merges the coverage data
+that every seed of ``make test`` writes and checks the requirements' coverage targets: 90 % of the
+RTL's lines and 90 % of its branches, over both configurations, the mixed pair and the unit
+benches together, and every bin of the testbench's covergroups and every cover property of its
+checkers hit. Exclusions are in ``dv/coverage/exclusions.txt``, each with its reason.
+
+The cover points read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup (file)
+     - Samples
+     - Bins
+   * - ``cg_state`` (``dnb_ltsm_sva``)
+     - every LTSM state change
+     - each state entered; each transition of chapter "Link training state machine", including
+       every state to TRAINERROR
+   * - ``cg_outcome`` (``dnb_ltsm_sva``)
+     - once per stay in ACTIVE
+     - rate, width, format and their cross; spare used, narrower width, speed degrade, reversal
+   * - ``cg_format``, ``cg_replay``, ``cg_ack``, ``cg_occupancy`` (``dnb_retry_engine_sva``)
+     - every transmitted flit, replay start, ack, cycle
+     - flit formats; replay cause (nak, timer, return to ACTIVE) x replay running; ack distance;
+       retry buffer occupancy (empty, low, high, full)
+   * - ``cg_credit_level`` (``dnb_cov_credit``)
+     - every cycle with credits loaded
+     - each of the six partner pools empty, low, high, full
+   * - ``cg_pm`` (``dnb_lsm_pm_sva``)
+     - every PM phase change of the adapter LSM
+     - phase left, phase entered, and their cross (the pairs that are not transitions of the
+       LSM's phase table are excluded)
+   * - ``cg_mbox``, ``cg_irq`` (``dnb_regs_sva``)
+     - every mailbox completion, every interrupt cause
+     - direction x outcome (OK, timeout, remote error, no sideband); each interrupt cause
+   * - ``cg_burst``, ``cg_resp``, ``cg_keep``, ``cg_reorder`` (``dnb_cov_collector``)
+     - ``s_axi`` and ``s_axis`` handshakes
+     - burst type x length x size (the bins that break an AXI rule are excluded unless a test
+       hits them); response codes of B and R; TKEEP pattern x TSTRB; reorder depth
+   * - cover properties (``dnb_axi_checker``, ``dnb_fdi_checker``, ``dnb_lsm_pm_sva``)
+     - every cycle
+     - AXI waits and W before AW; FDI stalls; PM entry and exit steps
+
+COVERAGE_RESULTS
 
 What was run
 ------------

@@ -96,7 +96,8 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   permutation, no unused lane driven), LTSM (legal states and transitions), sideband and register
   block; covergroups of credit levels, bursts, responses, keep patterns, reorder depth, flit
   formats, replay causes, LTSM states and transitions, repair outcomes, PM states, mailbox
-  outcomes and interrupt causes (read with `--coverage-user`; no coverage target yet).
+  outcomes and interrupt causes, and cover properties, read from the coverage data of every seed
+  by `make coverage` (`dv/coverage/exclusions.txt` holds every exclusion with its reason).
 
 ## Configurations
 
@@ -228,9 +229,9 @@ test).
 - **Retrain under a long sideband delay:** with the sideband delayed about 550 cycles in both
   directions a commanded retrain can end in LINKERROR: the die that reaches ACTIVE first counts
   its replays toward escalation while the partner is still in LINKINIT. No test covers it.
-- **Not built yet:** the `coverage`, `formal`, `mutants` and `pnr` targets. The covergroups of the
-  test plan exist and are read from a `--coverage-user` build, but no run collects them over the
-  suite. Layout will have to go unit by unit.
+- **Coverage target not met, and not in the test command yet:** README_COVERAGE
+- **Not built yet:** the `formal`, `mutants` and `pnr` targets. Layout will have to go unit by
+  unit.
 - **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
   L2.WAKE, the PM drain timeout and the wake timeout (a lost PM request and its timeout are
   tested: `pm_timeout`); loss of alignment (`align_done` falling) as a retrain cause; the F68
