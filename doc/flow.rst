@@ -203,19 +203,23 @@ the unit benches are merged, so a branch that is constant in one configuration a
 other counts as reached. Only files under ``rtl/`` are counted. The per-unit table has one row per
 folder of ``rtl/`` (``common`` includes ``common/tech``).
 
-Cover points. Every bin of every covergroup of the testbench is read from the merged data
-(``get_coverage()`` returns 0 in Verilator 5.052): the report lists per covergroup the bins hit
-and fails on a bin that no seed hit and that the exclusions do not name. It also fails when a
-covergroup declared in a file under ``dv/`` is in no data file (a covergroup no build compiles
-would otherwise go unchecked).
+Cover points. Every bin of every covergroup of the testbench, and every cover property of its
+checkers (named by instance and label, so that both configurations merge), is read from the merged
+data (``get_coverage()`` returns 0 in Verilator 5.052): the report lists per covergroup the bins
+hit and fails on a bin or cover property that no seed hit and that the exclusions do not name. It
+also fails when a covergroup declared in a file under ``dv/`` is in no data file (a covergroup no
+build compiles would otherwise go unchecked).
 
-Exclusions. ``dv/coverage/exclusions.txt`` holds every exclusion, one a line with its reason:
-``line rtl/FILE:LINE[-LINE]``, ``branch rtl/FILE:LINE[-LINE] [ARM]`` or ``bin NAME`` (a glob over
-``covergroup.coverpoint.bin``), then ``#`` and the reason. Reasons are a constant branch of the
-other configuration, an elaboration-time check, an assertion-only line or a bin the specification
-makes unreachable; code that no test reaches gets a test instead. An excluded point counts in
-neither figure. An exclusion that matches nothing, or a point or bin that a seed reached, fails
-the report (so an exclusion cannot outlive its reason).
+Exclusions. ``dv/coverage/exclusions.txt`` holds every exclusion, one a line with its reason
+after ``#``: ``line``, ``branch`` or ``point`` (both) ``rtl/FILE:LINE[-LINE]`` with an optional arm
+(``if``, ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else``) for the points that start on
+those lines; ``bin`` with one or more names ``covergroup.coverpoint.bin``; ``cover`` with one or
+more names ``instance.label`` of cover properties (in a name, ``*`` stands for any text). Reasons
+are a constant branch of the other configuration, an elaboration-time function or check, an
+assertion-only line, a default arm that no value of its selector reaches, or a bin that the
+specification makes unreachable; code that no test reaches gets a test instead. An excluded point
+counts in neither figure. An exclusion that matches nothing, or a point or bin that a seed
+reached, fails the report (so an exclusion cannot outlive its reason).
 
 The check. ``make coverage`` fails (exit 1) when the line or the branch figure is below 90 %, when
 a bin is unhit and not excluded, when a seed of a selected test has no data file, when a data file
@@ -226,7 +230,9 @@ and writes ``BUILD/coverage/report.txt`` (the tables, every unreached line and b
 every unhit bin); it prints the tables, the first 40 unreached points of each kind, the unhit
 bins, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with both figures.
 ``verilator_coverage --annotate <folder> BUILD/coverage/merged.dat`` writes the sources with the
-counts beside each line, for finding what a point is.
+counts beside each line, for finding what a point is. The targets are the whole suite's: with
+``TESTS`` the report covers the selected tests only, and an exclusion that matches no point of
+theirs fails as well.
 
 Cost. Measured side by side (the same tree built into two build folders with and without
 ``--coverage``, three jobs each, at the same time, on the shared 8-core machine at a load of 17 to
@@ -251,7 +257,7 @@ costs more than the counters save); leaving the covergroups out (``--coverage-li
 not collect the test plan's cover points, and leaving the RTL's hot blocks out would not measure
 them. On the figures of the last CI run (README), about +30 % on the 37 min 47 s of ``make test``
 on two cores gives about 50 min, and about 12 to 21 min on 8 cores, inside the 100-minute limit
-and the 30-minute aim; the 2-core figure was estimated, not run. ``COVERAGE=0`` builds without.
+and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0`` builds without.
 
 Run times
 ---------

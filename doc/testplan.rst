@@ -633,7 +633,138 @@ The cover points read:
      - every cycle
      - AXI waits and W before AW; FDI stalls; PM entry and exit steps
 
-COVERAGE_RESULTS
+What was run (coverage). ``make test`` with coverage on this tree was run in parts on the shared
+8-core machine at a load of 40 to 65 (``scripts/run_tests.py --coverage``, the Baseband-DFE and
+mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented compiles
+exceeded the 1,800 s build time-out). When the figures below were taken, every seed of 35
+tests (71 seeds, all passing) had written its data; the other 72 tests had not run or
+not finished by then (every unit test among them), so ``make coverage`` over the whole suite fails
+on their missing data files and the unit benches are not in these figures. Over the complete
+tests (``make coverage TESTS='...'`` with their names) the report gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit (``rtl/``)
+     - Lines
+     - Branches
+   * - ``common``
+     - 50 of 51 (98.0 %)
+     - 77 of 79 (97.5 %)
+   * - ``crc``
+     - 24 of 24 (100.0 %)
+     - 26 of 26 (100.0 %)
+   * - ``lsm``
+     - 157 of 184 (85.3 %)
+     - 319 of 387 (82.4 %)
+   * - ``ltsm``
+     - 216 of 225 (96.0 %)
+     - 465 of 498 (93.4 %)
+   * - ``packer``
+     - 129 of 130 (99.2 %)
+     - 170 of 175 (97.1 %)
+   * - ``phy_rx``
+     - 149 of 151 (98.7 %)
+     - 229 of 234 (97.9 %)
+   * - ``phy_tx``
+     - 100 of 101 (99.0 %)
+     - 107 of 109 (98.2 %)
+   * - ``pkg``
+     - 23 of 31 (74.2 %)
+     - 12 of 16 (75.0 %)
+   * - ``regs``
+     - 91 of 92 (98.9 %)
+     - 142 of 151 (94.0 %)
+   * - ``retry``
+     - 75 of 76 (98.7 %)
+     - 132 of 136 (97.1 %)
+   * - ``rx_bridge``
+     - 151 of 152 (99.3 %)
+     - 208 of 215 (96.7 %)
+   * - ``sideband``
+     - 100 of 104 (96.2 %)
+     - 221 of 228 (96.9 %)
+   * - ``top``
+     - 10 of 10 (100.0 %)
+     - 9 of 9 (100.0 %)
+   * - ``tx_bridge``
+     - 104 of 104 (100.0 %)
+     - 136 of 138 (98.6 %)
+   * - ``unpacker``
+     - 66 of 71 (93.0 %)
+     - 69 of 75 (92.0 %)
+   * - whole RTL
+     - 1,445 of 1,506 (95.9 %)
+     - 2,322 of 2,476 (93.8 %)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_ack``
+     - 4 of 4
+   * - ``cg_burst``
+     - 134 of 147 (41 excluded)
+   * - ``cg_credit_level``
+     - 24 of 24
+   * - ``cg_format``
+     - 3 of 3
+   * - ``cg_irq``
+     - 12 of 12
+   * - ``cg_keep``
+     - 10 of 14
+   * - ``cg_mbox``
+     - 10 of 14
+   * - ``cg_occupancy``
+     - 3 of 4
+   * - ``cg_outcome``
+     - 24 of 39 (5 excluded)
+   * - ``cg_pm``
+     - 26 of 48 (74 excluded)
+   * - ``cg_reorder``
+     - 19 of 23
+   * - ``cg_replay``
+     - 10 of 11
+   * - ``cg_resp``
+     - 14 of 14
+   * - ``cg_state``
+     - 42 of 56
+   * - cover properties
+     - 20 of 21 (1 excluded)
+
+The line and branch targets of 90 % are met over these tests; below 90 % per unit: ``lsm`` 85.3 % of
+lines and 82.4 % of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached
+there: in ``lsm``, the adapter LSM's PM and parameter timeouts, ``LM_PARAM_REQ`` in L2_ACTIVATE and
+L2_WAKE, a wake request or a PM nak while waiting, resend exhaustion and parts of the error-context
+selection; in ``pkg``, two scrambler functions that no RTL module calls (``scr_next``,
+``prbs_check``) and arms of the sideband code tables for register classes and for states that own no
+message. The cover-point target is missed: 79 bins unhit, for these reasons:
+
+- not driven by the tests in these figures: ``cg_state`` transitions to TRAINERROR from CAL,
+  DATATRAIN, L1, L2, LINKINIT, PARAM, REPAIR, REPAIRCLK, REPAIRMB, REPAIRVAL, REVERSAL, SBINIT,
+  SPEEDCHANGE and SPEEDDEGRADE (legal transitions of chapter "Link training state machine");
+  ``cg_outcome`` combinations of rate, width and format that no test trains (2 GT/s full F256, 2
+  GT/s full Raw, 2 GT/s half F256, 2 GT/s half F68, 2 GT/s half Raw, 2 GT/s quarter Raw, 4 GT/s full
+  Raw, 4 GT/s half F256, 4 GT/s half F68, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw, 8
+  GT/s half F68, 8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of
+  65 to 256 beats at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads
+  only, nothing longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16
+  or more earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the
+  retry buffer full); and ``cg_mbox.x_dir_outcome.read_x_no_sideband``,
+  ``cg_outcome.cp_format.raw``;
+- covergroups that miss what their tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
+  reads the previous phase after the edge that updated it, so every sample has the same phase left
+  and entered (every hit of its cross is on the diagonal) and PM_DRAIN and PM_REMOTE are never
+  sampled, although the cover properties ``c_run_to_drain`` and ``c_remote_to_enter`` of the same
+  checker are hit; ``cg_mbox`` records no timeout although ``rra_mailbox`` has mailbox timeouts;
+  ``cg_replay`` records no nak during a replay although ``err_ack_f68`` requires one (from the retry
+  engine checker's record). The sampling of these three needs a fix (for example ``sample()`` from
+  the clocked block before the registers update);
+- the cover property ``u_s_axi_checker.c_w_before_aw`` is not hit although the manager agent offers
+  W before AW in ``wr_random_both`` (not investigated).
 
 What was run
 ------------
