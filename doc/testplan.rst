@@ -746,14 +746,14 @@ message. The cover-point target is missed: 79 bins unhit, for these reasons:
 - not driven by the tests in these figures: ``cg_state`` transitions to TRAINERROR from CAL,
   DATATRAIN, L1, L2, LINKINIT, PARAM, REPAIR, REPAIRCLK, REPAIRMB, REPAIRVAL, REVERSAL, SBINIT,
   SPEEDCHANGE and SPEEDDEGRADE (legal transitions of chapter "Link training state machine");
-  ``cg_outcome`` combinations of rate, width and format that no test trains (2 GT/s full F256, 2
-  GT/s full Raw, 2 GT/s half F256, 2 GT/s half F68, 2 GT/s half Raw, 2 GT/s quarter Raw, 4 GT/s full
-  Raw, 4 GT/s half F256, 4 GT/s half F68, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw, 8
-  GT/s half F68, 8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of
-  65 to 256 beats at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads
-  only, nothing longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16
-  or more earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the
-  retry buffer full); and ``cg_mbox.x_dir_outcome.read_x_no_sideband``,
+  ``cg_outcome`` combinations of rate, width and format that no test trains (2 GT/s full F256,
+  2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half F68, 2 GT/s half Raw, 2 GT/s quarter Raw,
+  4 GT/s full Raw, 4 GT/s half F256, 4 GT/s half F68, 4 GT/s half Raw, 4 GT/s quarter Raw,
+  8 GT/s full Raw, 8 GT/s half F68, 8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at
+  most sizes and of 65 to 256 beats at any size (``rd_random_both`` draws INCR up to 64 beats for a
+  tenth of its reads only, nothing longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder``
+  a response with 16 or more earlier writes, or 64 or more earlier requests, outstanding;
+  ``cg_occupancy.full`` (the retry buffer full); and ``cg_mbox.x_dir_outcome.read_x_no_sideband``,
   ``cg_outcome.cp_format.raw``;
 - covergroups that miss what their tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
   reads the previous phase after the edge that updated it, so every sample has the same phase left
