@@ -257,7 +257,9 @@ costs more than the counters save); leaving the covergroups out (``--coverage-li
 not collect the test plan's cover points, and leaving the RTL's hot blocks out would not measure
 them. On the figures of the last CI run (README), about +30 % on the 37 min 47 s of ``make test``
 on two cores gives about 50 min, and about 12 to 21 min on 8 cores, inside the 100-minute limit
-and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0`` builds without.
+and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0`` builds without. The report
+itself (``make coverage`` over the data files of 71 seeds, at a load of about 50) took 37 s of wall
+and 11 s of CPU time.
 
 Run times
 ---------

@@ -635,12 +635,12 @@ The cover points read:
 
 What was run (coverage). ``make test`` with coverage on this tree was run in parts on the shared
 8-core machine at a load of 40 to 65 (``scripts/run_tests.py --coverage``, the Baseband-DFE and
-mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented compiles
-exceeded the 1,800 s build time-out). When the figures below were taken, every seed of 35
-tests (71 seeds, all passing) had written its data; the other 72 tests had not run or
-not finished by then (every unit test among them), so ``make coverage`` over the whole suite fails
-on their missing data files and the unit benches are not in these figures. Over the complete
-tests (``make coverage TESTS='...'`` with their names) the report gives:
+mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented compiles exceeded
+the 1,800 s build time-out). When the figures below were taken, every seed of 80 tests (173 seeds,
+all passing) had written its data; the other 27 tests had not run or not finished by then (27 of the
+31 unit tests among them), so ``make coverage`` over the whole suite fails on their missing data
+files, and most unit benches are not in these figures. Over the complete tests (``make coverage
+TESTS='...'`` with their names) the report gives:
 
 .. list-table::
    :header-rows: 1
@@ -651,16 +651,16 @@ tests (``make coverage TESTS='...'`` with their names) the report gives:
      - Branches
    * - ``common``
      - 50 of 51 (98.0 %)
-     - 77 of 79 (97.5 %)
+     - 78 of 79 (98.7 %)
    * - ``crc``
      - 24 of 24 (100.0 %)
      - 26 of 26 (100.0 %)
    * - ``lsm``
      - 157 of 184 (85.3 %)
-     - 319 of 387 (82.4 %)
+     - 324 of 387 (83.7 %)
    * - ``ltsm``
-     - 216 of 225 (96.0 %)
-     - 465 of 498 (93.4 %)
+     - 220 of 225 (97.8 %)
+     - 476 of 498 (95.6 %)
    * - ``packer``
      - 129 of 130 (99.2 %)
      - 170 of 175 (97.1 %)
@@ -675,7 +675,7 @@ tests (``make coverage TESTS='...'`` with their names) the report gives:
      - 12 of 16 (75.0 %)
    * - ``regs``
      - 91 of 92 (98.9 %)
-     - 142 of 151 (94.0 %)
+     - 146 of 151 (96.7 %)
    * - ``retry``
      - 75 of 76 (98.7 %)
      - 132 of 136 (97.1 %)
@@ -695,8 +695,8 @@ tests (``make coverage TESTS='...'`` with their names) the report gives:
      - 66 of 71 (93.0 %)
      - 69 of 75 (92.0 %)
    * - whole RTL
-     - 1,445 of 1,506 (95.9 %)
-     - 2,322 of 2,476 (93.8 %)
+     - 1,449 of 1,506 (96.2 %)
+     - 2,343 of 2,476 (94.6 %)
 
 .. list-table::
    :header-rows: 1
@@ -707,7 +707,7 @@ tests (``make coverage TESTS='...'`` with their names) the report gives:
    * - ``cg_ack``
      - 4 of 4
    * - ``cg_burst``
-     - 134 of 147 (41 excluded)
+     - 137 of 147 (41 excluded)
    * - ``cg_credit_level``
      - 24 of 24
    * - ``cg_format``
@@ -721,7 +721,7 @@ tests (``make coverage TESTS='...'`` with their names) the report gives:
    * - ``cg_occupancy``
      - 3 of 4
    * - ``cg_outcome``
-     - 24 of 39 (5 excluded)
+     - 28 of 39 (5 excluded)
    * - ``cg_pm``
      - 26 of 48 (74 excluded)
    * - ``cg_reorder``
@@ -731,30 +731,28 @@ tests (``make coverage TESTS='...'`` with their names) the report gives:
    * - ``cg_resp``
      - 14 of 14
    * - ``cg_state``
-     - 42 of 56
+     - 46 of 56
    * - cover properties
      - 20 of 21 (1 excluded)
 
 The line and branch targets of 90 % are met over these tests; below 90 % per unit: ``lsm`` 85.3 % of
-lines and 82.4 % of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached
+lines and 83.7 % of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached
 there: in ``lsm``, the adapter LSM's PM and parameter timeouts, ``LM_PARAM_REQ`` in L2_ACTIVATE and
 L2_WAKE, a wake request or a PM nak while waiting, resend exhaustion and parts of the error-context
 selection; in ``pkg``, two scrambler functions that no RTL module calls (``scr_next``,
 ``prbs_check``) and arms of the sideband code tables for register classes and for states that own no
-message. The cover-point target is missed: 79 bins unhit, for these reasons:
+message. The cover-point target is missed: 68 bins unhit, for these reasons:
 
 - not driven by the tests in these figures: ``cg_state`` transitions to TRAINERROR from CAL,
-  DATATRAIN, L1, L2, LINKINIT, PARAM, REPAIR, REPAIRCLK, REPAIRMB, REPAIRVAL, REVERSAL, SBINIT,
-  SPEEDCHANGE and SPEEDDEGRADE (legal transitions of chapter "Link training state machine");
-  ``cg_outcome`` combinations of rate, width and format that no test trains (2 GT/s full F256,
-  2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half F68, 2 GT/s half Raw, 2 GT/s quarter Raw,
-  4 GT/s full Raw, 4 GT/s half F256, 4 GT/s half F68, 4 GT/s half Raw, 4 GT/s quarter Raw,
-  8 GT/s full Raw, 8 GT/s half F68, 8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at
-  most sizes and of 65 to 256 beats at any size (``rd_random_both`` draws INCR up to 64 beats for a
-  tenth of its reads only, nothing longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder``
-  a response with 16 or more earlier writes, or 64 or more earlier requests, outstanding;
-  ``cg_occupancy.full`` (the retry buffer full); and ``cg_mbox.x_dir_outcome.read_x_no_sideband``,
-  ``cg_outcome.cp_format.raw``;
+  DATATRAIN, L1, L2, LINKINIT, PARAM, REPAIR, REVERSAL, SBINIT and SPEEDDEGRADE (legal transitions
+  of chapter "Link training state machine"); ``cg_outcome`` combinations of rate, width and format
+  that no test trains (2 GT/s full F256, 2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half Raw,
+  2 GT/s quarter Raw, 4 GT/s half F256, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw,
+  8 GT/s half F68, 8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of
+  65 to 256 beats at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads
+  only, nothing longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16
+  or more earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the
+  retry buffer full); and ``cg_mbox.x_dir_outcome.read_x_no_sideband``;
 - covergroups that miss what their tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
   reads the previous phase after the edge that updated it, so every sample has the same phase left
   and entered (every hit of its cross is on the diagonal) and PM_DRAIN and PM_REMOTE are never
