@@ -633,14 +633,11 @@ The cover points read:
      - every cycle
      - AXI waits and W before AW; FDI stalls; PM entry and exit steps
 
-What was run (coverage). ``make test`` with coverage on this tree was run in parts on the shared
-8-core machine at a load of 40 to 65 (``scripts/run_tests.py --coverage``, the Baseband-DFE and
-mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented compiles exceeded
-the 1,800 s build time-out). When the figures below were taken, every seed of 80 tests (173 seeds,
-all passing) had written its data; the other 27 tests had not run or not finished by then (27 of the
-31 unit tests among them), so ``make coverage`` over the whole suite fails on their missing data
-files, and most unit benches are not in these figures. Over the complete tests (``make coverage
-TESTS='...'`` with their names) the report gives:
+What was run (coverage). The whole suite, ``make test`` with coverage on this tree, run in parts on
+the shared 8-core machine at a load of 40 to 65 (``scripts/run_tests.py --coverage``, the
+Baseband-DFE and mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented
+compiles exceeded the 1,800 s build time-out): all 257 seeds of the 107 tests passed and wrote their
+data. ``make coverage`` on that build folder gives:
 
 .. list-table::
    :header-rows: 1
@@ -650,17 +647,17 @@ TESTS='...'`` with their names) the report gives:
      - Lines
      - Branches
    * - ``common``
-     - 50 of 51 (98.0 %)
-     - 78 of 79 (98.7 %)
+     - 65 of 65 (100.0 %)
+     - 102 of 102 (100.0 %)
    * - ``crc``
      - 24 of 24 (100.0 %)
      - 26 of 26 (100.0 %)
    * - ``lsm``
-     - 157 of 184 (85.3 %)
-     - 324 of 387 (83.7 %)
+     - 161 of 229 (70.3 %)
+     - 326 of 470 (69.4 %)
    * - ``ltsm``
-     - 220 of 225 (97.8 %)
-     - 476 of 498 (95.6 %)
+     - 223 of 225 (99.1 %)
+     - 482 of 498 (96.8 %)
    * - ``packer``
      - 129 of 130 (99.2 %)
      - 170 of 175 (97.1 %)
@@ -675,10 +672,10 @@ TESTS='...'`` with their names) the report gives:
      - 12 of 16 (75.0 %)
    * - ``regs``
      - 91 of 92 (98.9 %)
-     - 146 of 151 (96.7 %)
+     - 147 of 151 (97.4 %)
    * - ``retry``
-     - 75 of 76 (98.7 %)
-     - 132 of 136 (97.1 %)
+     - 76 of 76 (100.0 %)
+     - 134 of 136 (98.5 %)
    * - ``rx_bridge``
      - 151 of 152 (99.3 %)
      - 208 of 215 (96.7 %)
@@ -695,8 +692,8 @@ TESTS='...'`` with their names) the report gives:
      - 66 of 71 (93.0 %)
      - 69 of 75 (92.0 %)
    * - whole RTL
-     - 1,449 of 1,506 (96.2 %)
-     - 2,343 of 2,476 (94.6 %)
+     - 1,472 of 1,565 (94.1 %)
+     - 2,378 of 2,582 (92.1 %)
 
 .. list-table::
    :header-rows: 1
@@ -717,7 +714,7 @@ TESTS='...'`` with their names) the report gives:
    * - ``cg_keep``
      - 10 of 14
    * - ``cg_mbox``
-     - 10 of 14
+     - 14 of 14
    * - ``cg_occupancy``
      - 3 of 4
    * - ``cg_outcome``
@@ -727,7 +724,7 @@ TESTS='...'`` with their names) the report gives:
    * - ``cg_reorder``
      - 19 of 23
    * - ``cg_replay``
-     - 10 of 11
+     - 11 of 11
    * - ``cg_resp``
      - 14 of 14
    * - ``cg_state``
@@ -735,32 +732,32 @@ TESTS='...'`` with their names) the report gives:
    * - cover properties
      - 20 of 21 (1 excluded)
 
-The line and branch targets of 90 % are met over these tests; below 90 % per unit: ``lsm`` 85.3 % of
-lines and 83.7 % of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached
-there: in ``lsm``, the adapter LSM's PM and parameter timeouts, ``LM_PARAM_REQ`` in L2_ACTIVATE and
-L2_WAKE, a wake request or a PM nak while waiting, resend exhaustion and parts of the error-context
-selection; in ``pkg``, two scrambler functions that no RTL module calls (``scr_next``,
-``prbs_check``) and arms of the sideband code tables for register classes and for states that own no
-message. The cover-point target is missed: 68 bins unhit, for these reasons:
+The line and branch targets of 90 % are met; below 90 % per unit: ``lsm`` 70.3 % of lines and 69.4 %
+of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached there: in ``lsm``,
+the adapter LSM's PM and parameter timeouts, ``LM_PARAM_REQ`` in L2_ACTIVATE and L2_WAKE, a wake
+request or a PM nak while waiting, resend exhaustion and parts of the error-context selection, and
+the functions of ``dnb_lsm_pkg`` (its header calls them elaboration functions; their points appear
+once the unit benches are merged, and were not yet reviewed for an exclusion); in ``pkg``, two
+scrambler functions that no RTL module calls (``scr_next``, ``prbs_check``) and arms of the sideband
+code tables for register classes and for states that own no message. The cover-point target is
+missed: 63 bins unhit, for these reasons:
 
-- not driven by the tests in these figures: ``cg_state`` transitions to TRAINERROR from CAL,
-  DATATRAIN, L1, L2, LINKINIT, PARAM, REPAIR, REVERSAL, SBINIT and SPEEDDEGRADE (legal transitions
-  of chapter "Link training state machine"); ``cg_outcome`` combinations of rate, width and format
-  that no test trains (2 GT/s full F256, 2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half Raw,
-  2 GT/s quarter Raw, 4 GT/s half F256, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw,
-  8 GT/s half F68, 8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of
-  65 to 256 beats at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads
-  only, nothing longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16
-  or more earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the
-  retry buffer full); and ``cg_mbox.x_dir_outcome.read_x_no_sideband``;
-- covergroups that miss what their tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
+- not driven by any test: ``cg_state`` transitions to TRAINERROR from CAL, DATATRAIN, L1, L2,
+  LINKINIT, PARAM, REPAIR, REVERSAL, SBINIT and SPEEDDEGRADE (legal transitions of chapter "Link
+  training state machine"); ``cg_outcome`` combinations of rate, width and format that no test
+  trains (2 GT/s full F256, 2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half Raw, 2 GT/s quarter Raw,
+  4 GT/s half F256, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw, 8 GT/s half F68,
+  8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of 65 to 256 beats
+  at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads only, nothing
+  longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16 or more
+  earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the retry
+  buffer full); nothing else;
+- a covergroup that misses what its tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
   reads the previous phase after the edge that updated it, so every sample has the same phase left
   and entered (every hit of its cross is on the diagonal) and PM_DRAIN and PM_REMOTE are never
   sampled, although the cover properties ``c_run_to_drain`` and ``c_remote_to_enter`` of the same
-  checker are hit; ``cg_mbox`` records no timeout although ``rra_mailbox`` has mailbox timeouts;
-  ``cg_replay`` records no nak during a replay although ``err_ack_f68`` requires one (from the retry
-  engine checker's record). The sampling of these three needs a fix (for example ``sample()`` from
-  the clocked block before the registers update);
+  checker are hit; its sampling needs a fix (for example ``sample()`` from the clocked block before
+  the previous phase is updated);
 - the cover property ``u_s_axi_checker.c_w_before_aw`` is not hit although the manager agent offers
   W before AW in ``wr_random_both`` (not investigated).
 

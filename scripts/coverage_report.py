@@ -96,6 +96,9 @@ def parse_exclusions(path, errors):
         if not reason.strip():
             errors.append(f"{where}: exclusion without '# reason'")
             continue
+        if len(words) == 2 and words[0] == "nocode":
+            entries.append(("nocode", words[1], None, 0, 0, reason.strip(), where))
+            continue
         if len(words) >= 2 and words[0] in ("bin", "cover"):
             # several names on one line share the reason; each must match
             for name in words[1:]:
@@ -177,6 +180,9 @@ def main():
                 errors.append(f"{test} seed={seed}: no coverage data ({path}); run make test "
                               "with coverage first")
 
+    exclusions = parse_exclusions(root / EXCLUSIONS, errors)
+    used = collections.Counter()
+
     # Each file readable to its last line and holding RTL points of which one at least was hit.
     for test, seed, path in files:
         rtl_points = rtl_hits = 0
@@ -185,7 +191,13 @@ def main():
                 rtl_points += 1
                 rtl_hits += count > 0
         if not rtl_points or not rtl_hits:
-            errors.append(f"{test} seed={seed}: {path} holds no reached RTL point")
+            # a test whose RTL has no procedural code (a cell instance) is named in the
+            # exclusions ('nocode'); any other test without a reached RTL point fails
+            entry = next((e for e in exclusions if e[0] == "nocode" and e[1] == test), None)
+            if entry is None or rtl_points:
+                errors.append(f"{test} seed={seed}: {path} holds no reached RTL point")
+            else:
+                used[entry[6]] += 1
 
     merged = out_dir / "merged.dat"
     merged.unlink(missing_ok=True)
@@ -200,8 +212,6 @@ def main():
             errors.append(f"verilator_coverage --write failed (exit code {result.returncode}): "
                           + (result.stderr or result.stdout).strip()[:500])
 
-    exclusions = parse_exclusions(root / EXCLUSIONS, errors)
-    used = collections.Counter()
     points = {"line": collections.Counter(), "branch": collections.Counter()}
     bins = collections.Counter()  # (covergroup, bin path) -> hits
     covers = collections.Counter()  # cover property (instance.label) -> hits

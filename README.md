@@ -229,16 +229,15 @@ test).
 - **Retrain under a long sideband delay:** with the sideband delayed about 550 cycles in both
   directions a commanded retrain can end in LINKERROR: the die that reaches ACTIVE first counts
   its replays toward escalation while the partner is still in LINKINIT. No test covers it.
-- **Coverage target not met, and not in the test command yet:** `make coverage` is built and fails.
-  Over the 80 tests whose seeds all ran with coverage on this tree (173 seeds; the other 27 tests,
-  27 of the 31 unit tests among them, did not finish on the loaded machine, so over the whole suite
-  it fails on missing data) it gives 96.2 % of the RTL's lines and 94.6 % of its branches (targets
-  90 %: met; below 90 %: `lsm` 85.3 % of lines and 83.7 % of branches; `pkg` 74.2 % of lines and
-  75.0 % of branches) and 68 covergroup bins unhit: transitions to TRAINERROR from 10 LTSM states,
-  rate x width x format outcomes, INCR bursts above 16 beats and a low-bytes TKEEP that no test
-  drives, and three covergroups of the checkers (`cg_pm`, `cg_mbox`, `cg_replay`) that miss what
-  their tests drive (test plan, "Coverage targets"). Instrumented builds cost about a third more
-  simulation time and a quarter more build time (chapter "Build and check flow", "Coverage").
+- **Coverage target not met, and not in the test command yet:** `make coverage` is built and fails
+  on the cover points only. Over the whole suite (257 seeds of 107 tests, all passing, run with
+  coverage on this tree) it gives 94.1 % of the RTL's lines and 92.1 % of its branches (targets 90
+  %: met; below 90 %: `lsm` 70.3 % of lines and 69.4 % of branches; `pkg` 74.2 % of lines and 75.0 %
+  of branches) and 63 covergroup bins unhit: transitions to TRAINERROR from 10 LTSM states, rate x
+  width x format outcomes, INCR bursts above 16 beats and a low-bytes TKEEP that no test drives, and
+  `cg_pm`, whose sampling misses the PM phase transitions that its tests drive (test plan, "Coverage
+  targets"). Instrumented builds cost about a third more simulation time and a quarter more build
+  time (chapter "Build and check flow", "Coverage").
 - **Not built yet:** the `formal`, `mutants` and `pnr` targets. Layout will have to go unit by
   unit.
 - **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
