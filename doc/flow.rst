@@ -223,7 +223,9 @@ reached, fails the report (so an exclusion cannot outlive its reason).
 
 The check. ``make coverage`` fails (exit 1) when the line or the branch figure is below 90 %, when
 a bin is unhit and not excluded, when a seed of a selected test has no data file, when a data file
-cannot be read to its last line, holds no reached RTL point or is not in Verilator's format, when
+cannot be read to its last line, holds no reached RTL point (unless a ``nocode`` line of the
+exclusions names the test: a test whose RTL has no procedural code, such as the clock gate built
+as one ASAP7 cell) or is not in Verilator's format, when
 ``verilator_coverage`` is missing or fails, and when an exclusion has no reason, matches nothing or
 matches a reached point. It merges with ``verilator_coverage --write BUILD/coverage/merged.dat``
 and writes ``BUILD/coverage/report.txt`` (the tables, every unreached line and branch point and
