@@ -1,6 +1,11 @@
 # Danube-D2D build entry points. See doc/flow.rst.
 #   make lint    Verilator -Wall, slang and Verible format check (scripts/lint.sh)
-#   make test    build and run every test under dv/tests (scripts/run_tests.py)
+#   make test    build and run every test under dv/tests (scripts/run_tests.py); with
+#                COVERAGE=1 the builds are instrumented and every seed writes its coverage data
+#                (default 0: make coverage is not yet part of the CI command, README)
+#   make coverage  merge the coverage data of the last make test in BUILD and report RTL line
+#                and branch coverage and the covergroup bins against the targets
+#                (scripts/coverage_report.py); run after make test COVERAGE=1
 #   make elab    Yosys elaboration check: latches, loops, undriven and multiply driven nets
 #   make formal  SymbiYosys proofs of the small control blocks (dv/formal, scripts/formal.py)
 #   make mutants planted one-line RTL faults, each run against its test (dv/mutants,
@@ -11,14 +16,16 @@
 #   make gates   gate-level checks of the netlist of make synth (CONFIG=rfctl; scripts/gates.sh,
 #                doc/flow.rst); not part of make all
 #   make clean   remove the build folder
-# Variables: BUILD (build folder), JOBS (parallel jobs), TESTS (test name filters for make test).
+# Variables: BUILD (build folder), JOBS (parallel jobs), TESTS (test name filters for make test
+# and make coverage), COVERAGE (1: instrumented test builds, 0: plain builds).
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
 TESTS ?=
+COVERAGE ?= 0
 PYTHON ?= python3
 
-.PHONY: all lint test elab formal mutants gates clean
+.PHONY: all lint test elab coverage formal mutants gates clean
 
 all: lint test elab
 
@@ -28,7 +35,11 @@ lint:
 	scripts/lint.sh $(BUILD) $(JOBS)
 
 test:
-	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TESTS)
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+
+coverage:
+	$(PYTHON) scripts/coverage_report.py --build $(BUILD) $(TESTS)
 
 elab:
 	scripts/elab.sh $(BUILD) $(JOBS)

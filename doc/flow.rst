@@ -18,7 +18,15 @@ Make targets
   Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
   (``scripts/run_tests.py``). ``make test TESTS=fifo`` runs the tests whose folder path contains
   ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob. ``scripts/run_tests.py --build-only``
-  builds the selected tests and runs no seed.
+  builds the selected tests and runs no seed. With ``COVERAGE=1`` (the default; ``--coverage``
+  of the runner) every build is instrumented for coverage and every seed writes its coverage data
+  (section "Coverage"); ``COVERAGE=0`` builds without it.
+
+``make coverage``
+  Run after ``make test`` on the same ``BUILD``: merges the coverage data of every seed of every
+  test (``TESTS`` narrows the selection as for ``make test``) and reports line and branch
+  coverage of the RTL and the covergroup bins against the targets (``scripts/coverage_report.py``,
+  section "Coverage"). It builds and runs nothing.
 
 ``make elab``
   Yosys reads every design target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS``
@@ -151,12 +159,15 @@ builds are not slowed by the seeds and builds of the smaller ones, and no slot s
 work waits. Expected times come from ``scripts/test_times.txt`` (a full run's ``test_times.txt``,
 committed), overridden by the ``BUILD/test_times.txt`` of the last run in the build folder; a test
 in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build 60 s. They only order
-the work: a wrong figure costs time, never a result.
+the work: a wrong figure costs time, never a result. A make killed at its time-out cannot give back
+the slots its compiles held; the runner puts them back once no compile runs.
 
 A seed passes only if the simulation exits with code 0 within ``TIMEOUT``, prints a line starting
 ``TEST PASSED`` and prints no line containing ``TEST FAILED``, ``%Error`` or ``%Fatal``. A time-out
 is a failure, and so is a build failure, for every seed of the test. A test that cannot run
-(a bad ``test.cfg``) fails. A run that finds no test fails.
+(a bad ``test.cfg``) fails. A run that finds no test fails. Each of a build's two steps may take
+1,800 s of wall time (``--build-timeout`` changes it; on a heavily loaded machine a two-die compile
+can take longer).
 
 Output: a ``BUILT`` line per build with its wall time (verilation and C++), its CPU time and the
 peak memory of its largest process; one line per test and seed, ``PASS``, ``FAIL`` or
@@ -181,6 +192,95 @@ Known failures
 A listed test still runs. Its failures are reported as ``KNOWN-FAIL`` and do not fail the run; if
 it passes, it is reported as passing with a note to remove it from the list. An entry without a
 reason, or one that names no test, fails the run.
+
+Coverage
+--------
+
+Instrumentation. With ``--coverage`` the runner verilates every build with
+``--coverage-line --coverage-user dv/coverage/dnb_coverage.vlt``: line and branch counters in the
+RTL, the covergroups of the testbench compiled (without ``--coverage-user`` they are ignored), and
+a configuration file whose ``coverage_off -file "dv/*"`` leaves the testbench, the reference
+model, the agents and the bound checkers without line and branch counters (they are not measured,
+and their counters would slow every seed; the rule does not touch the covergroups). Each seed runs
+with ``+verilator+coverage+file+coverage.dat`` and writes ``coverage.dat`` in its own folder
+(``BUILD/tests/<group>/<name>/seed<N>/``); the runner removes the file of an earlier run of the
+seed before it starts, so a seed that did not finish leaves none. The pass rule of a seed is
+unchanged. The suite is built and run once; ``make coverage`` only merges and reports.
+
+What is counted. Verilator's line points are the statement blocks of the RTL, each arm of an
+``if`` that has an ``else`` and each ``case`` item; its branch points are the two arms of an
+``if`` without an ``else`` and of a ``?:`` operator. The report counts:
+
+- lines: every line point;
+- branches: every decision outcome, that is every branch point and every line point that is an
+  arm of an ``if`` or a ``case`` item (an ``if`` with its ``else``, a ``case`` with its items and
+  a ``?:`` with both its arms: nothing counted twice within one figure).
+
+A point is identified by its file, line, column and kind, and counted as reached when any seed of
+any build reached it in any instance or parameter set: both configurations, the mixed pair and
+the unit benches are merged, so a branch that is constant in one configuration and taken in the
+other counts as reached. Only files under ``rtl/`` are counted. The per-unit table has one row per
+folder of ``rtl/`` (``common`` includes ``common/tech``).
+
+Cover points. Every bin of every covergroup of the testbench, and every cover property of its
+checkers (named by instance and label, so that both configurations merge), is read from the merged
+data (``get_coverage()`` returns 0 in Verilator 5.052): the report lists per covergroup the bins
+hit and fails on a bin or cover property that no seed hit and that the exclusions do not name. It
+also fails when a covergroup declared in a file under ``dv/`` is in no data file (a covergroup no
+build compiles would otherwise go unchecked).
+
+Exclusions. ``dv/coverage/exclusions.txt`` holds every exclusion, one a line with its reason
+after ``#``: ``line``, ``branch`` or ``point`` (both) ``rtl/FILE:LINE[-LINE]`` with an optional arm
+(``if``, ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else``) for the points that start on
+those lines; ``bin`` with one or more names ``covergroup.coverpoint.bin``; ``cover`` with one or
+more names ``instance.label`` of cover properties (in a name, ``*`` stands for any text). Reasons
+are a constant branch of the other configuration, an elaboration-time function or check, an
+assertion-only line, a default arm that no value of its selector reaches, or a bin that the
+specification makes unreachable; code that no test reaches gets a test instead. An excluded point
+counts in neither figure. An exclusion that matches nothing, or a point or bin that a seed
+reached, fails the report (so an exclusion cannot outlive its reason).
+
+The check. ``make coverage`` fails (exit 1) when the line or the branch figure is below 90 %, when
+a bin is unhit and not excluded, when a seed of a selected test has no data file, when a data file
+cannot be read to its last line, holds no reached RTL point (unless a ``nocode`` line of the
+exclusions names the test: a test whose RTL has no procedural code, such as the clock gate built
+as one ASAP7 cell) or is not in Verilator's format, when
+``verilator_coverage`` is missing or fails, and when an exclusion has no reason, matches nothing or
+matches a reached point. It merges with ``verilator_coverage --write BUILD/coverage/merged.dat``
+and writes ``BUILD/coverage/report.txt`` (the tables, every unreached line and branch point and
+every unhit bin); it prints the tables, the first 40 unreached points of each kind, the unhit
+bins, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with both figures.
+``verilator_coverage --annotate <folder> BUILD/coverage/merged.dat`` writes the sources with the
+counts beside each line, for finding what a point is. The targets are the whole suite's: with
+``TESTS`` the report covers the selected tests only, and an exclusion that matches no point of
+theirs fails as well.
+
+Cost. Measured side by side (the same tree built into two build folders with and without
+``--coverage``, three jobs each, at the same time, on the shared 8-core machine at a load of 17 to
+56; seeds run in pairs at the same moment, CPU time of the simulation):
+
+- builds: RF-control two-die testbench 376 s of CPU time without and 465 s with (+24 %),
+  ``phy_pair_skew`` 169 s and 231 s (+37 %), ``crc_random`` 58 s and 62 s (+7 %); the verilation
+  took the same time (89 s and 89 s, 101 s and 104 s of wall time): the cost is in the C++
+  compile of the counters. The Baseband-DFE build was not compared: at that load its instrumented
+  compile exceeded the 1,800 s build time-out (it was completed later with ``--build-timeout``).
+- seeds: ``bringup_rfctl`` seeds 1 to 3 5.61, 5.04, 5.33 s without and 7.34, 6.56, 7.27 s with
+  (+30 to +36 %); ``regs_top`` seeds 1 and 2 11.65 and 11.91 s, 15.33 and 18.23 s (+32 %, +53 %);
+  ``phy_pair_skew`` seeds 1 and 2 10.99 and 8.98 s, 14.49 and 14.36 s (+32 %, +60 %; that bench
+  has no covergroup, so its cost is the line and branch counters of the logical PHY);
+  ``bringup_bbdfe`` seed 1 24.83 s and 32.70 s (+32 %); ``crc_random`` under 1 s either way.
+
+So instrumentation costs about a third more CPU time in the simulations and a quarter more in the
+two-die builds. That is the cheapest correct scheme of those considered: a separate coverage run
+builds and runs the suite twice (+100 % or more); instrumenting only some seeds needs a second
+build of every testbench (the builds are about a third of the suite's CPU time, so a second build
+costs more than the counters save); leaving the covergroups out (``--coverage-line`` alone) does
+not collect the test plan's cover points, and leaving the RTL's hot blocks out would not measure
+them. On the figures of the last CI run (README), about +30 % on the 37 min 47 s of ``make test``
+on two cores gives about 50 min, and about 12 to 21 min on 8 cores, inside the 100-minute limit
+and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0`` builds without. The report
+itself (``make coverage`` over the data files of 71 seeds, at a load of about 50) took 37 s of wall
+and 11 s of CPU time.
 
 Run times
 ---------
@@ -381,8 +481,10 @@ What the checks do not check
 - Elaboration does not synthesize, map or time the design, and treats the RAM macros as black
   boxes. It reports a continuous ``'x`` assignment as an undriven net.
 - Tests check what their testbenches assert; the runner only judges the exit code, the markers
-  in the log and the time-out. Coverage is not part of these targets.
+  in the log and the time-out.
 - The formal proofs cover the blocks and properties of section "Formal proofs" at the parameters
   listed there, not every parameter value, and no proof models metastability.
 - A killed mutant shows that its one test fails on it with its one seed, not that every fault of
   that line is caught.
+- Coverage counts what the seeds executed, not what they checked: a reached line can still be
+  wrong; and it counts no toggle, expression or FSM coverage.

@@ -100,19 +100,13 @@ Coverage (``dv/coverage``)
   0, 1, 2-3, 4-7, 8-15, 16-63, 64 and more). ``dnb_cov_credit``, bound into ``dnb_tx_credits``,
   classes the available count of each of the six partner pools every cycle with credits loaded:
   empty (0), low (at most a quarter of the pool), high, full (the whole pool). The covergroups are
-  compiled only when Verilator is given ``--coverage-user``; without it (the runner's default)
-  they are ignored and cost nothing. ``get_coverage()`` returns 0 in Verilator 5.052, so no test
-  asserts on coverage. How the coverage is read: build a top-level test with the flag, for example
-  ``VFLAGS=--coverage-user`` added to a copy of its ``test.cfg``, or by hand ``verilator
-  --binary --timing --assert --coverage-user --top-module dnb_tb_top -f dv/tb/tb_rfctl.f``; each
-  run writes ``coverage.dat`` in its working folder, one line per bin with its hit count
-  (covergroup, coverpoint or cross and bin name in the line's key); ``verilator_coverage
-  --write-info`` or a ``grep`` of the bin names reads it, and runs of several tests are merged with
-  ``verilator_coverage --write merged.dat a.dat b.dat``. No coverage run is part of ``make test``.
-  The crosses are plain (Verilator 5.052), so they hold bins that the specification makes
-  unreachable: FIXED above 16 beats, WRAP of one beat or above 16, sizes above
-  the bus width of the configuration; a missing bin is judged against that list, never counted as
-  a hole by itself.
+  compiled only when Verilator is given ``--coverage-user``, which ``make test`` does by default
+  (``COVERAGE=1``); ``get_coverage()`` returns 0 in Verilator 5.052, so no test asserts on
+  coverage. Each seed writes ``coverage.dat`` in its folder, and ``make coverage`` reads every bin
+  from the merged data (section "Coverage targets"). The crosses are plain (Verilator 5.052), so
+  they hold bins that the specification makes unreachable: FIXED above 16 beats, WRAP of one beat
+  or above 16, sizes above the bus width of the configuration; each such bin is named in
+  ``dv/coverage/exclusions.txt`` with its reason.
 
 FDI probes (``dnb_fdi_probe``)
   Bound into every DUT top: they record each transmit FDI handshake (``lp_valid`` and
@@ -664,8 +658,9 @@ Cover points
 ------------
 
 The requirements' corner cases and invariants, with the test that covers each one and its state.
-No covergroup is collected yet: a "covered" entry below means that the named test drives the case
-and a check of that test fails if the behaviour is wrong, not that a coverage report proves it.
+A "covered" entry below means that the named test drives the case and a check of that test fails
+if the behaviour is wrong; the covergroups and cover properties that ``make coverage`` reads are
+in section "Coverage targets".
 
 .. list-table::
    :header-rows: 1
@@ -766,11 +761,180 @@ line: a unit bench where one exists and its checks see the line's effect, otherw
 RF-control two-die bench. Every mutant must make its test fail (chapter "Build and check flow",
 section "Mutants").
 
-Not built yet
--------------
+Coverage targets
+----------------
 
-* The coverage target (``make coverage``): the covergroups exist and are read from a
-  ``--coverage-user`` build, but no run collects them over the suite.
+``make coverage`` (chapter "Build and check flow", section "Coverage") merges the coverage data
+that every seed of ``make test`` writes and checks the requirements' coverage targets: 90 % of the
+RTL's lines and 90 % of its branches, over both configurations, the mixed pair and the unit
+benches together, and every bin of the testbench's covergroups and every cover property of its
+checkers hit. Exclusions are in ``dv/coverage/exclusions.txt``, each with its reason.
+
+The cover points read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup (file)
+     - Samples
+     - Bins
+   * - ``cg_state`` (``dnb_ltsm_sva``)
+     - every LTSM state change
+     - each state entered; each transition of chapter "Link training state machine", including
+       every state to TRAINERROR
+   * - ``cg_outcome`` (``dnb_ltsm_sva``)
+     - once per stay in ACTIVE
+     - rate, width, format and their cross; spare used, narrower width, speed degrade, reversal
+   * - ``cg_format``, ``cg_replay``, ``cg_ack``, ``cg_occupancy`` (``dnb_retry_engine_sva``)
+     - every transmitted flit, replay start, ack, cycle
+     - flit formats; replay cause (nak, timer, return to ACTIVE) x replay running; ack distance;
+       retry buffer occupancy (empty, low, high, full)
+   * - ``cg_credit_level`` (``dnb_cov_credit``)
+     - every cycle with credits loaded
+     - each of the six partner pools empty, low, high, full
+   * - ``cg_pm`` (``dnb_lsm_pm_sva``)
+     - every PM phase change of the adapter LSM
+     - phase left, phase entered, and their cross (the pairs that are not transitions of the
+       LSM's phase table are excluded)
+   * - ``cg_mbox``, ``cg_irq`` (``dnb_regs_sva``)
+     - every mailbox completion, every interrupt cause
+     - direction x outcome (OK, timeout, remote error, no sideband); each interrupt cause
+   * - ``cg_burst``, ``cg_resp``, ``cg_keep``, ``cg_reorder`` (``dnb_cov_collector``)
+     - ``s_axi`` and ``s_axis`` handshakes
+     - burst type x length x size (the bins that break an AXI rule are excluded unless a test
+       hits them); response codes of B and R; TKEEP pattern x TSTRB; reorder depth
+   * - cover properties (``dnb_axi_checker``, ``dnb_fdi_checker``, ``dnb_lsm_pm_sva``)
+     - every cycle
+     - AXI waits and W before AW; FDI stalls; PM entry and exit steps
+
+What was run (coverage). The whole suite, ``make test`` with coverage on this tree, run in parts on
+the shared 8-core machine at a load of 40 to 65 (``scripts/run_tests.py --coverage``, the
+Baseband-DFE and mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented
+compiles exceeded the 1,800 s build time-out): all 257 seeds of the 107 tests passed and wrote their
+data. ``make coverage`` on that build folder gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit (``rtl/``)
+     - Lines
+     - Branches
+   * - ``common``
+     - 65 of 65 (100.0 %)
+     - 102 of 102 (100.0 %)
+   * - ``crc``
+     - 24 of 24 (100.0 %)
+     - 26 of 26 (100.0 %)
+   * - ``lsm``
+     - 161 of 229 (70.3 %)
+     - 326 of 470 (69.4 %)
+   * - ``ltsm``
+     - 223 of 225 (99.1 %)
+     - 482 of 498 (96.8 %)
+   * - ``packer``
+     - 129 of 130 (99.2 %)
+     - 170 of 175 (97.1 %)
+   * - ``phy_rx``
+     - 149 of 151 (98.7 %)
+     - 229 of 234 (97.9 %)
+   * - ``phy_tx``
+     - 100 of 101 (99.0 %)
+     - 107 of 109 (98.2 %)
+   * - ``pkg``
+     - 23 of 31 (74.2 %)
+     - 12 of 16 (75.0 %)
+   * - ``regs``
+     - 91 of 92 (98.9 %)
+     - 147 of 151 (97.4 %)
+   * - ``retry``
+     - 76 of 76 (100.0 %)
+     - 134 of 136 (98.5 %)
+   * - ``rx_bridge``
+     - 151 of 152 (99.3 %)
+     - 208 of 215 (96.7 %)
+   * - ``sideband``
+     - 100 of 104 (96.2 %)
+     - 221 of 228 (96.9 %)
+   * - ``top``
+     - 10 of 10 (100.0 %)
+     - 9 of 9 (100.0 %)
+   * - ``tx_bridge``
+     - 104 of 104 (100.0 %)
+     - 136 of 138 (98.6 %)
+   * - ``unpacker``
+     - 66 of 71 (93.0 %)
+     - 69 of 75 (92.0 %)
+   * - whole RTL
+     - 1,472 of 1,565 (94.1 %)
+     - 2,378 of 2,582 (92.1 %)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_ack``
+     - 4 of 4
+   * - ``cg_burst``
+     - 137 of 147 (41 excluded)
+   * - ``cg_credit_level``
+     - 24 of 24
+   * - ``cg_format``
+     - 3 of 3
+   * - ``cg_irq``
+     - 12 of 12
+   * - ``cg_keep``
+     - 10 of 14
+   * - ``cg_mbox``
+     - 14 of 14
+   * - ``cg_occupancy``
+     - 3 of 4
+   * - ``cg_outcome``
+     - 28 of 39 (5 excluded)
+   * - ``cg_pm``
+     - 26 of 48 (74 excluded)
+   * - ``cg_reorder``
+     - 19 of 23
+   * - ``cg_replay``
+     - 11 of 11
+   * - ``cg_resp``
+     - 14 of 14
+   * - ``cg_state``
+     - 46 of 56
+   * - cover properties
+     - 20 of 21 (1 excluded)
+
+The line and branch targets of 90 % are met; below 90 % per unit: ``lsm`` 70.3 % of lines and 69.4 %
+of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached there: in ``lsm``,
+the adapter LSM's PM and parameter timeouts, ``LM_PARAM_REQ`` in L2_ACTIVATE and L2_WAKE, a wake
+request or a PM nak while waiting, resend exhaustion and parts of the error-context selection, and
+the functions of ``dnb_lsm_pkg`` (its header calls them elaboration functions; their points appear
+once the unit benches are merged, and were not yet reviewed for an exclusion); in ``pkg``, two
+scrambler functions that no RTL module calls (``scr_next``, ``prbs_check``) and arms of the sideband
+code tables for register classes and for states that own no message. The cover-point target is
+missed: 63 bins unhit, for these reasons:
+
+- not driven by any test: ``cg_state`` transitions to TRAINERROR from CAL, DATATRAIN, L1, L2,
+  LINKINIT, PARAM, REPAIR, REVERSAL, SBINIT and SPEEDDEGRADE (legal transitions of chapter "Link
+  training state machine"); ``cg_outcome`` combinations of rate, width and format that no test
+  trains (2 GT/s full F256, 2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half Raw, 2 GT/s quarter Raw,
+  4 GT/s half F256, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw, 8 GT/s half F68,
+  8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of 65 to 256 beats
+  at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads only, nothing
+  longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16 or more
+  earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the retry
+  buffer full); nothing else;
+- a covergroup that misses what its tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
+  reads the previous phase after the edge that updated it, so every sample has the same phase left
+  and entered (every hit of its cross is on the diagonal) and PM_DRAIN and PM_REMOTE are never
+  sampled, although the cover properties ``c_run_to_drain`` and ``c_remote_to_enter`` of the same
+  checker are hit; its sampling needs a fix (for example ``sample()`` from the clocked block before
+  the previous phase is updated);
+- the cover property ``u_s_axi_checker.c_w_before_aw`` is not hit although the manager agent offers
+  W before AW in ``wr_random_both`` (not investigated).
 
 What was run
 ------------
@@ -909,8 +1073,8 @@ changes come from the rules of the chapter "Die-to-die adapter".
 
 Coverage of the retry engine (``dnb_retry_engine_sva``): covergroups of the transmitted flit
 format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a running replay, the
-ack distance and the retry buffer occupancy; read with ``--coverage-user`` only (not collected in
-the runs above). The checker also prints a LATENCY line with the cycles from a nak decision to the
+ack distance and the retry buffer occupancy; read by ``make coverage`` (section "Coverage
+targets"). The checker also prints a LATENCY line with the cycles from a nak decision to the
 first replayed flit.
 
 Error cost

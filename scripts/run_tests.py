@@ -46,6 +46,13 @@ MAKE_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 # then build in about half the CPU time (doc/flow.rst).
 SERIAL_BELOW = 30_000_000
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+# Coverage (--coverage; make coverage, doc/flow.rst): every build is instrumented for line and
+# branch coverage and for the covergroups; the configuration file turns line and branch coverage
+# off for the testbench (dv/), so only the RTL is measured. Each seed writes COVERAGE_FILE in its
+# own folder (an earlier seed's file there is removed first); scripts/coverage_report.py merges
+# them.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/dnb_coverage.vlt"]
+COVERAGE_FILE = "coverage.dat"
 CFG_KEYS = {"TOP", "FILES", "SEEDS", "TIMEOUT", "ARGS", "VFLAGS"}
 CFG_REQUIRED = ("TOP", "FILES", "SEEDS", "TIMEOUT")
 FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
@@ -54,7 +61,7 @@ FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
 FIGURE_PREFIXES = ("THROUGHPUT", "LATENCY")
 TAIL_LINES = 20
 LOG_LIMIT = 50 * 1024 * 1024
-BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps
+BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps (--build-timeout)
 # Measured times that order the work (doc/flow.rst, "Scheduling"): the table of a full run,
 # committed, and the BUILD/test_times.txt of the last run in the build folder, which overrides it.
 # A test in neither is expected to take DEFAULT_SEED_SHARE of its TIMEOUT per seed, a build
@@ -304,9 +311,12 @@ def read_times(paths):
 
 
 class Runner:
-    def __init__(self, root, build, known, jobs, build_only=False):
+    def __init__(self, root, build, known, jobs, build_only=False, coverage=False,
+                 build_timeout=BUILD_TIMEOUT):
         self.root = root
+        self.build_timeout = build_timeout
         self.build_only = build_only
+        self.coverage = coverage
         self.build = build
         self.known = known
         self.jobs = jobs
@@ -379,6 +389,17 @@ class Runner:
                 return entry
         return None
 
+    def restore_slots(self):
+        """Put back the slots that a make killed at its time-out took with it (its compiles
+        held them and could not return them). While no compile runs, every slot not held by a
+        task is free; the caller holds one."""
+        with self.lock:
+            if self.compiling:
+                return
+            missing = self.jobs - self.running - 1 - self.slots.free()
+        if missing > 0:
+            self.slots.release(b"+" * missing)
+
     def start(self, token, entry):
         _, _, name, function, args = entry
 
@@ -411,6 +432,7 @@ class Runner:
                 if not self.pending:
                     break
             token = self.slots.acquire()
+            self.restore_slots()
             entry = self.pick()
             if entry is None:
                 # nothing may start: leave the slot to make and look again when a task is
@@ -456,11 +478,12 @@ class Runner:
         log = work / "build.log"
         groups = ["--output-groups", str(max(2, GROUPS_PER_JOB * self.jobs))]
         cmd = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS, *groups, "--top-module", cfg["TOP"],
-               "-Mdir", str(work / "obj"), "-o", "sim", *cfg.get("VFLAGS", "").split()]
+               "-Mdir", str(work / "obj"), "-o", "sim",
+               *(COVERAGE_FLAGS if self.coverage else []), *cfg.get("VFLAGS", "").split()]
         for item in cfg["FILES"].split():
             cmd += ["-f", item] if item.endswith(".f") else [item]
         try:
-            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT)
+            rc, output, usage = run_logged(cmd, log, self.root, self.build_timeout)
         except OSError as err:  # e.g. verilator missing: the tests fail, the run goes on
             self.fail_build(build, f"build error: {err!r}", log, ())
             return
@@ -494,7 +517,7 @@ class Runner:
         with self.lock:
             self.compiling[work / "obj"] = (model + runtime, build.chain(), not serial)
         try:
-            rc, output, usage = run_logged(cmd, log, self.root, BUILD_TIMEOUT, env=env,
+            rc, output, usage = run_logged(cmd, log, self.root, self.build_timeout, env=env,
                                            pass_fds=(self.slots.read_fd, self.slots.write_fd),
                                            append=True)
         except OSError as err:
@@ -536,8 +559,12 @@ class Runner:
         work = self.build / "tests" / short(test) / f"seed{seed}"
         work.mkdir(parents=True, exist_ok=True)
         log = work.with_suffix(".log")
+        # a coverage file left by an earlier run of this seed never stands for this run
+        (work / COVERAGE_FILE).unlink(missing_ok=True)
         plusargs = cfg.get("ARGS", "").replace("{root}", str(self.root)).split()
         cmd = [str(build.binary), *RUN_FLAGS, f"+verilator+seed+{seed}", *plusargs]
+        if self.coverage:
+            cmd.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
         rc, output, usage = run_logged(cmd, log, work, cfg["TIMEOUT"])
         with self.lock:
             self.sim_usage = self.sim_usage + usage
@@ -585,6 +612,12 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-only", action="store_true",
                         help="build the selected tests, run no seed")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument the builds for line, branch and user coverage; each seed "
+                             f"writes {COVERAGE_FILE} in its folder")
+    parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT,
+                        help="seconds allowed for each of a build's two steps (default: "
+                             "%(default)g)")
     args = parser.parse_args()
     root = args.root.resolve()
     build = (args.build or root / "build").resolve()
@@ -610,7 +643,7 @@ def main():
 
     for error in errors:
         say(f"ERROR {error}")
-    runner = Runner(root, build, known, jobs, args.build_only)
+    runner = Runner(root, build, known, jobs, args.build_only, args.coverage, args.build_timeout)
     builds = {}
     for test, (cfg, error) in tests.items():
         if error:

@@ -101,7 +101,8 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   permutation, no unused lane driven), LTSM (legal states and transitions), sideband and register
   block; covergroups of credit levels, bursts, responses, keep patterns, reorder depth, flit
   formats, replay causes, LTSM states and transitions, repair outcomes, PM states, mailbox
-  outcomes and interrupt causes (read with `--coverage-user`; no coverage target yet).
+  outcomes and interrupt causes, and cover properties, read from the coverage data of every seed
+  by `make coverage` (`dv/coverage/exclusions.txt` holds every exclusion with its reason).
 
 ## Configurations
 
@@ -253,9 +254,6 @@ test).
   more tolerant lock rule needs a specification change first.
 - **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
   engine" gives the reason); the measured cost of one corrupted flit in 10,000 is 0.31 %.
-- **Not built yet:** the `coverage` and `pnr` targets. The covergroups of the
-  test plan exist and are read from a `--coverage-user` build, but no run collects them over the
-  suite. Layout will have to go unit by unit.
 - **Mutants not yet run as one target:** every one of the 30 faults of `dv/mutants/mutants.tsv`
   has been run against its test and killed (none waived), but in parts (`scripts/mutants.py
   <ids>`) while the table was completed, never as one `make mutants` run on the final tree, so
@@ -265,6 +263,16 @@ test).
   generated files, 11 mutants with their base build 4,169 s of CPU time summed over the parts
   (including work done twice between them and three verilations of the base); a single run
   would be about 4,000 s, some 34 minutes on 2 cores.
+- **Coverage target not met, and not in the test command yet:** `make coverage` is built and fails
+  on the cover points only. Over the whole suite (257 seeds of 107 tests, all passing, run with
+  coverage on this tree) it gives 94.1 % of the RTL's lines and 92.1 % of its branches (targets 90
+  %: met; below 90 %: `lsm` 70.3 % of lines and 69.4 % of branches; `pkg` 74.2 % of lines and 75.0 %
+  of branches) and 63 covergroup bins unhit: transitions to TRAINERROR from 10 LTSM states, rate x
+  width x format outcomes, INCR bursts above 16 beats and a low-bytes TKEEP that no test drives, and
+  `cg_pm`, whose sampling misses the PM phase transitions that its tests drive (test plan, "Coverage
+  targets"). Instrumented builds cost about a third more simulation time and a quarter more build
+  time (chapter "Build and check flow", "Coverage").
+- **Not built yet:** the `pnr` results of every unit (the target exists).
 - **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
   L2.WAKE, the PM drain timeout and the wake timeout (a lost PM request and its timeout are
   tested: `pm_timeout`); loss of alignment (`align_done` falling) as a retrain cause; the F68
