@@ -18,9 +18,11 @@ Make targets
   Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
   (``scripts/run_tests.py``). ``make test TESTS=fifo`` runs the tests whose folder path contains
   ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob. ``scripts/run_tests.py --build-only``
-  builds the selected tests and runs no seed. With ``COVERAGE=1`` (the default; ``--coverage``
-  of the runner) every build is instrumented for coverage and every seed writes its coverage data
-  (section "Coverage"); ``COVERAGE=0`` builds without it.
+  builds the selected tests and runs no seed. With ``COVERAGE=1`` (``--coverage`` of the runner)
+  every build is instrumented for coverage and every seed writes its coverage data (section
+  "Coverage"); the default ``COVERAGE=0`` builds without it, since ``make coverage`` does not
+  pass yet and is not in the CI command (README, known issues), so CI does not pay for the
+  counters.
 
 ``make coverage``
   Run after ``make test`` on the same ``BUILD``: merges the coverage data of every seed of every
@@ -278,7 +280,8 @@ costs more than the counters save); leaving the covergroups out (``--coverage-li
 not collect the test plan's cover points, and leaving the RTL's hot blocks out would not measure
 them. On the figures of the last CI run (README), about +30 % on the 37 min 47 s of ``make test``
 on two cores gives about 50 min, and about 12 to 21 min on 8 cores, inside the 100-minute limit
-and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0`` builds without. The report
+and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0``, the default while
+``make coverage`` is outside the CI command, builds without. The report
 itself (``make coverage`` over the data files of 71 seeds, at a load of about 50) took 37 s of wall
 and 11 s of CPU time.
 
