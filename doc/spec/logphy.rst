@@ -577,6 +577,74 @@ modes count nothing), saturates at ``16'hFFFF``, resets to 0 with ``rst_n``, and
 by ``ctrl_t.lane`` (``sel_module``, ``sel_lane``) is presented on ``status_t.phy.lane_err_count``
 within 4 cycles of a select change; a selection outside the configuration reads 0.
 
+Margin engine (next release)
+----------------------------
+
+Link-health monitoring measures each lane's receive eye with margin sweeps. The margin engine
+(``dnb_phy_rx_margin``) drives the per-lane receiver offsets of chapter "Analog front-end ports"
+("Receiver margin offsets"), runs the PRBS compare (``CMP_PRBS``) of this chapter at each offset and
+reads the lane's per-physical-lane error counter; it adds no checker of its own.
+
+**Sweep.** A sweep is started with a module, a lane mask of that module (one lane or a lane group)
+and a mode. Lanes of the mask are swept one after another in increasing physical lane order. For
+each lane, four directions in the order left (phase offset negative), right (phase positive), down
+(reference voltage negative), up (reference voltage positive). In each direction the engine steps
+outward from the trained point: step ``s = 1, 2, ...`` sets the offset of that axis to ``-s`` or
+``+s`` (the other axis at 0), waits the settle time (``MARGIN_SETTLE``), then runs one PRBS compare
+window of ``MARGIN_WORDS`` cycles and takes the lane's error count. The step **passes** when the
+count is at most ``MARGIN_CTRL.ERR_LIMIT``. The direction ends at the first failing step or after
+the last step (``PHASE_STEPS`` for left and right, ``VREF_STEPS`` for down and up, 1 to 15, 0 acts
+as 1). The **margin** of the direction is the last passing step of the unbroken run from step 1
+(0 when step 1 fails). Between directions and at the end of a lane both offsets return to 0 and the
+engine waits the settle time again, so the next lane starts from the trained point.
+
+**Results RAM.** One 16-bit word per (lane, direction, step), behind the RAM wrapper
+(``dnb_ram_1r1w``); address ``{lane, direction, step}`` with the direction encoded left 0, right 1,
+down 2, up 3. Step 0 holds the direction's summary: bit 15 ``MEASURED``, bit 14 ``NO_EDGE`` (every
+step to the maximum passed), bit 13 ``SKIPPED`` (lane not swept, see ACTIVE below), bits 3:0 the
+margin. Steps 1 to 15 hold the step's error count (saturating at ``16'hFFFF``); steps after the
+first failing one are not written. A sweep writes only the entries of the lanes of its mask; other
+entries keep the results of earlier sweeps (the RAM content is undefined after reset until
+written). Results are read by lane, direction and step (register side) while no sweep runs; a read
+while a sweep runs returns the RAM's content at that moment.
+
+**Modes.**
+
+* ``MARGIN_TRAIN``: at training time, in a margining substate ``MBTRAIN.MARGIN`` between
+  DATATRAIN's PASS verdict and LINKINIT (added to chapter "Link training state machine" with the
+  integration), while the partner sends ``PAT_PRBS`` on every data
+  and spare lane. Every lane of the mask is swept.
+* ``MARGIN_ACTIVE``: in ACTIVE, only on lanes that carry no data (the spare lanes and the lanes
+  outside the negotiated width, ``idle_lanes``); the partner sends ``PAT_PRBS`` on those lanes only.
+  A lane of the mask that carries data is not swept: its four summaries are written with
+  ``SKIPPED`` and the sweep's ``refused`` status bit is set. The offsets of data lanes never change,
+  so traffic is not disturbed.
+
+**Abort and reset.** An abort (``MARGIN_CMD.ABORT``, a retrain, or the LTSM leaving the mode's
+state) ends the sweep at the next cycle: offsets return to 0 at once, the compare in progress is
+dropped, the status shows ``aborted``, and results of the lane in progress may be partly written.
+Reset sets every offset to 0.
+
+**Timing.** The step sequence is one lane at a time by design (the front end settles one lane's
+offset at a time); a sweep of one lane with ``K`` steps measured takes about
+``K * (MARGIN_SETTLE + MARGIN_WORDS + 12) + 4 * MARGIN_SETTLE`` cycles. Margining has no throughput
+target.
+
+Link-health rules (later integration step)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules are specified now and built with the integration of the margin engine:
+
+* In ACTIVE the per-lane error rate of each data lane is measured over a programmable window
+  (``HEALTH_WINDOW`` cycles) from the lane's descrambled data checks where available and from margin
+  sweeps of the idle lanes; a lane whose count in one window exceeds ``HEALTH_THRESHOLD`` is marked
+  degrading in ``HEALTH_STATUS`` and raises the interrupt ``LANE_DEGRADED`` (if enabled).
+* A degrading lane is repaired (lane map onto a spare, chapter "Link training state machine",
+  MBTRAIN.REPAIR) at the next retrain; with ``HEALTH_CTRL.AUTO_RETRAIN = 1`` the block asks for a
+  retrain itself.
+* The end of a margin sweep raises the interrupt ``MARGIN_DONE``; a sweep whose margin in any
+  direction is below ``HEALTH_MIN_MARGIN`` marks the lane degrading as above.
+
 Loopback
 --------
 

@@ -172,6 +172,45 @@ Widths in the shipped configurations:
      - 4
      - 2
 
+Receiver margin offsets (next release)
+--------------------------------------
+
+For link-health monitoring (chapter "Logical PHY", "Margin engine") each data and spare lane's
+receiver has two offset controls relative to its trained sampling point. They are not yet ports of
+``dnb_d2d_top`` in this release; the margin engine drives them and the integration adds them to the
+port table with these names, widths and rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 22 8 42
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``afe_rx_phase_ofs``
+     - out
+     - ``NM * P * 5``
+     - lclk
+     - sampling phase offset per lane, signed two's complement, in phase steps (``MARGIN_STEP_MAX``
+       15 steps each way at most; a negative value moves the sampling point earlier, "left")
+   * - ``afe_rx_vref_ofs``
+     - out
+     - ``NM * P * 5``
+     - lclk
+     - reference-voltage offset per lane, signed, in voltage steps (negative: "down")
+
+* Lane ``a`` of module ``m`` uses bits ``[(m*P + a)*5 + 4 : (m*P + a)*5]``.
+* Reset value 0 for every lane: the receiver samples at its trained point. The offsets are
+  offsets, not absolute settings, so a retrain that moves the trained point needs no change here.
+* After a change of either offset of a lane, the lane's received words are undefined for a settle
+  time given by the front end (register ``MARGIN_SETTLE``, ``lclk`` cycles; reset value 64); the
+  margin engine waits this long before it counts errors. The front end applies a change without
+  glitching the other lanes.
+* The offsets change only on lanes under margin: in ACTIVE only on lanes that carry no data
+  (spares and lanes outside the negotiated width), so traffic is never disturbed.
+
 AFE behaviour the design relies on
 ----------------------------------
 

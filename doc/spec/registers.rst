@@ -261,6 +261,10 @@ Address map summary
      - ``MBOX_*``
      - RW / W1S / W1C / RO
      - remote register access mailbox
+   * - ``0x800`` - ``0x844``
+     - ``MARGIN_*``, ``HEALTH_*``
+     - RW / W1S / RO
+     - margin region: margin sweeps and link health (next release, not yet in the register block)
 
 Every address in ``0x000`` - ``0xFFF`` not in this table is unmapped (``PSLVERR``).
 
@@ -1160,6 +1164,107 @@ The PHY presents the selected counter within 4 ``lclk`` cycles of a change of th
 access takes longer than that, so a read of ``LANE_ERR`` after a write of ``LANE_SEL`` always sees
 the new lane. ``CNT_CTRL.CLEAR_LANE`` clears all of them; so does the start of each pattern compare
 as chapter "Logical PHY" says.
+
+Margin region (next release)
+----------------------------
+
+The region ``0x800`` - ``0x8FF`` (named *margin region*) holds the controls and results of the
+margin engine and the link-health rules of chapter "Logical PHY" ("Margin engine"). It is not yet
+in the register block nor in ``dnb_reg_pkg``: until the integration these addresses are unmapped
+(``PSLVERR``). The package ``dnb_margin_pkg`` (``rtl/phy_rx/dnb_margin_pkg.sv``) holds the
+addresses, field positions and reset values below; the integration moves them into the register
+package. All fields are in ``lclk`` cycles or counts as named. *Release 1* of every row: not yet.
+
+.. list-table:: Margin region
+   :header-rows: 1
+   :widths: 8 18 8 8 12 46
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Field
+   * - ``0x800``
+     - ``MARGIN_CTRL``
+     - 0, 3:2, 11:8, 15:12, 31:16
+     - RW
+     - 0, 0, 8, 8, 0
+     - ``MODE`` (0 ``MARGIN_TRAIN``, 1 ``MARGIN_ACTIVE``), ``MODULE``, ``PHASE_STEPS`` and
+       ``VREF_STEPS`` (1 to 15, 0 acts as 1), ``ERR_LIMIT`` (error words allowed per step)
+   * - ``0x804`` - ``0x80C``
+     - ``MARGIN_LANES0`` - ``2``
+     - 31:0
+     - RW
+     - 0
+     - lane mask of the sweep, physical lanes 0-31, 32-63, 64-67 of ``MODULE`` (bits above ``P``
+       read 0)
+   * - ``0x810``
+     - ``MARGIN_WORDS``
+     - 23:0
+     - RW (timer)
+     - 1024 (test 64)
+     - PRBS compare window per step; 0 acts as 1
+   * - ``0x814``
+     - ``MARGIN_SETTLE``
+     - 15:0
+     - RW (timer)
+     - 64 (test 8)
+     - front-end settle time after an offset change
+   * - ``0x818``
+     - ``MARGIN_CMD``
+     - 0, 1
+     - W1S
+     - 0
+     - ``START`` (ignored while ``BUSY``), ``ABORT``
+   * - ``0x81C``
+     - ``MARGIN_STATUS``
+     - 0, 1, 2, 3, 14:8
+     - RO
+     - 0
+     - ``BUSY``, ``DONE`` (last sweep ended normally), ``ABORTED``, ``REFUSED`` (a lane of the mask
+       carried data in ``MARGIN_ACTIVE`` and was skipped), ``LANE`` (lane in progress)
+   * - ``0x820``
+     - ``MARGIN_RES_SEL``
+     - 6:0, 9:8, 13:10
+     - RW
+     - 0
+     - ``LANE``, ``DIR`` (0 left, 1 right, 2 down, 3 up), ``STEP`` (0: summary) of the result read
+   * - ``0x824``
+     - ``MARGIN_RES``
+     - 15:0
+     - RO
+     - 0
+     - results RAM word selected by ``MARGIN_RES_SEL`` (summary or step error count, chapter
+       "Logical PHY"), valid 4 cycles after a write of the select
+   * - ``0x830``
+     - ``HEALTH_CTRL``
+     - 0, 1, 11:8
+     - RW
+     - 0, 0, 2
+     - ``EN`` (error-rate windows run in ACTIVE), ``AUTO_RETRAIN`` (ask a retrain when a lane
+       degrades), ``MIN_MARGIN`` (steps)
+   * - ``0x834``
+     - ``HEALTH_WINDOW``
+     - 23:0
+     - RW (timer)
+     - 1,000,000 (test 1024)
+     - error-rate window
+   * - ``0x838``
+     - ``HEALTH_THRESHOLD``
+     - 15:0
+     - RW
+     - 16
+     - error words per window above which a lane degrades
+   * - ``0x840``
+     - ``HEALTH_STATUS``
+     - 0, 9:8, 22:16
+     - RO / W1C bit 0
+     - 0
+     - ``DEGRADED`` (write 1 to clear), ``MODULE`` and ``LANE`` of the first degrading lane
+
+The interrupts ``MARGIN_DONE`` and ``LANE_DEGRADED`` take two free bits of ``IRQ_STATUS``,
+assigned in the register package at integration.
 
 First-error capture
 -------------------
