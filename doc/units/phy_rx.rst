@@ -323,6 +323,51 @@ over- or underflow of a recorded lane while ``rx_frame_en`` is 1. ``ERR_FRAMING`
 ``[25:24]`` module of the first mismatching valid word): the first strobe with a framing mismatch
 after ``rx_frame_en`` rose. In one cycle ``ERR_DESKEW`` wins and the framing report stays armed.
 
+Margin engine
+-------------
+
+``dnb_phy_rx_margin`` (chapter "Logical PHY", "Margin engine") is a unit module of this folder that
+is not yet instantiated in ``dnb_phy_rx``: its ports toward the compare (``cmp_start``,
+``cmp_length``, ``cmp_sel_module``, ``cmp_sel_lane``, ``cmp_done``, ``cmp_err_count``), toward the
+front end (``afe_rx_phase_ofs``, ``afe_rx_vref_ofs``) and toward the registers (sweep control,
+status, results read) are wired at integration.
+
+**Stages.** One state machine steps lane, direction and step (``MS_SCAN``, ``MS_CHECK``,
+``MS_SET``, ``MS_SETTLE``, ``MS_CMP``, ``MS_READ``, ``MS_JUDGE``, ``MS_NEXT``, ``MS_SUM``,
+``MS_RETURN``, ``MS_SKIP``, ``MS_END``). Every decision reads registers only:
+
+* lane search: the mask is loaded into a shift register at start and shifted one lane per cycle,
+  so the next lane is bit 0 (no priority encoder over ``P`` lanes);
+* the idle-lane bit of the current lane is a registered ``NM x P`` to 1 mux, read a cycle later in
+  ``MS_CHECK``; the lane's one-hot select of the offset registers is registered there too;
+* ``MS_SET`` loads every lane's offset register from the one-hot select and the step value
+  (``-step`` or ``+step``, a 5-bit negate); ``MS_SUM``, abort, the end and reset clear them;
+* the counter is read ``READ_WAIT`` (2) cycles after ``cmp_done`` into a register, compared with the
+  limit in ``MS_JUDGE`` (16-bit compare, registered), and the decision taken in ``MS_NEXT``.
+
+**RAM.** ``dnb_ram_1r1w`` of 16-bit words, address ``{lane, direction, step}``: ``2^(LANE_W + 6)``
+words, RF-control ``32 x 64`` = 2,048 words (32,768 bits), Baseband-DFE ``128 x 64`` = 8,192 words
+(131,072 bits; one module's results, the module of the last sweep). Both are above the wrapper's
+flop limit, so they map to register-file macros in synthesis. The engine writes one word per step
+(``MS_JUDGE``) and one summary per direction (``MS_SUM``, ``MS_SKIP``); the register side reads
+with ``res_rd`` (data 2 cycles later: RAM read, output register).
+
+**Latency.** Per measured step ``settle + cmp_length + (cmp_done latency) + 6`` cycles, per
+direction one settle at the trained point more, per lane 2 cycles of lane search and check.
+``start`` is ignored while ``busy``; ``busy`` includes a compare that an abort left running, so a
+late ``cmp_done`` is never taken for a new sweep.
+
+**Verification.** ``dv/tests/phy/margin_sweep`` (RF-control, seeds 1 to 3): the engine against
+the eye model ``dv/models/dnb_afe_eye.sv`` (per-lane edges set by the test, bits flipped beyond
+the edge and for 6 cycles after an offset change), a PRBS source per lane and a compare model
+written from the chapter; margins within one step of the eye, step counts, summaries, the
+ACTIVE-mode skip of data lanes, abort and reset mid-sweep, the bound checker
+``dnb_phy_rx_margin_sva`` and covergroups over modes, directions and outcomes (100% in every seed).
+``make test TESTS=margin_sweep``: 3 of 3 seeds pass. A scratch copy with the engine's settle time
+(2 cycles) below the eye model's (6) failed every seed (margins 0 where the eye gives 2 to 10). The
+engine is not yet run against the PHY's own compare (``dnb_phy_rx_cmp``, ``dnb_phy_rx_err_cnt``);
+that comes with the integration.
+
 RAMs and crossings
 ------------------
 
