@@ -357,13 +357,15 @@ direction one settle at the trained point more, per lane 2 cycles of lane search
 ``start`` is ignored while ``busy``; ``busy`` includes a compare that an abort left running, so a
 late ``cmp_done`` is never taken for a new sweep.
 
-**Verification.** ``dv/tests/phy/margin_sweep`` (RF-control, seeds 1 to 3): the engine against
+**Verification.** ``dv/tests/phy/margin_sweep`` (RF-control) and ``margin_sweep_bbdfe``
+(Baseband-DFE, sweeps on module 1), seeds 1 to 3 each: the engine against
 the eye model ``dv/models/dnb_afe_eye.sv`` (per-lane edges set by the test, bits flipped beyond
 the edge and for 6 cycles after an offset change), a PRBS source per lane and a compare model
 written from the chapter; margins within one step of the eye, step counts, summaries, the
 ACTIVE-mode skip of data lanes, abort and reset mid-sweep, the bound checker
 ``dnb_phy_rx_margin_sva`` and covergroups over modes, directions and outcomes (100% in every seed).
-``make test TESTS=margin_sweep``: 3 of 3 seeds pass. A scratch copy with the engine's settle time
+``make test TESTS=margin_sweep``: 6 of 6 seeds pass (44 and 52 direction results checked per
+seed). A scratch copy with the engine's settle time
 (2 cycles) below the eye model's (6) failed every seed (margins 0 where the eye gives 2 to 10). The
 engine is not yet run against the PHY's own compare (``dnb_phy_rx_cmp``, ``dnb_phy_rx_err_cnt``);
 that comes with the integration.

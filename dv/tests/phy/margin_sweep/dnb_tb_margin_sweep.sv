@@ -11,7 +11,8 @@
 //   with refused set; one compare per measured step; after sweep_abort and reset every offset 0 and
 //   the engine idle; the checker dnb_phy_rx_margin_sva bound to the engine; covergroups over
 //   sweep modes, directions and outcomes reach 100%.
-// Parameter RF selects the RF-control configuration (default), else Baseband-DFE (module 1).
+// Parameter RF selects the RF-control configuration (default), else Baseband-DFE (sweeps of
+//   module 1; dv/tests/phy/margin_sweep_bbdfe).
 module dnb_tb_margin_sweep #(
     parameter bit RF = 1'b1
 );
