@@ -189,6 +189,123 @@ gearbox".
 On the 256-byte FDI an F68 flit's payload occupies units 0..7 of one FDI beat; the F68 link then
 runs at most one flit per cycle, about a quarter of the lane bandwidth (a compatibility mode).
 
+F256 with FEC
+-------------
+
+At 16 GT/s and above the F256 flit carries a forward error correction (FEC) code inside its 256
+bytes; below 16 GT/s it is selectable by register. Both dies agree on it in the parameter
+exchange (chapter "Link training state machine"). The code covers header, payload and CRC; the
+receiver corrects before the CRC check, and a flit the FEC flags uncorrectable is treated as a
+CRC error (nak and replay). The flit datapath stays one 256-byte flit per cycle. This section
+fixes the code; the encoder and decoder units are in the chapter "FEC unit". Adapter and
+training integration (the register, the parameter-exchange bit, the moved CRC) are not built yet.
+
+Layout
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0..3
+     - header, as in F256
+   * - 4..243
+     - payload, 30 units (unit 30 of the FDI beat is zero, like unit 31)
+   * - 244..247
+     - CRC-32C over bytes 0..243 (1,952 bits), stored as in F256: crc[31:24] in byte 244
+   * - 248..255
+     - FEC parity, two bytes per codeword (table below)
+
+Code
+~~~~
+
+Four interleaved codewords ``k = 0..3``, each a Reed-Solomon code RS(64,62) over GF(2^8),
+shortened from RS(255,253): 62 data symbols and 2 parity symbols, minimum distance 3.
+
+* Field: GF(2^8) with the primitive polynomial ``x^8 + x^4 + x^3 + x^2 + 1`` (``0x11D``); a
+  symbol is one flit byte, bit *i* of the byte the coefficient of ``x^i``; ``alpha = 0x02``.
+* Generator: ``g(x) = (x + 1)(x + alpha) = x^2 + 0x03 x + 0x02`` (roots ``alpha^0``,
+  ``alpha^1``).
+* Symbol ``n = 0..63`` of codeword ``k`` is the coefficient of ``x^(63-n)``: symbol 0 first
+  (highest degree), symbols 62 and 63 are the parity (``x^1`` and ``x^0``). Encoding is
+  systematic: the parity is the remainder of ``m(x) x^2`` divided by ``g(x)``, so that
+  ``c(1) = c(alpha) = 0``.
+* Interleave map: flit byte ``b`` belongs to codeword ``k = (b[7:6] + b[2:1]) mod 4`` as symbol
+  ``n = 2 * (b div 8) + b[0]``. Conversely symbol ``n`` of codeword ``k`` is byte
+  ``b = 8 * (n div 2) + 2 * ((k - n div 16) mod 4) + n mod 2``. Every aligned 8-byte group holds
+  two consecutive symbols of each codeword; the last group (bytes 248..255) holds the parity:
+
+.. list-table:: Parity bytes
+   :header-rows: 1
+
+   * - Codeword
+     - Symbol 62 (``x^1``)
+     - Symbol 63 (``x^0``)
+   * - 0
+     - byte 250
+     - byte 251
+   * - 1
+     - byte 252
+     - byte 253
+   * - 2
+     - byte 254
+     - byte 255
+   * - 3
+     - byte 248
+     - byte 249
+
+Decoding (receiver): syndromes ``S0 = c(1)`` (XOR of the 64 symbols) and
+``S1 = c(alpha) = sum of c_n alpha^(63-n)`` per codeword.
+
+* ``S0 = S1 = 0``: no error.
+* ``S0 != 0``, ``S1 != 0`` and ``p = log(S1) - log(S0) mod 255`` below 64: one symbol error at
+  symbol ``n = 63 - p`` with value ``S0``; the decoder adds ``S0`` to that byte (corrected).
+* Anything else (one syndrome zero, or ``p`` of 64..254, a position outside the shortened code):
+  uncorrectable; the flit is passed unchanged and flagged.
+
+Properties
+~~~~~~~~~~
+
+* **Corrected:** any error pattern confined to one symbol (byte) in each codeword: up to four
+  erroneous bytes per flit, one per codeword, of any value.
+* **Double symbol errors in one codeword** are never taken for "no error" (distance 3). For a
+  fixed pair of positions the map from the two error values to ``(S0, S1)`` is one-to-one, so
+  with random nonzero values the syndrome is uniform over the 255 * 255 pairs with both errors
+  nonzero. Of these, ``62 * 255`` are the syndrome of a single error at one of the 62 other
+  positions of the shortened code: the decoder then miscorrects, leaving three wrong symbols.
+  The miscorrection probability is ``62 / 255 = 24.3 %``; the other 75.7 % are flagged
+  uncorrectable. A miscorrected flit goes to the CRC-32C check with three wrong bytes (two if the
+  miscorrected symbol is a parity byte), which the CRC misses with a probability of about
+  ``2^-32``; an undetected flit therefore needs a double symbol error in a codeword, a
+  miscorrection and a CRC miss.
+* **Lane failures.** Flits are aligned to RDI words and the striping of the chapter "Logical PHY"
+  puts flit byte ``b`` on logical lane ``b mod T``, ``T = M * L`` the active data lanes of the
+  link, for 16-bit and 32-bit lane words alike (the word width only sets how many strobes a
+  flit takes). A lane carries ``256 / T`` bytes of a flit: ``b0 + T * j``. For ``T = 64`` these
+  are four bytes with ``b[7:6] = 0, 1, 2, 3`` and the same ``b[2:1]``, hence four different
+  codewords; for ``T = 128`` two bytes with ``b[7:6]`` two apart, two different codewords. So
+  with 64 or 128 active data lanes (Baseband-DFE full and half width, one 64-lane module with
+  32-bit words at 16 GT/s, four 16-lane modules) a whole failed lane is one symbol per codeword
+  and is corrected. With 32 or 16 active lanes (RF-control, quarter width) a lane carries 8 or 16
+  bytes of a flit, two or four per codeword: a lane failure is not correctable there and is
+  flagged or passed to the CRC as above (lane repair handles it). A failing module of 64 lanes
+  is never correctable.
+* **Random bit errors:** one bit error per codeword is always corrected; at a raw bit error rate
+  ``p`` a codeword (512 bits) holds two or more erroneous bytes with probability of about
+  ``(64 * 8 p)^2 / 2``, about ``1.3e-7`` at ``p = 1e-6``.
+
+Cost
+~~~~
+
+The FEC flit carries 30 payload units instead of 31 (240 of 256 bytes, 93.75 % instead of
+96.9 %): one unit in 31, 3.2 % of the payload bandwidth. The throughput arithmetic of the chapter
+"Latency and throughput budget" places the Baseband-DFE traffic mix behind the 85 % figure in 29.1
+of 31 payload units per cycle; the same mix takes 29.1 of 30 units with FEC on, so the 85 % of raw
+lane bandwidth still fits on paper, with 0.9 units of margin per flit instead of 1.9 (a W or
+stream beat straddling flits has less slack). This is arithmetic only: no test measures
+throughput with FEC on yet (the adapter does not carry the FEC flit). The decoder adds five ``lclk`` cycles to the receive latency (chapter "FEC unit").
+
 FDI and RDI
 -----------
 
