@@ -304,7 +304,8 @@ The FEC flit carries 30 payload units instead of 31 (240 of 256 bytes, 93.75 % i
 of 31 payload units per cycle; the same mix takes 29.1 of 30 units with FEC on, so the 85 % of raw
 lane bandwidth still fits on paper, with 0.9 units of margin per flit instead of 1.9 (a W or
 stream beat straddling flits has less slack). This is arithmetic only: no test measures
-throughput with FEC on yet (the adapter does not carry the FEC flit). The decoder adds five ``lclk`` cycles to the receive latency (chapter "FEC unit").
+throughput with FEC on yet (the adapter does not carry the FEC flit). The decoder adds five
+``lclk`` cycles to the receive latency (chapter "FEC unit").
 
 FDI and RDI
 -----------
