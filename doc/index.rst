@@ -35,6 +35,7 @@ copy of itself and makes no claim of conformance to any open standard.
    units/packer
    units/unpacker
    units/crc
+   units/fec
    units/retry
    units/lsm
    units/phy_tx
