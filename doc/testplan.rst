@@ -491,6 +491,11 @@ taken from their file headers.
      - CRC generator and checker in both configurations: directed vectors, every single-bit
        error of a codeword, random flits at full rate, stalls, flushes, reset in traffic; against
        the reference CRC.
+   * - ``fec/fec_random``
+     - FEC encoder and decoder: every single-symbol error at every symbol position corrected,
+       double errors flagged or miscorrected at the specified rate, random multi-codeword
+       patterns, full rate, random gaps, reset in traffic; against an independent reference
+       model of the code.
    * - ``packer/pack_unpack_random``
      - Flit packer and unpacker back to back: every message type and length, saturation with
        programmed weights, partial-flit timeout, link down and up; each flit re-parsed from the
