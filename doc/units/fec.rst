@@ -92,7 +92,9 @@ Area and timing
 ---------------
 
 Synthesis of each unit alone at ASAP7's slow corner at 500 MHz (syn/config_fec.mk, the command
-in syn/README.rst, section "FEC units"); figures in syn/README.rst.
+in syn/README.rst, section "FEC units"): decoder 49,085 cells, 7,817 um2, 10,745 flip-flops; encoder
+20,533 cells, 3,475 um2, 4,290 flip-flops; worst setup slack +1,171 ps and +1,161 ps, both on an
+input port path into the first stage's XOR trees.
 
 Verification
 ------------
