@@ -275,10 +275,10 @@ Properties
   nonzero. Of these, ``62 * 255`` are the syndrome of a single error at one of the 62 other
   positions of the shortened code: the decoder then miscorrects, leaving three wrong symbols.
   The miscorrection probability is ``62 / 255 = 24.3 %``; the other 75.7 % are flagged
-  uncorrectable. A miscorrected flit goes to the CRC-32C check with three wrong bytes (two if the
-  miscorrected symbol is a parity byte), which the CRC misses with a probability of about
-  ``2^-32``; an undetected flit therefore needs a double symbol error in a codeword, a
-  miscorrection and a CRC miss.
+  uncorrectable. A miscorrected flit goes to the CRC-32C check with three wrong symbols in that
+  codeword (those in the parity bytes 248..255 do not reach the CRC), which the CRC misses with a
+  probability of about ``2^-32``; an undetected flit therefore needs a double symbol error in a
+  codeword, a miscorrection and a CRC miss. The unit test checks the miscorrection rate.
 * **Lane failures.** Flits are aligned to RDI words and the striping of the chapter "Logical PHY"
   puts flit byte ``b`` on logical lane ``b mod T``, ``T = M * L`` the active data lanes of the
   link, for 16-bit and 32-bit lane words alike (the word width only sets how many strobes a

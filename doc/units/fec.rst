@@ -107,3 +107,6 @@ positions corrected back to the codeword; random flits (clean, one error in each
 double errors in one codeword, up to three errors in each codeword, random bytes); double errors
 never taken for clean and miscorrected at the specified rate (62/255, checked within 0.18..0.31);
 one flit per cycle through both units back to back, random gaps, a reset under traffic.
+The bound checkers ``dv/assertions/dnb_fec_enc_sva.sv`` and ``dnb_fec_dec_sva.sv`` (list
+``dv/assertions/fec_sva.f``) check the latencies in both directions, that no codeword is both
+corrected and flagged, the flit flag and the count.
