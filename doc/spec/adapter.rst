@@ -263,8 +263,12 @@ replay or NOP) for the next flit position and that position is not a multiple of
 PDS flit there and then zero bytes up to the next multiple of ``G``; the next flit starts there.
 Before the first flit of a replay, if the next position is not a multiple of ``G``, it sends a PDS
 flit and zero fill the same way. A stream paused at a multiple of ``G`` sends nothing (RDI
-``lp_valid`` low for whole idle words). On a 256-byte FDI the F68 payload occupies units 0..7 of the
-beat, one flit per beat; the link then carries at most one F68 flit per cycle.
+``lp_valid`` low for whole idle words). Where ``G`` is wider than the local RDI word, a block of
+the logical PHY is ``G`` bytes and a word boundary without ``lp_valid`` inside it becomes a zero
+word (chapter "Logical PHY", "Width gearbox and RDI ready"); the transmitter keeps ``lp_valid``
+high at every word boundary inside a block, closing a pause there with the PDS and its zero fill
+at once, so that a flit is never split by a zero word. On a 256-byte FDI the F68 payload occupies
+units 0..7 of the beat, one flit per beat; the link then carries at most one F68 flit per cycle.
 
 TG3. **Receive.** The receive gearbox cuts flits at consecutive 68-byte positions from offset 0.
 After a good PDS flit it discards bytes up to the next multiple of ``G`` and cuts the next flit

@@ -433,7 +433,13 @@ that leaves is cleared, so free granules and padding are zero.
 A PDS flit is written where a flit would start but none may, when the position is not a multiple
 of G: the stream has starved (no flit and no complete word) for ``PAUSE_CYCLES`` (2) cycles, the
 next flit starts a replay (``tx_flit_replay_start``; the flit is held until the position is
-aligned), or ``tx_open`` is low. The PDS word is padded with zeros and followed by the whole zero
+aligned), or ``tx_open`` is low. Where G is wider than the word, the store also tracks the stream
+position of the next word on the wire; when that slot is inside a block (not a multiple of G), no
+flit is taken and the store would hold no complete word after this cycle's word leaves, the PDS
+is written at once, without the ``PAUSE_CYCLES`` wait: ``lp_valid`` is registered, and a slot
+without it inside a block would become the PHY's zero word and split the flit held in part (TG2).
+A flit taken brings 17 granules, at least one 32- or 64-byte word, so only a missing flit needs
+this. The PDS word is padded with zeros and followed by the whole zero
 words up to the next multiple of G; the next flit starts there. ``idle`` (store empty, no zero
 word pending, position aligned) is the stop at a flit boundary for the LSM. ``restart`` clears the
 store and returns to offset 0. ``flit_ready`` comes from registers and the replay flag, never from
@@ -550,14 +556,13 @@ Differences from the specification
 ----------------------------------
 
 * F68 transmit pause: TG2 puts the PDS at the first flit position without a flit; the store waits
-  ``PAUSE_CYCLES`` starved cycles first, and ``lp_valid`` is low in those cycles although the
-  position is not a multiple of G. With equal RDI widths on both dies every word is a block and
-  nothing is lost. When G is larger than the local word (an RF-control die paired with a
-  Baseband-DFE die: 32-byte words, 256-byte blocks) the chapter "Logical PHY" ("Width gearbox and
-  RDI ready") has the PHY send a zero word for a word boundary without ``lp_valid`` inside a
-  block; those bytes enter the partner's byte stream but not this store's position count, so the
-  later flits and the PDS fill are misplaced against the partner's multiples of G. Found by
-  reading the code; not reproduced in simulation.
+  ``PAUSE_CYCLES`` starved cycles first when the next word slot is at a multiple of G (``lp_valid``
+  low there is an idle strobe, which the partner never sees), so a one-cycle gap in the flit stream
+  costs no PDS and fill. Inside a block it does not wait (see "68-byte transmit gearbox").
+* With 128-byte RDI words against a wider G (no shipped configuration) one flit of 17 granules is
+  less than a word, so a flit stream of one flit per cycle cannot keep a word ready at every slot
+  inside a block; the PHY's zero word would then split a flit. The shipped words (32 and 256
+  bytes) and 64-byte words are not affected.
 * ``TMR_LSM_TIMEOUT`` runs in every phase; only the phases listed above act on its expiry.
 
 Verification

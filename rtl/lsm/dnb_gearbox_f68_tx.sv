@@ -6,10 +6,10 @@
 //   LSM closes the stream (stop at a flit boundary), and the position is not a multiple of G, a PDS
 //   flit, pads the word with zeros (free granules are kept zero) and sends whole zero words up to
 //   the next multiple of G; the next flit starts there. restart returns the stream to offset 0.
-//   Where the partner's RDI word is wider (G above the word), the logical PHY sends a zero word in
-//   place of a missing one inside a block; the gearbox counts such a word in the stream position,
-//   so that the next PDS fill still ends at a multiple of G (the flit it split is a flit error at
-//   the partner, which RESYNC and the replay recover).
+//   Where G is above the word, the logical PHY sends a zero word for a slot without lp_valid inside
+//   a block, which would split a flit: there the PDS is written, without the wait, in the cycle
+//   before the store would lack a complete word, so lp_valid stays high up to the next G. Such a
+//   zero word is still counted in the stream position, so a later fill ends at a multiple of G.
 // Latency: a flit that completes a word in cycle t is offered on the RDI in cycle t+1.
 // Handshakes: flit_valid/flit_ready (flit_ready from registers and the flit's replay flag, never
 //   from pl_trdy); RDI lp_valid/pl_trdy, lp_valid and lp_data from registers.
@@ -118,6 +118,10 @@ module dnb_gearbox_f68_tx #(
   logic write_ok;
   logic starved;
   logic paused;
+  logic [CNT_W-1:0] count_left;
+  logic short_next;
+  logic in_block_next;
+  logic urgent;
   logic want_pds;
   logic take;
   logic wr_en;
@@ -145,7 +149,19 @@ module dnb_gearbox_f68_tx #(
   // closes the stream.
   assign starved = open && !flit_valid && !word_ready;
   assign paused = starved && (starve_q >= PAUSE_LAST);
-  assign want_pds = write_ok && !aligned && (!open || (flit_valid && flit_replay_start) || paused);
+  // Inside a block (the next word slot not at a multiple of G) the PHY would send a zero word in a
+  // slot without lp_valid and split the flit that the store holds in part. lp_valid is registered,
+  // so the PDS must be written in the cycle before the store would run out of complete words: no
+  // flit taken now, less than a word left after this cycle's pop, and the next slot inside a
+  // block. Then it goes without the PAUSE_CYCLES wait; the PDS rounds the store up to a whole word
+  // and the fill keeps lp_valid high up to G. A flit taken now brings 17 granules, at least one
+  // word at RF-control widths, so only a missing flit needs it.
+  assign count_left = count_q - (pop_word ? WORD_CNT : '0);
+  assign short_next = count_left < WORD_CNT;
+  assign in_block_next = (wire_d & gmask) != '0;
+  assign urgent = open && !take && short_next && in_block_next;
+  assign want_pds = write_ok && !aligned &&
+      (!open || (flit_valid && flit_replay_start) || paused || urgent);
   assign flit_ready = open && write_ok && (aligned || !flit_replay_start);
   assign take = flit_valid && flit_ready;
   assign wr_en = take || want_pds;

@@ -5,13 +5,13 @@
 // boundary inside a block of G bytes. Flits come with random gaps and bursts and occasional
 // replay starts; each carries a 32-bit number and a checksum. Checks on the byte stream the PHY
 // model sends (independent of the design's state):
-//   - every flit written first after a PDS (a PDS is written only where the position is not a
-//     multiple of G, and its zero fill runs to the next multiple) starts at a multiple of G in the
-//     stream, whenever it is found intact (an inserted zero word may split it);
+//   - no zero word is inserted: a pause inside a block is closed by a PDS and zero fill up to the
+//     next multiple of G (TG2), so a flit is never split and lp_valid never drops inside a block;
+//   - every flit written first after a PDS starts at a multiple of G in the stream;
 //   - a receiver model (TG3: cut at 68-byte steps, skip to the next G after a PDS; TG4: after a
-//     bad flit test a candidate at each multiple of G) receives the flits in increasing number
-//     order without a duplicate, and receives every intact flit that starts at a multiple of G;
-//   - zero words were inserted and flits after a PDS were checked (the test reached its case).
+//     bad flit test a candidate at each multiple of G) receives every flit sent, once each, in
+//     increasing number order;
+//   - PDS flits were written inside blocks and flits after a PDS were checked (the case was met).
 // With CFG_SEL = 0 (test f68_tx_bbdfe) the same checks run on the Baseband-DFE gearbox, whose
 // 256-byte word equals G: no zero word may appear, and its write network rotates the flit within
 // 32 granules and repeats it over the 128-granule store.
@@ -46,14 +46,18 @@ module tb_f68_tx_zero_word #(
   logic                            evt_pds;
 
   // Stream sent by the PHY model, one byte per entry
-  byte unsigned                    stream             [$];
+  byte unsigned                    stream                                                   [$];
   int                              inserted_words = 0;
   int                              pds_count = 0;
+  int                              pds_in_block = 0;  // PDS flits that start inside a block
   int                              errors = 0;
   // Numbers of the flits taken first after a PDS
-  int                              after_pds          [$];
+  int                              after_pds                                                [$];
   bit                              pds_pending = 1'b0;
   int                              sent = 0;
+  // The flit was taken at the last rising edge (sampled there, before the store's registers move)
+  bit                              took = 1'b0;
+  int                              taken = 0;  // flits the gearbox took
 
   always #1 clk = ~clk;
 
@@ -133,7 +137,7 @@ module tb_f68_tx_zero_word #(
     end
   end
 
-  // Flits taken first after each PDS. evt_pds is registered: seen high at an edge, the PDS was
+  // Flits taken, and the first after each PDS. evt_pds is registered: seen high at an edge, the PDS was
   // written in the cycle before, so a flit taken in the cycle that ends at this edge follows it.
   always @(posedge clk) begin
     if (rst_n) begin
@@ -141,6 +145,8 @@ module tb_f68_tx_zero_word #(
         pds_pending = 1'b1;
         pds_count++;
       end
+      took = flit_valid && flit_ready;
+      if (took) taken++;
       if (flit_valid && flit_ready && pds_pending) begin
         after_pds.push_back(int'(flit[31:0]));
         pds_pending = 1'b0;
@@ -169,7 +175,8 @@ module tb_f68_tx_zero_word #(
     while (sent < NUM_FLITS) begin
       @(negedge clk);
       pl_trdy = ($urandom_range(99, 0) < 55);
-      if (flit_valid && flit_ready) begin
+      if (took) begin
+        took = 1'b0;
         flit_valid = 1'b0;
         flit_replay_start = 1'b0;
         sent++;
@@ -230,6 +237,8 @@ module tb_f68_tx_zero_word #(
       bit is_pds;
       n = flit_at(pos);
       is_pds = pds_at(pos);
+      // A PDS whose word is not the first of its block: the pause fell inside a block.
+      if (is_pds && ((pos - pos % WORD_BYTES) % G_BYTES) != 0) pds_in_block++;
       if (!resync) begin
         if (is_pds) pos = next_g(pos + F68_BYTES);
         else if (n >= 0) begin
@@ -288,8 +297,10 @@ module tb_f68_tx_zero_word #(
              sent, stream.size(), inserted_words, pds_count);
     $display("  %0d flits after a PDS checked, %0d intact flits found, %0d received", judged,
              first_off.size(), received);
-    if (G_BYTES > WORD_BYTES && inserted_words < 20) error("too few zero words inserted");
-    if (G_BYTES == WORD_BYTES && inserted_words != 0) error("zero words with G equal to the word");
+    $display("  %0d PDS flits inside a block", pds_in_block);
+    if (inserted_words != 0) error($sformatf("%0d zero words inserted", inserted_words));
+    if (received != taken) error($sformatf("%0d flits taken, %0d received", taken, received));
+    if (G_BYTES > WORD_BYTES && pds_in_block < 20) error("too few PDS flits inside a block");
     if (judged < 20) error("too few flits after a PDS checked");
     if (errors == 0) begin
       $display("TEST PASSED: tb_f68_tx_zero_word");
