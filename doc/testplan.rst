@@ -860,8 +860,6 @@ changes come from the rules of the chapter "Die-to-die adapter".
        (``dnb_adapter_sva_inject``) in bursts of 1 to 6 with gaps of 0 to 40 cycles. CNT_ID_DROP of
        each die equal to the beats the partner sent; no CRC error, framing error, nak, replay or
        retrain; flits received equal to the partner's flits sent; no ``LINK_DOWN``. Seeds 1 2.
-       Fails: CRC errors, escalations and retrains toward die A and a beat missing
-       (``dv/tests/known_failing.txt``).
    * - ``err_random_f68``, ``err_random_f256``
      - Random bit errors under full traffic; CRC error, nak and replay counters against the
        corruptions the channel model reports.
@@ -889,10 +887,11 @@ changes come from the rules of the chapter "Die-to-die adapter".
      - Beats with protocol ID 1, 2, 3 and with a foreign stack ID put on each die's FDI by the
        test helper ``dnb_adapter_sva_inject``; CNT_ID_DROP of the partner +4, then clean traffic.
    * - ``retry/f68_tx_zero_word``, ``retry/f68_tx_bbdfe``
-     - Unit tests of the F68 transmit gearbox against a PHY model: a 32-byte word against a
-       256-byte G with the zero words the PHY inserts (counted in the stream position), and the
-       256-byte Baseband-DFE word; flits after a PDS start at a multiple of G, a receiver model
-       gets every flit in order.
+     - Unit tests of the F68 transmit gearbox against a PHY model that sends a zero word for a
+       slot without ``lp_valid`` inside a block: a 32-byte word against a 256-byte G, and the
+       256-byte Baseband-DFE word; no zero word inserted (a pause inside a block is closed by a
+       PDS and fill), flits after a PDS start at a multiple of G, a receiver model gets every
+       flit taken, once and in order; at least 20 PDS flits inside a block with the 32-byte word.
 
 Coverage of the retry engine (``dnb_retry_engine_sva``): covergroups of the transmitted flit
 format, the replay cause (nak, replay timer, return to ACTIVE) crossed with a running replay, the

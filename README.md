@@ -275,12 +275,6 @@ test).
   Baseband-DFE and an RF-control die every L1 entry ends in a retrain about 500 to 1,000 cycles
   after ACTIVE and is asked again, so the link never reaches L1; a retrain alone completes.
   Cause not located.
-- **F68 from a narrow die to a wide one loses flits where the stream pauses** (`f68_zero_word`,
-  listed in `dv/tests/known_failing.txt`): the RF-control die's transmit gearbox leaves
-  `lp_valid` low inside a 256-byte block while it waits to close the stream, the logical PHY
-  fills the slot with a zero word that splits the flit, and the Baseband-DFE partner sees CRC
-  errors, escalations and retrains; one flit of 60 never arrived. Only the mixed pair has a
-  granule wider than its word.
 - **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
   spares, not the negotiated ones; the AXI checker of `s_axi` does not check WLAST in a test that
   drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only).
