@@ -507,7 +507,16 @@ lane has at least 6 marker words to lock by its record. Enumerating the 64 outco
 words under rules 1 to 5, the lane fails to lock in time with probability ``2.6e-4`` at ``p`` =
 4 %, ``4e-6`` at 1 % and ``4e-9`` at 0.1 % (8 marker words: ``8.6e-6``, ``3e-8``, ``3e-12``). The
 stricter rule fails with ``8.4e-2``, ``2.0e-2`` and ``2.0e-3`` on 6 words, above all through the
-window's own instance, which it needs whole. A lane that hunts through a run of zero words before
+window's own instance, which it needs whole. The enumeration takes a corrupted marker word as
+missing only; one flip in 16 of an ``ALIGN_MARK`` word is its last bit, which lengthens the
+instance's 16-zero run to 17, so that ``ALIGN_SPACE`` shows at offsets ``o - 1`` and ``o`` and rule 1
+takes the wrong, lower one (likewise a flip of the last bit of the position-63 word makes
+``ALIGN_MARK`` show at ``o - 1``). That candidate is dropped at the next instance's ``ALIGN_SPACE``
+strobe, where the true one forms from that ``ALIGN_SPACE`` word alone, so the lane loses one
+instance and needs the next two marker words whole: about ``(p / 16) * 2p`` = ``2e-4`` more at
+``p`` = 4 % (a lane of the 12 seeds of the top-level test with 4 % word errors, seed 5, fails
+this way: ``ALIGN_MARK`` of its first instance with the last bit flipped, ``ALIGN_MARK`` of its
+third corrupted, two words counted when the window closed). A lane that hunts through a run of zero words before
 the ALIGN pattern arrives (the data lanes of ``PAT_CLOCK`` and ``PAT_QUIET``) forms an
 ``ALIGN_SPACE`` candidate there that takes up to two periods to drop (three if the run lasts a
 period and the candidate collects a second word), and the figures above do not cover that case.

@@ -73,6 +73,12 @@ interface dnb_tb_afe_if (
   // ALIGN_SPACE, so that the lane still bit-locks and deskews and only the compares that count
   // error words judge it.
   bit err_keep_marker[MAX_LANES] = '{default: 1'b0};
+  // err_after_align[x] = n >= 0: bit 0 of the n-th word of receive lane x after the end of every
+  // ALIGN pattern (n = 0: the first word after position 63 of the last period) is flipped (bit 1
+  // if a random error of that word hit bit 0), so that the PRBS compare that follows the ALIGN
+  // part of MBTRAIN.DATATRAIN sees at least one bit error whatever the random errors do. Counted
+  // in bit_errors and lane_bit_errors.
+  int err_after_align[MAX_LANES] = '{default: -1};
   // Directed errors: word_err_mask[k] is XORed into the word of receive lane word_err_lane[k]
   // that the transmitter took at strobe number word_err_index[k] (see tx_words), then the entry
   // disarms itself. Use add_word_error().
@@ -189,6 +195,11 @@ interface dnb_tb_afe_if (
   longint tx_words = 0;  // transmit strobes taken (index of the next word)
   longint sb_words[MAX_MODULES] = '{default: 0};  // sideband words delivered
   int bit_errors = 0;  // random mainband bit errors injected
+  // Per receive lane: bit errors injected (random and err_after_align), and their number at the
+  // end of the lane's last ALIGN pattern (the first word after position 63 of its last period).
+  int lane_bit_errors[MAX_LANES] = '{default: 0};
+  int lane_errors_at_align_end[MAX_LANES] = '{default: 0};
+  int align_ends[MAX_LANES] = '{default: 0};  // ALIGN patterns ended per receive lane
   int word_errors = 0;  // directed mainband word errors applied
   // Valid-lane word of module 0 sent with the strobe the last directed word error was applied to
   // (VALID_IDLE 16'h0000: the strobe carried no data).

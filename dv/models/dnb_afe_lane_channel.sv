@@ -76,6 +76,12 @@ module dnb_afe_lane_channel #(
   // Receive side
   int                 lock_count             [RX_NM];
   bit                 reversal_warned = 1'b0;
+  // ALIGN pattern tracking per receive lane on the transmitted words: position of the last word
+  // in the pattern (-1: not in an ALIGN pattern), the previous word, the pending err_after_align
+  // word (strobe index, -1 none).
+  int                 align_pos              [RX_LT];
+  logic   [    W-1:0] align_prev             [RX_LT];
+  longint             align_err_at           [RX_LT];
 
   initial begin
     knobs.num_modules = RX_NM;
@@ -89,6 +95,11 @@ module dnb_afe_lane_channel #(
       for (int i = 0; i < HIST; i++) hist[x][i] = '0;
     end
     for (int m = 0; m < RX_NM; m++) lock_count[m] = 0;
+    for (int x = 0; x < RX_LT; x++) begin
+      align_pos[x] = -1;
+      align_prev[x] = '0;
+      align_err_at[x] = -1;
+    end
     afe_rx_data = '0;
     afe_rx_valid = '0;
     afe_rx_track = '0;
@@ -191,9 +202,32 @@ module dnb_afe_lane_channel #(
         pre[RX_NL+m] = module_on(m) ? afe_tx_valid[m*W+:W] : '0;
         pre[RX_NL+RX_NM+m] = module_on(m) ? afe_tx_track[m*W+:W] : '0;
       end
+      // ALIGN pattern ends (MARK, SPACE, 62 FILL words per period) on the transmitted words
+      for (int x = 0; x < RX_LT; x++) begin
+        if (align_prev[x] == dnb_phy_pkg::ALIGN_MARK && pre[x] == dnb_phy_pkg::ALIGN_SPACE) begin
+          align_pos[x] = 1;
+        end else if (align_pos[x] >= 1 && align_pos[x] < dnb_phy_pkg::ALIGN_PERIOD - 1 &&
+                     pre[x] == dnb_phy_pkg::ALIGN_FILL) begin
+          align_pos[x]++;
+        end else if (align_pos[x] == dnb_phy_pkg::ALIGN_PERIOD - 1 &&
+                     pre[x] == dnb_phy_pkg::ALIGN_MARK) begin
+          align_pos[x] = 0;
+        end else begin
+          if (align_pos[x] == dnb_phy_pkg::ALIGN_PERIOD - 1) begin
+            knobs.align_ends[x]++;
+            knobs.lane_errors_at_align_end[x] = knobs.lane_bit_errors[x];
+            if (knobs.err_after_align[x] >= 0) align_err_at[x] = index + knobs.err_after_align[x];
+          end
+          align_pos[x] = -1;
+        end
+        align_prev[x] = pre[x];
+      end
       // Random errors
       for (int x = 0; x < RX_LT; x++) begin
         int ppm;
+        int rand_bit;
+        int dir_bit;
+        rand_bit = -1;
         ppm = knobs.err_ppm[x];
         if (x < RX_NL && knobs.rate_err_ppm[knobs.pll_rate] > ppm) begin
           ppm = knobs.rate_err_ppm[knobs.pll_rate];
@@ -210,7 +244,17 @@ module dnb_afe_lane_channel #(
           int bit_idx;
           bit_idx = int'($urandom % unsigned'(W));
           pre[x][bit_idx] = ~pre[x][bit_idx];
+          rand_bit = bit_idx;
           knobs.bit_errors++;
+          knobs.lane_bit_errors[x]++;
+        end
+        // The directed bit is never the random one (two flips of one bit would cancel).
+        if (align_err_at[x] == index) begin
+          dir_bit = (rand_bit == 0) ? 1 : 0;
+          pre[x][dir_bit] = ~pre[x][dir_bit];
+          knobs.bit_errors++;
+          knobs.lane_bit_errors[x]++;
+          align_err_at[x] = -1;
         end
       end
       // Directed errors

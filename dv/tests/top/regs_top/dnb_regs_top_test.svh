@@ -17,8 +17,13 @@
 //   5. control: LINK_CMD.RETRAIN from die A under random bit errors on one lane toward die B
 //      (TRAIN_CFG.LANE_ERR_LIMIT of B at its maximum, so the lane passes): both dies count one
 //      retrain (CNT_RETRAIN, IRQ_STATUS.RETRAIN), the link stays up, and B's per-lane error
-//      counter of that physical lane holds at least one and at most the errors the channel model
-//      injected while every other lane reads 0. Traffic before and after; the scoreboard checks
+//      counter of that physical lane holds at least one and at most three error words per bit
+//      error that the channel model injected after the end of the lane's last ALIGN pattern
+//      (the PRBS compare of MBTRAIN.DATATRAIN follows it; x^23 + x^18 + 1 spreads one bit error
+//      over at most three words), while every other lane reads 0. The random errors alone may
+//      miss the compare window (4 % of about 64 words leaves none in 7 % of the runs), so the
+//      channel also flips one bit of the AFTER_ALIGN_WORD-th word after every ALIGN pattern
+//      (err_after_align), inside the window. Traffic before and after; the scoreboard checks
 //      every write. The errors spare the lane's ALIGN marker words (err_keep_marker): the limit
 //      covers only the error words of the PRBS compare, while chapter "Logical PHY" fails a lane
 //      in the ALIGN part of MBTRAIN.DATATRAIN whatever the limit: "the lane is bit-locked at
@@ -33,6 +38,10 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
   localparam reg_data_t ERR_CRC = 32'h10;
   localparam int ERR_LANE = 5;  // data lane of module 0 that gets the random errors
   localparam int WORD_ERRORS = 4;
+  // Word of the lane after the end of ALIGN with a directed bit error: past the two strobes and
+  // the PRBS_SETTLE_WORDS before the compare counts, well before its end.
+  localparam int AFTER_ALIGN_WORD = 16;
+  localparam int ERR_WORDS_PER_BIT = 3;
   localparam int UNIT_BYTES = 8;
   localparam int F68_PAYLOAD_UNITS = 8;
   localparam int RESYNC_UNCOUNTED = 9;
@@ -240,6 +249,8 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     longint rb;
     int errs0;
     int injected;
+    int in_prbs;
+    int ends0;
     int lane;
     reg_data_t v;
     die[DIE_B].apb.write(REG_TRAIN_CFG, 32'hFFFF);
@@ -249,7 +260,9 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     end
     lane = die[DIE_A].afe_rx.data_lane(0, ERR_LANE);
     errs0 = die[DIE_A].afe_tx.bit_errors;
+    ends0 = die[DIE_A].afe_tx.align_ends[lane];
     die[DIE_A].afe_tx.err_keep_marker[lane] = 1'b1;
+    die[DIE_A].afe_tx.err_after_align[lane] = AFTER_ALIGN_WORD;
     die[DIE_A].afe_tx.err_ppm[lane] = 40_000;
     die[DIE_A].apb.write(REG_LINK_CMD, 32'(1) << LINK_CMD_RETRAIN);
     do begin
@@ -258,8 +271,19 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
     wait_both_lsm(LSM_ACTIVE, 60_000, "return from the retrain");
     die[DIE_A].afe_tx.err_ppm[lane] = 0;
     die[DIE_A].afe_tx.err_keep_marker[lane] = 1'b0;
+    die[DIE_A].afe_tx.err_after_align[lane] = -1;
     injected = die[DIE_A].afe_tx.bit_errors - errs0;
-    info($sformatf("%0d bit errors injected on lane %0d toward B", injected, ERR_LANE), 0);
+    in_prbs = die[DIE_A].afe_tx.lane_bit_errors[lane] -
+        die[DIE_A].afe_tx.lane_errors_at_align_end[lane];
+    info($sformatf(
+         "%0d bit errors injected on lane %0d toward B, %0d after the end of its last ALIGN",
+         injected,
+         ERR_LANE,
+         in_prbs
+         ), 0);
+    if (die[DIE_A].afe_tx.align_ends[lane] == ends0 || in_prbs < 1) begin
+      fail("no ALIGN pattern ended on the lane during the retrain, or no error after it");
+    end
     foreach (die[d]) begin
       longint r;
       read_counter(d, CNT_RETRAIN, r);
@@ -273,8 +297,13 @@ class dnb_regs_top_test extends dnb_regs_top_test_base;
       die[DIE_B].apb.read(R_LANE_ERR, v);
       if (x == ERR_LANE) begin
         info($sformatf("die B: lane %0d error counter %0d", x, v), 0);
-        if (v == 0 || int'(v) > injected) begin
-          fail($sformatf("die B: lane %0d error counter %0d, %0d errors injected", x, v, injected));
+        if (v == 0 || int'(v) > ERR_WORDS_PER_BIT * in_prbs) begin
+          fail($sformatf(
+               "die B: lane %0d error counter %0d, %0d errors injected after the ALIGN pattern",
+               x,
+               v,
+               in_prbs
+               ));
         end
       end else if (v != 0) begin
         fail($sformatf("die B: clean lane %0d error counter %0d", x, v));

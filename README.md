@@ -198,10 +198,11 @@ test).
   locked the lane but that one). The lock rule of chapter "Logical PHY" ("3 of the marker
   words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to 1, but a
   bit-level model of the rule leaves only about 3e-4 of such lanes unlocked by the third marker
-  instance. Cause not found: a scratch build that counts a marker word only where the bit
-  before it differs from it (so that a run of zero words ahead of the ALIGN pattern forms no
-  candidate) failed seed 5 the same way, so that is not it. Next step: trace the lane's hunt
-  (candidate, phase, marker words) and the deskew state in that alignment.
+  instance. Cause (a trace of the hunt and the deskew): the rule works as written and the
+  analysis missed a case, now in the chapter: the lane's first ALIGN_MARK in die A's second
+  DATATRAIN alignment has its last bit flipped, so ALIGN_SPACE shows at two offsets and rule 1
+  takes the lower, wrong one; the lane loses an instance and the next corrupted MARK leaves it
+  with 2 marker words at the window. The test's "never repaired" is a probabilistic expectation.
 - **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
   45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
   tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
@@ -233,11 +234,6 @@ test).
   are done before its lane-repair step sticks the lane, so no flit meets the stuck lane and no
   retrain starts; the step needs writes queued when the lane sticks (a test limit; the RF-control
   version, `train_sb_delay_retrain_rfctl`, passes both steps).
-- **`regs_top` seed 3 fails (known-failing, a regression):** after its commanded retrain with
-  4 % bit errors on lane 5 toward B, B's lane 5 error counter reads 0 with 31 errors injected;
-  the same seed passed before the PM entry abort and the escalation hold (38 injected, counter
-  5); seeds 1 and 2 pass. Cause not found (suspected: the retrain's timing shifted against the
-  injected errors, so none fell in a pattern compare).
 - **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
   (the responder waiting for the initiator's answer, or either die in PM_ENTER) no longer aborts
   the entry: the link enters the power state and wakes at once. The register-test base's
