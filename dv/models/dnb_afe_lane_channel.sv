@@ -216,7 +216,9 @@ module dnb_afe_lane_channel #(
           if (align_pos[x] == dnb_phy_pkg::ALIGN_PERIOD - 1) begin
             knobs.align_ends[x]++;
             knobs.lane_errors_at_align_end[x] = knobs.lane_bit_errors[x];
-            if (knobs.err_after_align[x] >= 0) align_err_at[x] = index + knobs.err_after_align[x];
+            if (knobs.err_after_align[x] >= 0) begin
+              align_err_at[x] = index + longint'(knobs.err_after_align[x]);
+            end
           end
           align_pos[x] = -1;
         end
