@@ -446,6 +446,8 @@ package dnb_tests_pkg;
       end
       "train_degrade_m2x16": begin
         dnb_train_degrade_m2x16_test t = new();
+        test = t;
+      end
       "train_sb_delay_retrain_rfctl": begin
         dnb_train_sb_delay_retrain_rfctl_test t = new();
         test = t;
@@ -456,6 +458,8 @@ package dnb_tests_pkg;
       end
       "pm_abort": begin
         dnb_pm_abort_test t = new();
+        test = t;
+      end
       "pm_mixed": begin
         dnb_pm_mixed_test t = new();
         test = t;
