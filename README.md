@@ -274,7 +274,10 @@ test).
 - **PM on the mixed pair fails** (`pm_mixed`, listed in `dv/tests/known_failing.txt`): between a
   Baseband-DFE and an RF-control die every L1 entry ends in a retrain about 500 to 1,000 cycles
   after ACTIVE and is asked again, so the link never reaches L1; a retrain alone completes.
-  Cause not located.
+  Cause: the CRC errors of the F68 zero-word fault below put the Baseband-DFE die's receiver in
+  NAK_SENT, which only a payload flit ends; no payload crosses a mixed pair, so the PM drain never
+  sees the receiver NORMAL and the nak-timer expiries escalate to retrains. The design before the
+  PM entry abort fails the same way.
 - **F68 from a narrow die to a wide one loses flits where the stream pauses** (`f68_zero_word`,
   listed in `dv/tests/known_failing.txt`): the RF-control die's transmit gearbox leaves
   `lp_valid` low inside a 256-byte block while it waits to close the stream, the logical PHY
