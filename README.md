@@ -275,10 +275,14 @@ test).
   transmit gearbox's zero-word count in a pair with traffic (only in its unit test: a mixed pair
   answers every AXI request locally); sideband bytes corrupted on the wire (the CRC and
   unknown-code drops: the channel model can, no test does).
-- **PM on the mixed pair fails** (`pm_mixed`, listed in `dv/tests/known_failing.txt`): between a
-  Baseband-DFE and an RF-control die every L1 entry ends in a retrain about 500 to 1,000 cycles
-  after ACTIVE and is asked again, so the link never reaches L1; a retrain alone completes.
-  Cause not located.
+- **Receiver left waiting for a replay on an idle link:** a receiver that naks a corrupted flit
+  stays in NAK_SENT until a payload flit arrives (chapter "Retry engine"); when the partner has
+  nothing to send (an idle link, or a mixed pair where no payload crosses), only the nak timer
+  acts, its repeats escalate to retrains, and a PM entry cannot complete because it waits for
+  the receiver to leave NAK_SENT. Found by diagnosing `pm_mixed` (which failed through the F68
+  zero-word fault, now fixed); no test drives a corrupted NOP on an idle same-width link. A fix
+  needs a specification change (for example a NOP that carries the transmitter's next sequence
+  number, so that the receiver sees that nothing is missing).
 - **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
   spares, not the negotiated ones; the AXI checker of `s_axi` does not check WLAST in a test that
   drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only).
