@@ -134,7 +134,7 @@ File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the reposito
 ## Test
 
 ```
-make lint test elab formal
+make lint test elab formal mutants
 ```
 
 `make test` prints one line per test and seed and closes with `N passed, N failed`; the
