@@ -132,6 +132,9 @@ class dnb_err_cost_f256_test extends dnb_traffic_test_base;
       max_module = unsigned'(die[d].cfg.num_modules - 1);
       max_lane = unsigned'(die[d].cfg.lanes - 1);
       index = base + longint'($urandom_range(unsigned'(block - guard - 1), 0));
+      // The wait for the block start polls every 16 cycles and may end past a strobe that the
+      // draw picked: a word error scheduled behind the channel's word count would never apply.
+      if (index < vif.tx_words + 2) index = vif.tx_words + 2;
       lane = vif.data_lane(int'($urandom_range(max_module, 0)), int'($urandom_range(max_lane, 0)));
       mask = 16'(32'd1 << $urandom_range(15, 0));
       for (int k = 0; k < 2; k++) begin

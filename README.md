@@ -21,10 +21,14 @@ It links only to another copy of itself and claims no conformance to any open st
 Every unit of the architecture is in RTL and wired into `dnb_d2d_top`; both shipped
 configurations lint and elaborate clean, and every feature below runs between two dies at the top
 level, through the front-end and channel models, with the end-to-end scoreboard fed by the
-reference model and the bound checkers on. `make test` runs 107 test folders (76 top-level tests
-on Baseband-DFE, RF-control and mixed pairs, and the unit tests), each on fixed seeds, and every
-seed passes. Targets missed and not built yet (the `coverage` and `pnr` targets, a complete
-`make mutants` run) are listed under known issues.
+reference model and the bound checkers on. Three test configurations of the parameter range
+(four 16-lane modules, one 64-lane module, two 16-lane modules without spares) are linted,
+elaborated and run at the top level. CI runs lint, test, elab, the formal proofs and the planted
+faults (mutants); the coverage target is built but not met yet, and the layout target has laid
+out one unit so far (known issues). This is not a release: release 1.0 waits for the layout of
+every RF-control unit, the gate-level checks and the coverage target. Two next-release units,
+the F256 forward error correction codec and the receiver margin engine, are built and tested on
+their own benches and not yet wired into the block.
 
 ## Features
 
@@ -56,12 +60,17 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
 - **Credits** per class with separate request and response pools; return on count threshold and
   timer; the round trip per pool printed by the TX bridge checker in every top-level test.
 - **Flit packer** with weighted round-robin arbitration of request, response, stream and
-  credit-return classes, messages straddling flits, partial-flit timeout (24 bits), no partly
-  filled flit while a message that fits waits (`dv/tests/packer/*`).
+  credit-return classes (the credit-return weight included; a due credit return waits at most
+  16 cycles that take a message, rule P2a of chapter "Protocol layer", asserted in the packer
+  checker), messages straddling flits, partial-flit timeout (24 bits), no partly filled flit
+  while a message that fits waits (`dv/tests/packer/*`, `pack_arb_weights` against the shares
+  computed from the programmed weights).
 - **Formats.** F256 with CRC-32C, F68 with CRC-16 checked once per flit, Raw with CRC and retry
   bypassed; F256 falling back to F68 when the partner lacks F256; the F68 gearbox over the
   256-byte Baseband-DFE word with the pause-of-data-stream and idle flits (`f68_wr_rfctl`,
-  `f68_wr_bbdfe`, `raw_wr_rfctl`, `dv/tests/retry/f68_tx_bbdfe`, `f68_tx_zero_word`).
+  `f68_wr_bbdfe`, `raw_wr_rfctl`, `dv/tests/retry/f68_tx_bbdfe`, `f68_tx_zero_word`); a pause
+  of the F68 stream inside a block of a wider partner's RDI word closes it with a PDS flit and
+  zero fill at once, so no zero word splits a flit (`f68_zero_word`, a mixed pair with traffic).
 - **Replay.** Retry buffer with coalesced acks, nak, go-back-N replay, replay timer, lost final
   ack sent again, escalation to retrain and to LINKERROR with SLVERR for every outstanding
   request, no replay counted toward escalation after a return to ACTIVE until the partner's
@@ -95,6 +104,21 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   remote register access over the sideband mailbox with error response, timeout and a timeout of
   0 that never expires (`regs_top`, `regs_loopback`, `rra_mailbox`, `dv/tests/regs/*`). The C driver in `sw/` runs in
   these tests through DPI-C (`regs_sw` and the others of `dv/tests/top/regs_*`).
+- **Parameter range.** Besides the two shipped configurations, test configurations of four
+  16-lane modules (standard package, 8 GT/s, 256-byte flits), one 64-lane module and two 16-lane
+  modules without spares train, carry AXI traffic both ways, repair a lane (or degrade to half
+  width without spares) and retrain; four modules with a different skew per module, module-level
+  reversal and repairs in every module at once (`bringup_m4x16`, `mixed_both_m4x16`,
+  `train_retrain_lane_m4x16`, `train_repair_m4x16`, `train_skew_m4x16`, `train_reversal_m4x16`,
+  the `_m1x64` and `_m2x16` tests). A configuration whose lanes would carry more bytes per RDI
+  word than the flit datapath holds is refused at elaboration with a message (`make lint`,
+  check `refused_m4x64`).
+- **Not yet wired into the block (next release):** the F256 forward error correction code (four
+  interleaved RS(64,62) codewords over GF(2^8), chapter "Flit and message formats") with its
+  encoder and decoder at one 256-byte flit per cycle (`rtl/fec/`, `dv/tests/fec/fec_random`
+  against an independent model of the code); the receiver margin engine with its results RAM
+  (`rtl/phy_rx/dnb_phy_rx_margin.sv`, chapter "Logical PHY", `dv/tests/phy/margin_sweep*`
+  against a per-lane eye model). Neither is in the shipped file lists.
 - **Checkers** bound in every top-level test: AXI and FDI protocol, TX and RX bridge, packer,
   unpacker, retry engine, adapter (no flit lost, duplicated or reordered across a replay, retry
   buffer never overwritten, PM entry only with the buffer empty), PM, logical PHY (lane map a
@@ -118,7 +142,8 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
 | Bridge crossing queues (aclk/lclk) | 8 entries | 4 entries |
 
 File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the repository root). See
-`doc/integration.rst`.
+`doc/integration.rst`. The test configurations of the parameter range are defined in
+`dv/tb/dnb_tb_cfgs_pkg.sv` (not shipped; chapter "Parameters" says which combinations are legal).
 
 ## Repository
 
@@ -138,7 +163,12 @@ make lint test elab formal mutants
 ```
 
 `make test` prints one line per test and seed and closes with `N passed, N failed`; the
-throughput and latency tests print their figures against the targets. Tools: Verilator 5.052,
+throughput and latency tests print their figures against the targets. `make formal` runs the
+SymbiYosys proofs of `dv/formal/` (prove mode; an undecided proof fails); `make mutants` plants
+each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` in a copy of the tree and
+fails unless its test catches it. Outside the CI command: `make test COVERAGE=1` then
+`make coverage` (line, branch and cover-point coverage of the RTL), `make synth`, `make pnr`
+and `make gates` (chapter "Build and check flow", `syn/README.rst`). Tools: Verilator 5.052,
 slang, Verible, Yosys with read_slang, SymbiYosys, Icarus Verilog and the ASAP7 platform of the
 OpenROAD flow scripts (`$FLOW_HOME`); see `doc/flow.rst`. `.ci/run` runs the command above.
 
