@@ -321,8 +321,11 @@ module dnb_tx_bridge_sva #(
     req_tag  = cls_data[REQ][15:8];
   end
 
+  // The record holds for one link epoch: it clears when the link goes down, not when the link
+  // stops being usable through a crossing reset, since a message already in a class register
+  // (a W beat whose AW left in this epoch) may still be taken before the link goes down.
   always_ff @(posedge lclk) begin
-    if (!l_rst_n || !link_usable) begin
+    if (!l_rst_n || !link_up) begin
       aw_sent_q <= '0;
     end else if (req_fire && (req_type == dnb_pkg::MSG_AW)) begin
       aw_sent_q[req_tag] <= 1'b1;

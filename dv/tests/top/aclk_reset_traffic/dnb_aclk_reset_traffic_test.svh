@@ -58,7 +58,8 @@ class dnb_aclk_reset_traffic_test extends dnb_traffic_test_base;
     int hold_ps;
     foreach (die[d]) queue_traffic(d, num_txns, num_txns);
     info($sformatf("%0d AXI4 requests and stream transfers queued per direction", num_txns), 0);
-    die[DIE_A].wait_lclk(int'($urandom_range(3000, 1000)));
+    // Within the first 1,500 cycles: on Baseband-DFE the queued traffic drains in about 2,500.
+    die[DIE_A].wait_lclk(int'($urandom_range(1500, 500)));
     r = int'($urandom_range(1, 0));
     if (mst[r].pending() == 0) fail("traffic ended before the reset");
     model.set_link_view(dnb_ref_model::LINK_CHANGING);
