@@ -29,12 +29,18 @@ class dnb_err_ack_f68_test extends dnb_err_directed_f68_test;
   task case_ack_lost();
     string c;
     bit on_data;
+    int attempts;
     c = "flit carrying an ack lost";
+    attempts = 0;
     set_timers(100_000, 3000);
     die[DIE_A].wait_lclk(500);
     do begin
       snapshot_before();
       corrupt_word(DIE_A, on_data);
+      attempts++;
+      if (!on_data && attempts >= MAX_ATTEMPTS) begin
+        fail($sformatf("%s: %0d word errors toward A met no data strobe", c, attempts));
+      end
       snapshot_after(c);
     end while (!on_data);
     expect_chg(c, DIE_A, C_CRC_ERR, 1, 1, "CNT_CRC_ERR");
@@ -51,7 +57,9 @@ class dnb_err_ack_f68_test extends dnb_err_directed_f68_test;
     bit on_data;
     longint running0;
     longint running;
+    int attempts;
     c = "nak during a replay";
+    attempts = 0;
     foreach (die[d]) die[d].apb.write(REG_TMR_ESCALATION_LIMIT, reg_data_t'(32));
     set_timers(20, 100_000);
     die[DIE_A].wait_lclk(500);
@@ -59,6 +67,10 @@ class dnb_err_ack_f68_test extends dnb_err_directed_f68_test;
       snapshot_before();
       running0 = dnb_adapter_sva_pkg::replays_running[DIE_A][CAUSE_NAK];
       corrupt_word(DIE_B, on_data);
+      attempts++;
+      if (!on_data && attempts >= MAX_ATTEMPTS) begin
+        fail($sformatf("%s: %0d word errors toward B met no data strobe", c, attempts));
+      end
       snapshot_after(c);
     end while (!on_data);
     running = dnb_adapter_sva_pkg::replays_running[DIE_A][CAUSE_NAK] - running0;

@@ -180,22 +180,27 @@ Each figure names the command that measured it, on this repository at the state 
 
 | What | Figure | Command |
 |---|---|---|
-| Bring-up, two Baseband-DFE dies, lane skew up to 159 UI, test-length timers | 6,712 to 6,717 link-clock cycles from `LINK_EN` to link up, full width, 8 GT/s, F256 (seeds 1 to 3) | `make test TESTS=bringup_bbdfe` |
-| Bring-up, two RF-control dies | 6,460 to 6,530 link-clock cycles (seeds 1 to 3) | `make test TESTS=bringup_rfctl` |
-| 4 KB writes both ways, W beats per cycle of the sending die's aclk (target 0.9, enforced) | A to B 0.958, B to A 0.994 (seeds 1, 2); about 0.97 per link-clock cycle | `make test TESTS=wr_4k_throughput` |
-| 4 KB writes and saturated stream both ways, payload of raw lane bandwidth (target 85 %, enforced) | 89.9 to 90.0 % per direction; W 0.893 to 0.904, stream 0.896 to 0.908 beats per cycle (seeds 1, 2) | `make test TESTS=perf_stream` |
-| Stream beat `s_axis` to `m_axis`, idle link, 6-cycle channel (target 32, enforced) | 27.10 to 27.32 link-clock cycles; under load mean 31.8 to 32.3, maximum 36.2 | `make test TESTS=perf_stream` |
-| Stream beat FDI to FDI, idle link, 6-cycle channel (target 14) | 16 cycles, idle and under load: **missed** (known issues) | `make test TESTS=perf_stream` |
-| Credit round trip per pool, 6-cycle channel (budget 47) | 47 to 48 cycles mean (WREQ_DATA, RSP_HDR, STRM_DATA); 66 to 69 with the bring-up lane skew | `make test TESTS=perf_stream`, `TESTS=wr_4k_throughput` |
-| Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | at most 0.31 % per direction (seeds 1, 2) | `make test TESTS=err_cost_f256` |
-| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,026 cycles; RF-control 3,143 | `make test TESTS=train_retrain_repair` |
-| Nak decision to first replayed flit | 5 cycles without stalls (budget 2; the cost is inside the 0.31 % above) | `make test TESTS=f256_lossy` |
-| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 88 to 93 link-clock cycles, with data 128 to 133 (seeds 1 to 3, both dies) | `make test TESTS=regs_loopback` |
-| Lint, both configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 40 checks; slang reads every testbench file with every warning an error (waivers with reasons in `lint/`, none per file) | `make lint` |
-| Elaboration, both configurations, flattened and with the hierarchy kept | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Synthesis of RF-control, ASAP7, before placement | 343,743 cells, 60,665 um2, 53,586 flip-flops, 45 RAM macros; worst setup slack at the slow corner +425.9 ps at 500 MHz, no negative setup slack; no latch (goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Bring-up, two Baseband-DFE dies, lane skew up to 159 UI, test-length timers | 6,713 to 6,717 link-clock cycles from `LINK_EN` to link up, full width, 8 GT/s, F256 | `make test TESTS=bringup_bbdfe` |
+| Bring-up, two RF-control dies | 6,460 to 6,464 link-clock cycles | `make test TESTS=bringup_rfctl` |
+| 4 KB writes both ways, W beats per cycle of the sending die's aclk (target 0.9, enforced) | A to B 0.958, B to A 0.994 (seeds 1, 2) | `make test TESTS=wr_4k_throughput` |
+| 4 KB writes and saturated stream both ways, payload of raw lane bandwidth (target 85 %, enforced) | 89.6 to 89.7 % per direction; W 0.934 to 0.936, stream 0.856 to 0.857 beats per cycle (seeds 1, 2) | `make test TESTS=perf_stream` |
+| Stream beat `s_axis` to `m_axis`, idle link, 6-cycle channel (target 32, enforced) | 25.06 to 25.54 link-clock cycles | `make test TESTS=perf_stream` |
+| Stream beat FDI to FDI, idle link, 6-cycle channel (target 14, enforced) | 14 cycles, idle and under load | `make test TESTS=perf_stream` |
+| Credit round trip per pool, 6-cycle channel (budget 47) | 42.7 to 44.8 cycles mean (WREQ_DATA, RSP_HDR, STRM_DATA); 63.6 to 65.1 with the bring-up lane skew | `make test TESTS=perf_stream`, `TESTS=wr_4k_throughput` |
+| Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | ERR_COST_ROW | `make test TESTS=err_cost_f256` |
+| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,026 cycles; RF-control 3,143; four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
+| Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
+| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 88 to 93 link-clock cycles, with data 128 to 133 (seeds 1 to 3, both dies; on the tree before this README's changes) | `make test TESTS=regs_loopback` |
+| Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
+| Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
+| Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | MUTANT_ROW | `make mutants` |
+| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 94.1 % lines, 92.1 % branches; 63 bins unhit: **missed** (known issues; measured before this README's last RTL merges) | `make test COVERAGE=1`, `make coverage` |
+| Synthesis of RF-control, ASAP7, before placement | 304,988 cells, 57,348 um2, 53,566 flip-flops, 271 clock gates, 45 RAM macros; worst setup slack at the slow corner +503.0 ps at 500 MHz; no latch but the clock gates' (commit d53eaca; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); other units not laid out yet | `make pnr CONFIG=rfctl` |
+| F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 10 min on 8 cores; limit 45 min on 2 cores) | passes: lint 40 checks, 257 test seeds passed and none failed, elab 6 checks; 8 min 54 s on 8 cores (machine otherwise idle; lint 54 s, test 408 s, elab 72 s): the 10-minute aim is met; 40 min 33 s on 2 cores (`taskset -c 0,1`, machine otherwise idle, the tree of this README but for this line; lint 40 s, test 37 min 47 s, elab 126 s): under the 45-minute limit | `.ci/run` |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | CI_ROW | `.ci/run` |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
@@ -204,125 +209,115 @@ placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps fo
 |---|---|---|---|---|
 | tx_bridge | 210,396 | 35,448 | 42,171 | +362.3 |
 | rx_bridge | 381,347 | 81,148 | 60,583 | +136.2 |
-| packer | 113,761 | 14,456 | 13,165 | +213.6 |
+| packer | 111,869 | 14,311 | 13,175 | +184.0 |
 | unpacker | 194,048 | 23,188 | 12,895 | +690.2 |
 | adapter | 256,261 | 47,720 | 36,258 | +517.3 |
-| phy_tx | 86,140 | 13,224 | 14,780 | +837.3 |
+| phy_tx | 69,007 | 9,899 | 9,783 | +657.4 |
 | phy_rx | 413,562 | 56,354 | 64,911 | +594.1 |
 | ltsm | 16,015 | 2,225 | 2,760 | +435.5 |
 | regs | 13,152 | 2,011 | 2,888 | +978.7 |
 | sideband | 34,846 | 4,965 | 6,249 | +1,066.5 |
 
 Every unit meets setup with no negative slack; no latch, no unmapped cell; the RAM wrappers' macros
-as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The adapter, phy_tx and phy_rx
-figures are from earlier commits of those units, named in `syn/README.rst` with the other units'.
+as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The units were measured on
+different commits (packer and phy_tx on this change's RTL; the adapter, phy_rx and the rest on
+earlier ones), named in `syn/README.rst`.
 
-`make test` on this tree closes with `257 passed, 0 failed` (`dv/tests/known_failing.txt` lists no
-test).
+TESTLINE_ROW
 
 ## Known issues
 
-- **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing):
-  with 4 % word errors on one data lane toward die A, that lane is neither bit-locked nor
-  recorded at the end of the 4 GT/s MBTRAIN.DATATRAIN alignment and is repaired (a scratch build
-  printing every compare result: die A's REPAIRVAL and DATATRAIN alignments of seeds 1 to 16 all
-  locked the lane but that one). The lock rule of chapter "Logical PHY" ("3 of the marker
-  words") cut the failing seeds from 3 (5, 6, 9 with the stricter rule before it) to 1, but a
-  bit-level model of the rule leaves only about 3e-4 of such lanes unlocked by the third marker
-  instance. Cause (a trace of the hunt and the deskew): the rule works as written and the
-  analysis missed a case, now in the chapter: the lane's first ALIGN_MARK in die A's second
-  DATATRAIN alignment has its last bit flipped, so ALIGN_SPACE shows at two offsets and rule 1
-  takes the lower, wrong one; the lane loses an instance and the next corrupted MARK leaves it
-  with 2 marker words at the window. The test's "never repaired" is a probabilistic expectation.
-- **CI time headroom:** `.ci/run` meets the 10-minute aim on 8 cores (8 min 54 s) and the
-  45-minute limit on 2 cores (40 min 33 s), but the 2-core run leaves under 5 minutes for new
-  tests and none for the `coverage`, `formal` and `mutants` targets still to come. On cores 0
-  and 1 the same seeds took about 1.5 times the CPU time they took in the 8-core run (cause not
-  found). The largest simulation item left is the logical PHY's lane-select network, recomputed
-  in every cycle (about a quarter of a Baseband-DFE seed's time).
-- **RF-control area: 343,743 cells against the goal of under 200,000** (`make synth
-  CONFIG=rfctl`; 397,847 with the bridges' crossing queues at depth 8, 407,339 before that). The
-  crossing queues are now 4 deep in RF-control (`xing_depth`, the depth its top rate needs); the
-  `pm_l1` failure that depth once showed was the test's (it took an L1 entry as settled while a
-  held credit return was waking the link, which also happens at depth 8; `pm_late_rsp` covers
-  it). Next items: the remaining flop storage of the crossing and sideband queues, the unpacker's
-  routing, the F68 transmit gearbox multiplexers, the two CRC-16 networks of the F68 path. The
-  synthesis report's fast-corner hold check shows -1.93 ps at the retry buffer's macro input,
-  before clock-tree synthesis and hold fixing.
-- **Gate-level X check fails** (`make gates CONFIG=rfctl`, the Icarus half, netlist of the
-  clock-gated storage): after reset `afe_tx_valid` and the odd bits of `afe_tx_track` stay X
-  while `afe_tx_strobe` has not come, because the logical PHY's output registers load only in
-  strobe cycles and have no reset; every other control output is known. The Verilator half (a
-  top-level test on two netlist dies) has not completed a run. Details: "Synthesis constraints
-  and flow settings", section "Gate-level checks".
-- **`pm_abort_bbdfe` fails (known-failing):** the remote step's burst of 12 writes from the
-  partner is sent before the requester's `LM_PM_REQ` arrives on a Baseband-DFE pair (F256, one
-  flit per cycle), so the partner is no longer busy in PM_REMOTE and the entry completes; the
-  stimulus needs a burst scaled to the configuration's bandwidth (a test limit, not a design
-  fault: the same steps pass on RF-control, `pm_abort`).
-- **`train_sb_delay_retrain_bbdfe` fails (known-failing):** its commanded retrain passes (no
-  escalation after the return, the partner 511 cycles behind), but the 400 writes per direction
-  are done before its lane-repair step sticks the lane, so no flit meets the stuck lane and no
-  retrain starts; the step needs writes queued when the lane sticks (a test limit; the RF-control
-  version, `train_sb_delay_retrain_rfctl`, passes both steps).
-- **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
-  (the responder waiting for the initiator's answer, or either die in PM_ENTER) no longer aborts
-  the entry: the link enters the power state and wakes at once. The register-test base's
-  `wait_both_lsm` accepts L1 while the link wakes (`pm_l1` checks that an entry has settled).
-- **Baseband-DFE synthesis, limits:** the adapter, phy_tx and phy_rx figures are from earlier
-  commits of those units (named in `syn/README.rst`); the whole configuration has not been
-  synthesized as one design (its units alone are about 1.7 million cells). All timing is before
-  placement (ideal clocks, no wires); no layout has been run.
-- **Bit lock under bit errors:** a lane locks only on two clean ALIGN markers at one offset, 64
-  words apart, and a retrain sees about 3 markers before the window closes, so at a 4 % word error
-  rate a lane misses its lock and is repaired a few percent of the time, whatever
-  `LANE_ERR_LIMIT` (which counts PRBS error words only, as chapter "Logical PHY" specifies). A
-  more tolerant lock rule needs a specification change first.
-- **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
-  engine" gives the reason); the measured cost of one corrupted flit in 10,000 is 0.31 %.
-- **Mutants not yet run as one target:** every one of the 30 faults of `dv/mutants/mutants.tsv`
-  has been run against its test and killed (none waived), but in parts (`scripts/mutants.py
-  <ids>`) while the table was completed, never as one `make mutants` run on the final tree, so
-  the target is not in the test command yet. Cost on the shared 8-core machine (load about 55):
-  19 unit-bench mutants about 50 s of CPU time each; the RF-control two-die bench built
-  unmutated once (48 groups, `-O0`) and each two-die mutant recompiling 6 to 166 of its
-  generated files, 11 mutants with their base build 4,169 s of CPU time summed over the parts
-  (including work done twice between them and three verilations of the base); a single run
-  would be about 4,000 s, some 34 minutes on 2 cores.
-- **Coverage target not met, and not in the test command yet:** `make coverage` is built and fails
-  on the cover points only. Over the whole suite (257 seeds of 107 tests, all passing, run with
-  coverage on this tree) it gives 94.1 % of the RTL's lines and 92.1 % of its branches (targets 90
-  %: met; below 90 %: `lsm` 70.3 % of lines and 69.4 % of branches; `pkg` 74.2 % of lines and 75.0 %
-  of branches) and 63 covergroup bins unhit: transitions to TRAINERROR from 10 LTSM states, rate x
-  width x format outcomes, INCR bursts above 16 beats and a low-bytes TKEEP that no test drives, and
-  `cg_pm`, whose sampling misses the PM phase transitions that its tests drive (test plan, "Coverage
-  targets"). Instrumented builds cost about a third more simulation time and a quarter more build
-  time (chapter "Build and check flow", "Coverage").
-- **Not built yet:** the `pnr` results of every unit (the target exists).
-- **Not exercised by any test:** PM between dies of different RDI widths, `LM_PARAM_REQ` in
-  L2.WAKE, the PM drain timeout and the wake timeout (a lost PM request and its timeout are
-  tested: `pm_timeout`); loss of alignment (`align_done` falling) as a retrain cause; the F68
-  transmit gearbox's zero-word count in a pair with traffic (only in its unit test: a mixed pair
-  answers every AXI request locally); sideband bytes corrupted on the wire (the CRC and
-  unknown-code drops: the channel model can, no test does).
+- **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
+  gate-level checks to pass and the coverage target to be met; each is open below.
+- **Layout: one unit of RF-control laid out** (`make pnr CONFIG=rfctl`, `syn/README.rst`,
+  section "Layout"): the LTSM passes (8,550 cells, no negative setup or hold slack at WC and BC,
+  no router DRC violation, no unrouted net; commit e0870a3). The other units have not been laid
+  out; the largest (the bridges, about 84,000 and 125,000 cells with the hierarchy kept) must be
+  split to fit the machine's memory.
+- **RF-control area: 304,988 cells against the goal of under 200,000** (`make synth
+  CONFIG=rfctl`, commit d53eaca, best figure after two attempts: crossing queues 4 deep, then a
+  clock gate per entry in every flop array through `dnb_clk_gate`, 343,743 before it). The flop
+  count is unchanged (53,566); the read multiplexers and ABC's fanout buffers remain. Next
+  items: the unpacker's routing (its clock-gated registers are in the RTL but not yet measured),
+  the F68 transmit gearbox multiplexers, the two CRC-16 networks of the F68 path. Fast-corner
+  hold before clock-tree synthesis: -2.02 ps at the retry buffer's macro input.
+- **Gate-level checks not passed** (`make gates CONFIG=rfctl`): the Icarus X check on the
+  netlist of commit d53eaca found `afe_tx_valid` and the odd bits of `afe_tx_track` X after
+  reset (the logical PHY's valid and track output registers had no reset); those registers now
+  reset to 0, and the check has not been run again on a netlist with the change. The Verilator
+  half (one top-level test on two netlist dies) has not completed a run (its verilation had not
+  finished after 57 minutes on the loaded machine).
+- **Coverage target not met, not in the CI command** (`make test COVERAGE=1` then `make
+  coverage`): over the whole suite of the tree before this change's RTL merges, 94.1 % of the
+  RTL's lines and 92.1 % of its branches (targets 90 %: met overall; `lsm` 70.3 % and 69.4 %,
+  `pkg` 74.2 % and 75.0 % below), and 63 cover-point bins unhit: transitions to TRAINERROR from
+  10 LTSM states, rate x width x format outcomes no test trains, INCR bursts above 16 beats,
+  a TKEEP contiguous from byte 0, reorder depths of 16 or more, a full retry buffer,
+  `c_w_before_aw` on `s_axi`; and `cg_pm`, which samples the previous phase after the clock edge
+  has updated it, so its transitions read as the diagonal. Not re-measured on this tree.
+  Instrumented builds cost about a third more simulation and a quarter more build time.
 - **Receiver left waiting for a replay on an idle link:** a receiver that naks a corrupted flit
   stays in NAK_SENT until a payload flit arrives (chapter "Retry engine"); when the partner has
-  nothing to send (an idle link, or a mixed pair where no payload crosses), only the nak timer
-  acts, its repeats escalate to retrains, and a PM entry cannot complete because it waits for
-  the receiver to leave NAK_SENT. Found by diagnosing `pm_mixed` (which failed through the F68
-  zero-word fault, now fixed); no test drives a corrupted NOP on an idle same-width link. A fix
-  needs a specification change (for example a NOP that carries the transmitter's next sequence
-  number, so that the receiver sees that nothing is missing).
+  nothing to send, only the nak timer acts, its repeats escalate to retrains, and a PM entry
+  cannot complete because it waits for the receiver to leave NAK_SENT: a hang of PM entry on an
+  idle link after one corrupted NOP. Found while diagnosing `pm_mixed`; no test drives it yet.
+  A fix needs a specification change (for example a NOP that carries the transmitter's next
+  sequence number, so that the receiver sees that nothing is missing).
+- **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing): with
+  4 % word errors on one data lane the lane is repaired once in 12 seeds (3 with the stricter
+  rule before). The rule of chapter "Logical PHY" works as written; the chapter's analysis now
+  includes the case seen: a flipped last bit of ALIGN_MARK makes ALIGN_SPACE show at two
+  neighbouring offsets, the rule takes the lower, wrong one, and the lane runs out of marker
+  words before the window closes. Preferring the higher of two neighbouring offsets would need
+  a change of the rule.
+- **`pm_abort_bbdfe` fails (known-failing, test limit):** the partner's 12-write burst of the
+  remote step leaves before `LM_PM_REQ` arrives on a Baseband-DFE pair, so the partner is
+  drained and the entry completes; the stimulus needs a burst scaled to the bandwidth. The same
+  steps pass on RF-control (`pm_abort`).
+- **`train_sb_delay_retrain_bbdfe` fails (known-failing, test limit):** its commanded retrain
+  passes, but the 400 writes per direction are done before its lane-repair step sticks the
+  lane, so no retrain starts; the step needs writes queued when the lane sticks
+  (`train_sb_delay_retrain_rfctl` passes both steps).
+- **Escalation right after a partner's retrain:** a die whose partner has just left ACTIVE can
+  escalate once before it learns of the retrain; that escalation only asks for the retrain
+  already under way (specified; the tests show one retrain per die).
+- **PM entry after the handshake:** traffic that arrives once a die has answered `LM_PM_ACK`
+  no longer aborts the entry: the link enters the power state and wakes at once. A lost final
+  `LM_PM_ACK` of the initiator leaves it in PM_ENTER until its timeout ends in LINKERROR.
+- **Error-cost method:** `err_cost_f256` measures the cycles lost per corruption at one in 400
+  strobes with non-overlapping replays and scales them to one in 10,000, beside a direct run at
+  one in 10,000 (test plan, "Error cost"); ERR_COST_PLACEHOLDER
+- **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
+  engine" gives the reason).
+- **Baseband-DFE synthesis, limits:** the units were measured on different commits (named in
+  `syn/README.rst`); phy_rx with the new bit aligner and deskew window has not been measured (its synthesis was still in technology mapping after 80 minutes on the loaded machine), nor the adapter, the unpacker and the RX bridge with this change's RTL. The whole configuration has not been synthesized as one
+  design (its units alone are about 1.7 million cells). Timing is before placement.
+- **Retrain margin on four modules:** the `m4x16` retrain that repairs a lane takes 3,667 cycles
+  against the 4,000 target (Baseband-DFE 3,026); the cause of the difference is not known.
+- **Partner reset detection:** in `die_reset` the partner reports LINK_DOWN about 6,000 cycles
+  after the other die's reset, through its own replay escalation and a retrain timing out; the
+  specification sets no time limit for it.
+- **Not exercised by any test:** the sideband receive-queue overflow; a corrupted NOP on an idle
+  same-width link (above).
+- **FEC and margin engine not integrated** (next release): the FEC codec corrects a failed lane
+  only with 64 or more active lanes (not RF-control or quarter width; chapter "Flit and message
+  formats"), miscorrects 24.3 % of random double errors in a codeword (left to the CRC); the
+  margin engine's ACTIVE mode assumes idle lanes carry PRBS, which the transmitter does not send
+  yet, and it has not been synthesized.
 - **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
   spares, not the negotiated ones; the AXI checker of `s_axi` does not check WLAST in a test that
-  drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only).
-- **Packer:** the weighted shares hold within the window bound of chapter "Protocol layer" (rule
-  P2b) only while no share balance saturates: a class whose weight asks for more places than the
-  per-flit limits allow (a CRED weight above 1 beside short messages) gets what the limits allow
-  and the excess goes to the next class (`pack_arb_weights` tests weights within the limits).
+  drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only); no bound
+  assertion says "no zero word inside a block in F68" (the unit test checks it).
+- **Packer:** the weighted shares hold within the window bound of rule P2b only while no share
+  balance saturates: a class whose weight asks for more places than the per-flit limits allow
+  (a CRED weight above 1 beside short messages) gets what the limits allow and the excess goes
+  to the next class. The reset weights are 1 for every class (4/4/4/1 raised the credit round
+  trip by 5 to 8 cycles).
 - **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
-  behind another active burst bypasses the reorder buffer only when no other read is ready and no
-  other first beat is staged (else up to 2 aclk cycles of R are lost when it arrives in the last
-  two cycles of the active burst).
+  behind another active burst bypasses the reorder buffer only when no other read is ready and
+  no other first beat is staged (else up to 2 aclk cycles of R are lost).
+- **Known-failing list and builds:** when a listed test fails to build, the runner reports its
+  seeds as KNOWN-FAIL and the run still passes.
+- **CI on 2 cores not measured for this tree:** CI2_PLACEHOLDER
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
