@@ -10,10 +10,11 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --top dnb_fifo_async_formal dnb_cdc_sync.sv dnb_fifo_async.sv dnb_fifo_async_formal.sv
+read_slang dnb_clk_gate.sv --top dnb_fifo_async_formal dnb_cdc_sync.sv dnb_fifo_async.sv dnb_fifo_async_formal.sv
 prep -top dnb_fifo_async_formal
 
 [files]
+../../rtl/common/dnb_clk_gate.sv
 ../../rtl/common/dnb_cdc_sync.sv
 ../../rtl/common/dnb_fifo_async.sv
 dnb_fifo_async_formal.sv

@@ -140,7 +140,7 @@ module dnb_fifo_async_formal #(
   assign wr_stage0_lag = wr_cnt_q[PTR_W-1:0] - gray_to_bin(u_dut.u_wr_ptr_sync.sync_q[0]);
   assign rd_stage0_lag = rd_cnt_q[PTR_W-1:0] - gray_to_bin(u_dut.u_rd_ptr_sync.sync_q[0]);
   assign tracked_ahead = tracked_pos_q - rd_cnt_q;
-  assign tracked_entry = u_dut.mem_q[tracked_pos_q[PTR_W-2:0]];
+  assign tracked_entry = u_dut.mem_rd[tracked_pos_q[PTR_W-2:0]];
 
   always_comb begin
     if (released) begin

@@ -8,16 +8,18 @@ d8
 
 [options]
 mode prove
+multiclock on
 
 [engines]
 abc pdr
 
 [script]
-d2: read_slang -G DEPTH=2 --top dnb_fifo_sync_formal dnb_fifo_sync.sv dnb_fifo_sync_formal.sv
-d5: read_slang -G DEPTH=5 --top dnb_fifo_sync_formal dnb_fifo_sync.sv dnb_fifo_sync_formal.sv
-d8: read_slang -G DEPTH=8 --top dnb_fifo_sync_formal dnb_fifo_sync.sv dnb_fifo_sync_formal.sv
+d2: read_slang dnb_clk_gate.sv -G DEPTH=2 --top dnb_fifo_sync_formal dnb_fifo_sync.sv dnb_fifo_sync_formal.sv
+d5: read_slang dnb_clk_gate.sv -G DEPTH=5 --top dnb_fifo_sync_formal dnb_fifo_sync.sv dnb_fifo_sync_formal.sv
+d8: read_slang dnb_clk_gate.sv -G DEPTH=8 --top dnb_fifo_sync_formal dnb_fifo_sync.sv dnb_fifo_sync_formal.sv
 prep -top dnb_fifo_sync_formal
 
 [files]
+../../rtl/common/dnb_clk_gate.sv
 ../../rtl/common/dnb_fifo_sync.sv
 dnb_fifo_sync_formal.sv
