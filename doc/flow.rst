@@ -344,7 +344,11 @@ Formal proofs
 ``dv/formal/`` holds one harness (``dnb_<block>_formal.sv``) and one SymbiYosys file
 (``dnb_<block>.sby``) per block; a ``.sby`` file's tasks are the parameter sets, each a proof of
 its own. Every proof runs in ``prove`` mode: k-induction (``smtbmc yices``) or property-directed
-reachability (``abc pdr``); no proof is a bounded check alone. Yosys reads the RTL and the
+reachability (``abc pdr``); no proof is a bounded check alone. The FIFOs' storage entries run on
+clock-gated copies of their clock (``dnb_clk_gate``, its latch-and-AND model, since the proofs do
+not define ``DNB_ASAP7_CELLS``), so both FIFO proofs read the clock-gate wrapper and run in
+``multiclock`` mode, where the gated clocks and the latch are modelled as they simulate
+(``dnb_fifo_sync`` d8 takes about 3 minutes). Yosys reads the RTL and the
 harness with ``read_slang``, whose formal flow takes immediate assertions and assumptions only:
 every property is one expression in an immediate ``assert`` (in an ``always_comb`` guarded by the
 reset), and the same property is a concurrent SVA in the block's bound checker

@@ -223,7 +223,15 @@ as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The units wer
 different commits (packer and phy_tx on this change's RTL; the adapter, phy_rx and the rest on
 earlier ones), named in `syn/README.rst`.
 
-TESTLINE_ROW
+The last full `make test` of this change (the `.ci/run` below, on the tree before its final test
+fixes) closed with `330 passed, 6 failed` and 4 known-fail. The failures and what followed:
+`err_cost_f256` (a word error scheduled behind the channel's word count: fixed, seed 1 passes,
+figures above), `aclk_reset_traffic` seed 2 (traffic drained before the reset on Baseband-DFE:
+the reset now falls within 1,500 cycles; both seeds pass, and both seeds of the RF-control twin),
+`aclk_reset_traffic_rfctl` seed 1 (the TX bridge checker cleared its AW record at the crossing
+reset while a W beat of that epoch was still taken: the record now lasts the link epoch; not run
+again with the checker change), `err_ack_f256` seed 1 (hung, known-failing), `err_directed_f68`
+seed 3 (known-failing). `dv/tests/known_failing.txt` lists each with its reason.
 
 ## Known issues
 
@@ -320,6 +328,12 @@ TESTLINE_ROW
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
 - **Known-failing list and builds:** when a listed test fails to build, the runner reports its
   seeds as KNOWN-FAIL and the run still passes.
-- **CI on 2 cores not measured for this tree:** CI2_PLACEHOLDER
+- **CI time on 2 cores over the limit (estimate):** the full run of this change used about 74
+  CPU-minutes to build and 134 to simulate (`make test`, on a machine loaded by a layout and
+  synthesis runs, which inflates CPU time), and the mutants about 67 CPU-minutes by the earlier
+  measure: on 2 cores that is about two hours, over the 100-minute limit and CI's 120-minute
+  stop. Not measured with `taskset -c 0,1`. The new test configurations' builds (three two-die
+  builds of 7 to 13 CPU-minutes each) and the longer error-cost and error tests are most of the
+  growth; the suite needs fewer or cheaper builds before a 2-core machine can run it.
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
