@@ -194,13 +194,13 @@ Each figure names the command that measured it, on this repository at the state 
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | MUTANT_ROW | `make mutants` |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived or waived; 987 s wall, 3,823 s CPU on 8 cores (the CI run below) | `make mutants` |
 | Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 94.1 % lines, 92.1 % branches; 63 bins unhit: **missed** (known issues; measured before this README's last RTL merges) | `make test COVERAGE=1`, `make coverage` |
 | Synthesis of RF-control, ASAP7, before placement | 304,988 cells, 57,348 um2, 53,566 flip-flops, 271 clock gates, 45 RAM macros; worst setup slack at the slow corner +503.0 ps at 500 MHz; no latch but the clock gates' (commit d53eaca; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); other units not laid out yet | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | CI_ROW | `.ci/run` |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | one run of this change's tree before its last test and formal fixes, on 8 cores of a machine loaded by a layout and a synthesis run: 61 min 40 s wall, 285 CPU-minutes; lint 111 s (55 checks pass), test 2,334 s (330 passed, 6 failed: fixed or listed since, above), elab 250 s (12 checks pass), formal failed at once (the FIFO harnesses did not read the clock-gate wrapper; fixed since: `make formal` 14 of 14 PASS, 165 s wall on 4 jobs), mutants 987 s (PASS). Not re-run in full after those fixes. The 30-minute aim is **missed** on this loaded run; the 2-core figure is not measured (estimate about two hours: known issues) | `.ci/run` |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
@@ -278,6 +278,14 @@ seed 3 (known-failing). `dv/tests/known_failing.txt` lists each with its reason.
   neighbouring offsets, the rule takes the lower, wrong one, and the lane runs out of marker
   words before the window closes. Preferring the higher of two neighbouring offsets would need
   a change of the rule.
+- **`err_directed_f68` seed 3 fails (known-failing, a regression of this change):** in case "nak
+  lost" die A sends its nak but die B counts none (`CNT_NAK_RX` rose by 0, expected 1) while B's
+  replay timer replays once; seeds 1 and 2 pass; all three passed before this change's merges.
+  Cause not found (suspected: the changed message timing puts A's nak in a flit that B discards
+  while in NAK_SENT, which would lose the nak's information: not yet ruled out as a design fault).
+- **`err_ack_f256` seed 1 hung (known-failing):** in the full run its "nak during a replay" case
+  retried its word error without bound after the traffic had ended; the retries are now bounded
+  and the test runs 10,000 writes, not yet run.
 - **`pm_abort_bbdfe` fails (known-failing, test limit):** the partner's 12-write burst of the
   remote step leaves before `LM_PM_REQ` arrives on a Baseband-DFE pair, so the partner is
   drained and the entry completes; the stimulus needs a burst scaled to the bandwidth. The same
