@@ -20,3 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_pkg.sv" -match "*Bits of functio
 // dnb_phy_ctrl_if.rate: the LTSM publishes the current rate to the logical PHY; in this release
 // the AFE's word strobes pace both PHY units at every rate, so neither reads it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_phy_ctrl_if.sv" -match "*Signal is not used: 'rate'*"
+
+// dnb_link_if.narrow_log2: the LSM publishes the data-width ratio of a mixed pair for the bridges'
+// data-width converters; until they read it, a pair of different widths answers SLVERR
+// (width_mismatch) and the signal has no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_link_if.sv" -match "*Signal is not used: 'narrow_log2'*"

@@ -87,77 +87,78 @@ module dnb_adapter_lsm #(
   // State
   // -------------------------------------------------------------------------------------------
 
-  lsm_phase_e                   phase_q;
-  lsm_phase_e                   phase_d;
-  logic                         enter;
+  lsm_phase_e                      phase_q;
+  lsm_phase_e                      phase_d;
+  logic                            enter;
 
   // Handshake flags of the phases
-  logic                         peer_act_q;  // partner's LM_ACTIVE_REQ answered
-  logic                         own_act_q;  // own LM_ACTIVE_REQ answered (or implied)
-  logic                         late_rsp_q;  // the real LM_ACTIVE_RSP is still to come
-  logic        [   LIMIT_W-1:0] resend_cnt_q;
-  pm_req_e                      pm_own_q;  // state this die asked for
-  pm_req_e                      pm_state_q;  // agreed state
-  logic                         req_retrain_q;  // this die asks the PHY for RETRAIN
-  logic                         phy_left_q;  // the PHY has left ACTIVE since the retrain began
-  logic                         pm_stopped_q;  // PM_ENTER: transmitter stopped
-  logic                         pm_asked_q;  // L1/L2.IDLE: this die's PM_REQ asked for a state
-  logic                         pm_ack_sent_q;  // PM_WAIT: this die has answered LM_PM_ACK
-  logic                         pm_nak_sent_q;  // PM_WAIT: this die has answered LM_PM_NAK
-  logic                         wake_sent_q;  // this die sent LM_WAKE_REQ
-  logic                         wake_rsp_q;  // and received LM_WAKE_RSP
-  logic                         le_send_q;  // LM_LINKERROR still to send
-  logic        [ERR_CODE_W-1:0] le_reason_q;
+  logic                            peer_act_q;  // partner's LM_ACTIVE_REQ answered
+  logic                            own_act_q;  // own LM_ACTIVE_REQ answered (or implied)
+  logic                            late_rsp_q;  // the real LM_ACTIVE_RSP is still to come
+  logic        [      LIMIT_W-1:0] resend_cnt_q;
+  pm_req_e                         pm_own_q;  // state this die asked for
+  pm_req_e                         pm_state_q;  // agreed state
+  logic                            req_retrain_q;  // this die asks the PHY for RETRAIN
+  logic                            phy_left_q;  // the PHY has left ACTIVE since the retrain began
+  logic                            pm_stopped_q;  // PM_ENTER: transmitter stopped
+  logic                            pm_asked_q;  // L1/L2.IDLE: this die's PM_REQ asked for a state
+  logic                            pm_ack_sent_q;  // PM_WAIT: this die has answered LM_PM_ACK
+  logic                            pm_nak_sent_q;  // PM_WAIT: this die has answered LM_PM_NAK
+  logic                            wake_sent_q;  // this die sent LM_WAKE_REQ
+  logic                            wake_rsp_q;  // and received LM_WAKE_RSP
+  logic                            le_send_q;  // LM_LINKERROR still to send
+  logic        [   ERR_CODE_W-1:0] le_reason_q;
   // Requests that arrive as pulses and wait for a phase that acts on them
-  logic                         sw_retrain_q;
-  logic                         sw_linkerror_q;
-  logic                         esc_retrain_q;
-  logic                         esc_linkerror_q;
+  logic                            sw_retrain_q;
+  logic                            sw_linkerror_q;
+  logic                            esc_retrain_q;
+  logic                            esc_linkerror_q;
   // Values fixed for the time the link is up
-  flit_fmt_e                    sel_fmt_q;
-  logic        [RDI_CODE_W-1:0] gran_code_q;
-  logic                         width_mismatch_q;
-  logic        [   EPOCH_W-1:0] epoch_q;
-  logic                         credits_load_q;
-  logic                         stall_ack_q;
+  flit_fmt_e                       sel_fmt_q;
+  logic        [   RDI_CODE_W-1:0] gran_code_q;
+  logic                            width_mismatch_q;
+  logic        [NARROW_LOG2_W-1:0] narrow_log2_q;
+  logic        [      EPOCH_W-1:0] epoch_q;
+  logic                            credits_load_q;
+  logic                            stall_ack_q;
   // Registered events and error report
-  logic                         pm_entry_q;
-  logic                         pm_exit_q;
-  logic                         stale_q;
-  logic                         pm_abort_q;
-  err_report_t                  err_q;
+  logic                            pm_entry_q;
+  logic                            pm_exit_q;
+  logic                            stale_q;
+  logic                            pm_abort_q;
+  err_report_t                     err_q;
 
   // -------------------------------------------------------------------------------------------
   // LINKMGMT client: head of the receive queue, transmit register
   // -------------------------------------------------------------------------------------------
 
-  logic                         head_act;
-  logic                         head_valid;
-  logic        [           7:0] head_code;
-  logic        [           7:0] head_attempt;
-  lm_param_t                    head_param;
-  logic                         act_pop;
-  logic                         stale_pop;
-  logic                         snd;
-  logic        [           7:0] snd_code;
-  logic        [  LM_IDX_W-1:0] snd_msg;  // the LM_* code to send, low bits
-  logic        [          63:0] snd_data;
-  logic                         can_send;
-  logic        [FMT_MASK_W-1:0] local_mask;
-  pm_req_e                      head_pm;
-  logic                         h_param_req;
-  logic                         h_param_rsp;
-  logic                         h_active_req;
-  logic                         h_active_rsp;
-  logic                         h_pm_req;
-  logic                         h_pm_ack;
-  logic                         h_pm_nak;
-  logic                         h_wake_req;
-  logic                         h_wake_rsp;
-  logic                         h_retrain_req;
-  logic                         h_linkerror;
-  logic                         w_active_req;
-  logic        [FMT_MASK_W-1:0] head_sel;
+  logic                            head_act;
+  logic                            head_valid;
+  logic        [              7:0] head_code;
+  logic        [              7:0] head_attempt;
+  lm_param_t                       head_param;
+  logic                            act_pop;
+  logic                            stale_pop;
+  logic                            snd;
+  logic        [              7:0] snd_code;
+  logic        [     LM_IDX_W-1:0] snd_msg;  // the LM_* code to send, low bits
+  logic        [             63:0] snd_data;
+  logic                            can_send;
+  logic        [   FMT_MASK_W-1:0] local_mask;
+  pm_req_e                         head_pm;
+  logic                            h_param_req;
+  logic                            h_param_rsp;
+  logic                            h_active_req;
+  logic                            h_active_rsp;
+  logic                            h_pm_req;
+  logic                            h_pm_ack;
+  logic                            h_pm_nak;
+  logic                            h_wake_req;
+  logic                            h_wake_rsp;
+  logic                            h_retrain_req;
+  logic                            h_linkerror;
+  logic                            w_active_req;
+  logic        [   FMT_MASK_W-1:0] head_sel;
 
   dnb_lsm_sb u_sb (
       .clk         (clk),
@@ -399,6 +400,11 @@ module dnb_adapter_lsm #(
   logic                          partner_width_differs;
   assign state_ctx = ERR_CONTEXT_W'(phase_state(phase_q));
   assign partner_width_differs = phy_partner.valid && (phy_partner.axi_data_w != LOCAL_AXI_W);
+  // log2 of the local over the partner's data width when the partner's is narrower (converters)
+  logic [NARROW_LOG2_W-1:0] partner_narrow_log2;
+  assign partner_narrow_log2 = phy_partner.valid ? narrow_code(
+      CFG.axi_data_w, int'(phy_partner.axi_data_w)
+  ) : '0;
 
   // The ACTIVE.any row: PHY stall or retrain, escalation, software retrain, partner's request.
   logic       retrain_go;
@@ -1154,6 +1160,7 @@ module dnb_adapter_lsm #(
       sel_fmt_q        <= FMT_NONE;
       gran_code_q      <= '0;
       width_mismatch_q <= 1'b0;
+      narrow_log2_q    <= '0;
       epoch_q          <= '0;
       credits_load_q   <= 1'b0;
       stall_ack_q      <= 1'b0;
@@ -1191,8 +1198,10 @@ module dnb_adapter_lsm #(
       end
       if (enter && (phase_q == PH_ACTIVATE) && (phase_d == PH_RUN)) begin
         width_mismatch_q <= partner_width_differs;
+        narrow_log2_q    <= partner_narrow_log2;
       end else if (!phase_up(phase_d)) begin
         width_mismatch_q <= 1'b0;
+        narrow_log2_q    <= '0;
       end
       if (phase_up(phase_q) && !phase_up(phase_d)) begin
         epoch_q <= epoch_q + 1'b1;
@@ -1261,6 +1270,7 @@ module dnb_adapter_lsm #(
   assign link.flit_fmt         = link_up ? sel_fmt_q : FMT_NONE;
   assign link.epoch            = epoch_q;
   assign link.width_mismatch   = width_mismatch_q;
+  assign link.narrow_log2      = narrow_log2_q;
   assign link.raw_mode         = link_up && (sel_fmt_q == FMT_RAW);
   assign link.partner_stack_id = partner_stack_id;
 

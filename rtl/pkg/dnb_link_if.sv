@@ -4,7 +4,10 @@
 // partner_pools: the transmit bridge loads its credit counters from them. epoch increments at every
 // link-down (link_up falling), so the bridges can tell responses of an old link from new ones.
 // width_mismatch: the partner's protocol data width differs; the link trains but the protocol layer
-// answers every AXI request with SLVERR. partner_stack_id: the stack ID the partner accepts,
+// answers every AXI request with SLVERR. narrow_log2: log2 of the local protocol data width over
+// the partner's when the partner's is narrower (0: equal or wider, 1: half, 2: quarter); fixed
+// while link_up is high; the data-width converters of the wider die read it (dnb_pkg::narrow_code).
+// partner_stack_id: the stack ID the partner accepts,
 // sent in every transmitted flit. proto_down_req (protocol layer to LSM): held while the protocol
 // layer's AXI-side state is in reset, so the link goes down and no old-epoch response can match a
 // new tag. Modports: lsm (drives the status), proto_in (reads it), proto_down (drives
@@ -18,6 +21,7 @@ interface dnb_link_if;
   dnb_pkg::flit_fmt_e flit_fmt;
   logic [EPOCH_W-1:0] epoch;
   logic width_mismatch;
+  logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2;
   logic raw_mode;  // Raw format: credit counters saturate and flag instead of assert
   logic partner_stack_id;
   logic proto_down_req;
@@ -29,6 +33,7 @@ interface dnb_link_if;
       output flit_fmt,
       output epoch,
       output width_mismatch,
+      output narrow_log2,
       output raw_mode,
       output partner_stack_id,
       input proto_down_req
@@ -43,6 +48,7 @@ interface dnb_link_if;
       input flit_fmt,
       input epoch,
       input width_mismatch,
+      input narrow_log2,
       input raw_mode,
       input partner_stack_id
   );

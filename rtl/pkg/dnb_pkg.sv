@@ -233,6 +233,24 @@ package dnb_pkg;
     return (need < XING_MIN_DEPTH) ? XING_MIN_DEPTH : need;
   endfunction
 
+  // Data-width conversion of a mixed pair (chapter "Protocol layer"): the wider die converts, and
+  // the link carries beats of the narrower die's width. narrow_code gives log2 of the local width
+  // over the partner's when the partner's is narrower (0 when it is equal or wider); a partner
+  // width that is not the local width divided by 1, 2 or 4, nor wider, is not convertible.
+  localparam int NARROW_LOG2_W = 2;
+  localparam int NARROW_MAX_LOG2 = 2;
+
+  function automatic logic [NARROW_LOG2_W-1:0] narrow_code(int local_w, int partner_w);
+    if (partner_w == local_w / 2) return NARROW_LOG2_W'(1);
+    if (partner_w == local_w / 4) return NARROW_LOG2_W'(2);
+    return '0;
+  endfunction
+
+  function automatic logic width_convertible(int local_w, int partner_w);
+    return (partner_w == local_w) || (partner_w == local_w / 2) || (partner_w == local_w / 4)
+        || (partner_w == local_w * 2) || (partner_w == local_w * 4);
+  endfunction
+
   function automatic int clog2_min1(int value);
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
