@@ -240,6 +240,18 @@ package dnb_pkg;
   localparam int NARROW_LOG2_W = 2;
   localparam int NARROW_MAX_LOG2 = 2;
 
+  // Data units and strobe (keep) units of one W, R or stream beat on a link whose partner is
+  // narrower by 2**narrow_log2: the beat carries the partner's width (compact form, chapter
+  // "Protocol layer", section "Data-width conversion"). narrow_log2 = 0 gives data_units and
+  // strb_units.
+  function automatic int data_units_narrow(cfg_t cfg, int narrow_log2);
+    return (cfg.axi_data_w / (1 << narrow_log2)) / UNIT_W;
+  endfunction
+
+  function automatic int strb_units_narrow(cfg_t cfg, int narrow_log2);
+    return ((cfg.axi_data_w / (1 << narrow_log2)) / 8 + UNIT_W - 1) / UNIT_W;
+  endfunction
+
   function automatic logic [NARROW_LOG2_W-1:0] narrow_code(int local_w, int partner_w);
     if (partner_w == local_w / 2) return NARROW_LOG2_W'(1);
     if (partner_w == local_w / 4) return NARROW_LOG2_W'(2);
@@ -247,8 +259,8 @@ package dnb_pkg;
   endfunction
 
   function automatic logic width_convertible(int local_w, int partner_w);
-    return (partner_w == local_w) || (partner_w == local_w / 2) || (partner_w == local_w / 4)
-        || (partner_w == local_w * 2) || (partner_w == local_w * 4);
+    return (partner_w == local_w) || (partner_w == local_w / 2) || (partner_w == local_w / 4) ||
+        (partner_w == local_w * 2) || (partner_w == local_w * 4);
   endfunction
 
   function automatic int clog2_min1(int value);
@@ -504,16 +516,24 @@ package dnb_pkg;
   // Length in units of the message whose header unit is hdr; 0 for PAD and reserved types (the
   // receiver treats the rest of the flit as pad, and counts a reserved type as a protocol error).
   function automatic int msg_units(cfg_t cfg, logic [UNIT_W-1:0] hdr);
+    return msg_units_narrow(cfg, hdr, 0);
+  endfunction
+
+  // Length of a message on a link whose partner is narrower by 2**narrow_log2 (beats in the
+  // partner's width).
+  function automatic int msg_units_narrow(cfg_t cfg, logic [UNIT_W-1:0] hdr, int narrow_log2);
     int n;
+    int d;
+    int m;
+    d = data_units_narrow(cfg, narrow_log2);
+    m = strb_units_narrow(cfg, narrow_log2);
     case (msg_type_e'(hdr[3:0]))
       MSG_PAD: n = 0;
       MSG_AW, MSG_AR: n = 2;
       MSG_B, MSG_CREDIT: n = 1;
-      MSG_R: n = 1 + data_units(cfg);
-      MSG_W: n = 1 + data_units(cfg) + (hdr[5] ? strb_units(cfg) : 0);
-      MSG_STREAM: begin
-        n = 1 + data_units(cfg) + (hdr[5] ? strb_units(cfg) : 0) + (hdr[6] ? strb_units(cfg) : 0);
-      end
+      MSG_R: n = 1 + d;
+      MSG_W: n = 1 + d + (hdr[5] ? m : 0);
+      MSG_STREAM: n = 1 + d + (hdr[5] ? m : 0) + (hdr[6] ? m : 0);
       default: n = 0;
     endcase
     return n;

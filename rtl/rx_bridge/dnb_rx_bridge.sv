@@ -682,4 +682,7 @@ module dnb_rx_bridge #(
   (* maybe_unused *) logic unused_head_tags;
   assign unused_head_tags = (^aw_head_tag) ^ (^ar_head_tag);
 
+  // Data-width conversion records of the m_axi reads toward the TX bridge: no conversion yet.
+  assign trk.mgr_rd_conv  = '0;
+
 endmodule

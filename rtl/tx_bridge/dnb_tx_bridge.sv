@@ -659,4 +659,10 @@ module dnb_tx_bridge #(
 
   assign link_down.proto_down_req = proto_down_q;
 
+  // Data-width conversion records toward the RX bridge: no conversion yet (every piece is its own
+  // original request); a pair of different widths is refused by width_mismatch.
+  assign trk.narrow_log2          = '0;
+  assign trk.wr_piece_last        = '1;
+  assign trk.rd_conv              = '0;
+
 endmodule

@@ -52,6 +52,31 @@ package dnb_tx_pkg;
     logic [EPOCH_W-1:0] epoch;
   } link_word_t;
 
+  // Data-width conversion of a mixed pair (chapter "Protocol layer", section "Data-width
+  // conversion"). On a link whose partner is narrower (dnb_link_if.narrow_log2 > 0) every W, R and
+  // stream beat inside the bridges is in compact form: its bytes sit in the low partner-width byte
+  // lanes. The records below travel beside a tag so that the far end of a request can undo the
+  // compaction and merge the pieces of a split request.
+  localparam int CONV_ADDR_W = 7;  // byte offset within the widest beat (1024 bits)
+
+  // Requester side, per read tag (TX bridge to RX bridge): how the piece sent under this tag maps
+  // onto the original s_axi read.
+  typedef struct packed {
+    logic piece_last;  // last piece of its original request: RLAST of the original follows it
+    logic [2:0] size;  // ARSIZE of the piece as sent on the link
+    logic [2:0] orig_size;  // ARSIZE of the original s_axi request
+    logic [1:0] burst;  // ARBURST of the piece
+    logic [CONV_ADDR_W-1:0] addr_lo;  // start address of the piece, bits [CONV_ADDR_W-1:0]
+  } conv_rd_t;
+
+  // Manager side, per partner tag (RX bridge to TX bridge): the m_axi read issued under this tag,
+  // so that its R beats can be compacted before they are sent.
+  typedef struct packed {
+    logic [2:0] size;  // ARSIZE issued on m_axi
+    logic [1:0] burst;  // ARBURST issued on m_axi
+    logic [CONV_ADDR_W-1:0] addr_lo;  // ARADDR bits [CONV_ADDR_W-1:0]
+  } conv_mgr_t;
+
   // AXI rule numbers of the chapter "Protocol layer"; 0 names a WLAST that disagrees with AWLEN.
   localparam int RULE_W = 4;
   localparam logic [RULE_W-1:0] RULE_WLAST = 4'd0;
