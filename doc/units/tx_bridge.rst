@@ -220,11 +220,56 @@ issue table.
 Stream input
 ~~~~~~~~~~~~
 
-``TREADY`` = the stream queue has space, or ``send_ok`` is low (rule S4: taken and discarded, one
-``evt_stream_drop`` each). A transfer becomes a stream message written on its handshake edge:
-header (TID, TDEST, TUSER zero-extended, TLAST, keep-present, strobe-present), D data units, keep
-units only when TKEEP is not all ones, then strobe units only when TSTRB is not all ones (in the
-place of the keep units when those are absent).
+``dnb_tx_strm_intake`` builds the stream messages; ``dnb_tx_axis_split`` in front of it converts
+the width toward a narrower partner (chapter "Protocol layer", section "Data-width conversion",
+rules DW5, DW6 and DW19). Both read ``narrow_log2`` in aclk (n below; the TX bridge's aclk copy,
+fixed while the link is usable); ``W`` is the local beat in bytes and ``P = W >> n`` the
+partner's.
+
+Ratio 1 (``n = 0``). ``TREADY`` = the stream queue has space, or ``send_ok`` is low (rule S4:
+taken and discarded, one ``evt_stream_drop`` each). A transfer becomes a stream message written
+on its handshake edge: header (TID, TDEST, TUSER zero-extended, TLAST, keep-present,
+strobe-present), D data units, keep units only when TKEEP is not all ones, then strobe units only
+when TSTRB is not all ones (in the place of the keep units when those are absent). The split is
+bypassed by a multiplexer on ``TREADY``, the queue write and the message fields, with no register
+and no cycle added.
+
+Split (``n > 0``). A transfer accepted with ``send_ok`` high is loaded into a hold register with,
+per piece ``j`` (byte lanes ``[j x P, (j + 1) x P)``), whether it has a kept byte and whether its
+TKEEP and TSTRB bits are all ones: OR and AND trees over the 32-byte lane groups of the input, so
+the piece stage has no reduction to do. The pieces to send are those with a kept byte; a TLAST
+transfer without any sends its last piece, with TKEEP 0, to carry TLAST; a transfer with no kept
+byte and no TLAST carries no data and sends nothing. Each cycle the lowest piece left is moved to
+lanes ``[0, P)`` (compact form: a one-hot AND-OR over the ``2^n`` pieces, then a select by ratio)
+and written into the queue with the transfer's TID, TDEST and TUSER, and TLAST on the last piece
+sent. ``TREADY`` is high while nothing is held, and in the cycle that writes the last piece, so
+whole-width transfers leave at one piece per cycle without a gap: ``s_axis`` takes one transfer
+every ``2^n`` cycles at full width, and one per cycle when every transfer has a single piece to
+send. The first piece is written one cycle after the handshake.
+
+Message. Header as at ratio 1, keep-present when the piece's ``P`` TKEEP bits are not all ones
+(strobe-present likewise); then ``d = dnb_pkg::data_units_narrow(cfg, n)`` data units, the keep
+units, then the strobe units (``m = dnb_pkg::strb_units_narrow(cfg, n)`` each when present); the
+units above the message are zero. The mask units are placed by a select among the positions of
+the three ratios; the data units need none, since the piece is compact. The lclk side takes
+``dnb_pkg::msg_units_narrow`` units of the entry (rule DW6).
+
+Link loss. A held transfer is discarded when ``send_ok`` goes low or the aclk epoch differs from
+the one it was accepted in (a quick link bounce): its remaining pieces are not written, one
+``evt_stream_drop`` counts it, and ``TREADY`` is low in that cycle, so at most one drop is counted
+per cycle. Pieces already written are stale in lclk and counted there one per piece (S4: the
+piece is the transfer the partner would have seen). The contract left this case open; a whole
+transfer is not recovered across a link loss in any case, and counting the discarded remainder
+once keeps ``CNT_STREAM_DROP`` at the number of ``s_axis`` transfers that lost data in aclk.
+
+Rate. One piece per aclk cycle is enough for any partner: it is one transfer of the partner's
+width per cycle, the rate at which the partner's own ``m_axis`` delivers. Against RF-control
+(``P`` = 32 bytes, a stream message of 5 to 7 units, 40 to 56 bytes) the mixed pair runs on 16
+lanes at 4 GT/s at most, 8 GB/s or 16 bytes per 500 MHz lclk cycle: at most 0.4 stream messages
+per lclk cycle, against up to one piece per aclk cycle from the split (2.5 times the link's rate
+with equal clocks). The link, not the split, bounds a converted stream.
+
+Reset. The hold flag and the pieces left are reset on ``a_rst_n``; the held payload is not.
 
 Crossings
 ---------

@@ -467,9 +467,12 @@ module dnb_tx_bridge #(
   dnb_tx_strm_intake #(
       .CFG(CFG)
   ) u_strm_intake (
+      .clk          (aclk),
+      .rst_n        (a_rst_n),
       .run          (a_run_q),
       .send_ok      (a_send_ok),
       .epoch        (a_epoch),
+      .narrow_log2  (trk.narrow_log2),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),

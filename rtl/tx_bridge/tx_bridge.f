@@ -7,6 +7,7 @@ rtl/tx_bridge/dnb_tx_ax_intake.sv
 rtl/tx_bridge/dnb_tx_wdb.sv
 rtl/tx_bridge/dnb_tx_w_path.sv
 rtl/tx_bridge/dnb_tx_rsp_intake.sv
+rtl/tx_bridge/dnb_tx_axis_split.sv
 rtl/tx_bridge/dnb_tx_strm_intake.sv
 rtl/tx_bridge/dnb_tx_evt_cdc.sv
 rtl/tx_bridge/dnb_tx_credits.sv
