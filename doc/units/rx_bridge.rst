@@ -360,9 +360,69 @@ failed read thus returns the beats it has, then SLVERR beats (rule E3); a local 
 Stream output
 ~~~~~~~~~~~~~
 
-``dnb_rx_strm_out`` loads a current head into the ``m_axis`` register (TID, TDEST, TUSER cut to
-the local widths; rule S2); other heads are dropped (S4). ``m_axis_tready`` low holds the queue,
-the STRM ingress buffer and, through the credits, the partner (S3).
+``dnb_rx_strm_out`` reads the stream queue head: a head of the current epoch (aclk view usable,
+no loss in this cycle, the same epoch) is a piece for ``dnb_rx_axis_pack``; other heads are read
+and dropped (S4). ``dnb_rx_axis_pack`` holds the ``m_axis`` output register (TID, TDEST, TUSER cut
+to the local widths; rule S2) and, toward a narrower partner, packs the partner's transfers into
+transfers of the local width (chapter "Protocol layer", section "Data-width conversion", rule
+DW20). It reads ``trk.narrow_log2`` (n below; fixed while the link is usable); ``P = W >> n`` is
+the partner's beat in bytes. ``m_axis_tready`` low holds the queue, the STRM ingress buffer and,
+through the credits, the partner (S3).
+
+Ratio 1 (``n = 0``). Each piece is loaded into the output register when the register is empty or
+being taken: the load condition, the register and the one cycle from the queue head to ``TVALID``
+are those of a pair of equal widths; the packing logic is bypassed by its selects.
+
+Pack (``n > 0``). Beside the output register a partial transfer is kept: the number of pieces
+filled, the 32-byte lane groups filled, TID, TDEST and TUSER of its first piece, and data, TKEEP
+and TSTRB per lane group, written only in the groups of the slot that a piece takes. Of a piece
+only lanes ``[0, P)`` are read (compact form), so whatever the restore of absent masks in lclk
+leaves above them does not matter. For a current head:
+
+* same TID and TDEST as the partial (or no partial), no TLAST and not the ``2^n``-th piece: it is
+  placed in its slot (lanes ``[k x P, (k + 1) x P)`` for slot k) and taken at once, also while
+  ``m_axis`` stalls;
+* with TLAST, or the ``2^n``-th: the partial with the piece goes to the output register when that
+  is empty or being taken (TLAST the piece's, TUSER the first piece's);
+* another TID or TDEST: the partial goes to the output register first (TLAST 0; data, TKEEP and
+  TSTRB zero in the lanes not filled: null bytes); in the same cycle the piece starts the next
+  partial, unless it has TLAST, which waits one cycle for the output register.
+
+TID and TDEST are compared in their 8-bit message fields, so pieces of two streams of the partner
+are never merged even where the local widths would cut them to the same values. Every piece takes
+a slot, one with TKEEP 0 too: the lanes of a packed transfer are the partner's transfers in their
+order, and a null transfer of the partner stays null bytes.
+
+Link loss. When the aclk view stops being usable or shows a loss, the partial transfer goes to the
+output register as it stands (TLAST 0) before any later piece; until it has left, no piece is
+placed, and the lane groups it filled are recorded, so a ratio change of the next link up cannot
+move its bytes. Its bytes have left the queue as a transfer on ``m_axis`` has, and are delivered
+as that one is (a presented transfer stays until its handshake). The contract left this case open;
+delivering rather than discarding also makes the transfers on ``m_axis`` a function of the pieces
+and the losses alone, whatever the backpressure.
+
+A partial transfer waits for the next piece of its stream, a piece of another stream or a loss;
+there is no time-out. A partner stream that needs its last bytes delivered without more data ends
+its packets with TLAST (or sends multiples of the local width).
+
+Credits. The partner counts STRM_DATA credits in its own narrow beats (DW21), and each narrow
+beat is one message, one ingress buffer entry and one crossing queue entry, as in a pair of equal
+widths: the entry frees its credit when it leaves the ingress buffer into the crossing queue
+(C3), before any packing. The pack runs after the crossing queue in aclk, takes one queue entry per
+piece and holds no entry: the partial and the output register are outside every pool. Its only
+effect on the queue is the read enable, low while the output register is full and not taken, as
+at ratio 1. So one credit returns per narrow beat received, the pool occupancy is the ingress
+buffer's as before, and a partial transfer never holds a credit (it cannot block the partner's
+next piece that would complete it).
+
+Throughput. Pieces are taken at one per cycle while ``m_axis`` takes one transfer per cycle or
+none is completed: ``2^n`` pieces per ``m_axis`` transfer of full width, one piece per cycle in
+all. A change of stream costs no cycle (the flush and the next piece's placement share one), except
+when the first piece of the new stream has TLAST (one cycle, in which the output register is busy
+anyway).
+
+Reset. Output valid, pieces filled, lane groups filled and the pending flush are reset on
+``a_rst_n``; the payload registers are not.
 
 Link loss and epochs
 --------------------

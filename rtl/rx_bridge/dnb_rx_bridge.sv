@@ -604,23 +604,24 @@ module dnb_rx_bridge #(
   dnb_rx_strm_out #(
       .CFG(CFG)
   ) u_strm_out (
-      .clk      (aclk),
-      .rst_n    (a_rst_n),
-      .usable   (trk.link_usable),
-      .epoch    (trk.epoch),
-      .link_lost(trk.link_lost),
-      .q_valid  (s_rd_valid),
-      .q_ready  (s_rd_ready),
-      .q_data   (s_rd_data),
-      .t_valid  (m_axis_tvalid),
-      .t_ready  (m_axis_tready),
-      .t_data   (m_axis_tdata),
-      .t_strb   (m_axis_tstrb),
-      .t_keep   (m_axis_tkeep),
-      .t_last   (m_axis_tlast),
-      .t_id     (m_axis_tid),
-      .t_dest   (m_axis_tdest),
-      .t_user   (m_axis_tuser)
+      .clk        (aclk),
+      .rst_n      (a_rst_n),
+      .usable     (trk.link_usable),
+      .epoch      (trk.epoch),
+      .link_lost  (trk.link_lost),
+      .narrow_log2(trk.narrow_log2),
+      .q_valid    (s_rd_valid),
+      .q_ready    (s_rd_ready),
+      .q_data     (s_rd_data),
+      .t_valid    (m_axis_tvalid),
+      .t_ready    (m_axis_tready),
+      .t_data     (m_axis_tdata),
+      .t_strb     (m_axis_tstrb),
+      .t_keep     (m_axis_tkeep),
+      .t_last     (m_axis_tlast),
+      .t_id       (m_axis_tid),
+      .t_dest     (m_axis_tdest),
+      .t_user     (m_axis_tuser)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -9,6 +9,7 @@ rtl/rx_bridge/dnb_rx_tag_pick.sv
 rtl/rx_bridge/dnb_rx_b_return.sv
 rtl/rx_bridge/dnb_rx_rob.sv
 rtl/rx_bridge/dnb_rx_r_return.sv
+rtl/rx_bridge/dnb_rx_axis_pack.sv
 rtl/rx_bridge/dnb_rx_strm_out.sv
 rtl/rx_bridge/dnb_rx_evt_cdc.sv
 rtl/rx_bridge/dnb_rx_bridge.sv
