@@ -4,10 +4,12 @@ dv/assertions/dnb_flit_unpacker_sva.sv
 dv/assertions/dnb_adapter_sva_pkg.sv
 dv/assertions/dnb_retry_engine_sva.sv
 dv/assertions/dnb_tx_bridge_sva.sv
+dv/assertions/dnb_tx_axis_split_sva.sv
 dv/assertions/dnb_axi_checker.sv
 dv/assertions/dnb_fdi_checker.sv
 dv/assertions/dnb_tb_bind.sv
 dv/assertions/dnb_rx_bridge_sva.sv
+dv/assertions/dnb_rx_axis_pack_sva.sv
 dv/assertions/dnb_regs_sva.sv
 dv/assertions/dnb_sideband_sva.sv
 dv/assertions/dnb_phy_sva.sv
