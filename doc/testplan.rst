@@ -658,6 +658,16 @@ taken from their file headers.
      - Register block against its model over APB and the remote host, both configurations: reset
        values, access types, refusals, effective control values, status, counters, first-error
        capture, interrupts, mailbox, resets of each domain.
+   * - ``wconv/axis_split_pack``, ``wconv/axis_split_pack_rfctl``
+     - Stream width converters (``s_axis`` split in the TX bridge's stream intake, ``m_axis`` pack
+       in the RX bridge's stream output), each driven alone, at every ratio of the width (1, 2 and
+       4 in Baseband-DFE, 1 in RF-control): random TKEEP, TSTRB, TLAST, TID, TDEST and TUSER,
+       queue and ``m_axis`` backpressure, link losses, epoch changes under a held transfer, stale
+       queue entries. Stream messages decoded by the message format with the narrow lengths and
+       compared with a split model, ``m_axis`` transfers with a pack model (both written from rules
+       DW19 and DW20 of the chapter "Protocol layer"); ``TREADY`` and the drop events per cycle; no
+       added cycle at ratio 1; one piece per cycle at full rate (enforced); the bound checkers'
+       byte-order shadow queues.
 
 Cover points
 ------------
