@@ -7,13 +7,13 @@
 // so does a link loss (close), before any later piece.
 class dnb_axis_pack_model;
 
-  int width_bytes;
-  xfer_t       partial;
-  int filled;  // pieces in the partial transfer, 0: none
+  int    width_bytes;
+  xfer_t partial;
+  int    filled;  // pieces in the partial transfer, 0: none
 
-  int flushes_other;
-  int flushes_loss;
-  int full_transfers;
+  int    flushes_other;
+  int    flushes_loss;
+  int    full_transfers;
 
   function new(int width_bytes);
     this.width_bytes = width_bytes;
@@ -30,8 +30,8 @@ class dnb_axis_pack_model;
   endfunction
 
   function automatic void push(input xfer_t pc, input int n, ref xfer_t out[$]);
-    int p_bytes;
-    xfer_t       t;
+    int    p_bytes;
+    xfer_t t;
     p_bytes = width_bytes / (1 << n);
     if (n == 0) begin
       t = '0;

@@ -18,11 +18,11 @@ class dnb_axis_split_model;
   endfunction
 
   function automatic void split(input xfer_t x, input int n, ref xfer_t pieces[$]);
-    int p_bytes;
-    int count;
-    int sent    [$];
-    xfer_t       pc;
-    bit          any;
+    int    p_bytes;
+    int    count;
+    int    sent    [$];
+    xfer_t pc;
+    bit    any;
     if (n == 0) begin
       pieces.push_back(x);
       return;

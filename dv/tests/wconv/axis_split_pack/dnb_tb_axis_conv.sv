@@ -40,44 +40,44 @@ module dnb_tb_axis_conv #(
   // ---------------------------------------------------------------------------------------------
   // Clock, reset, DUT signals
   // ---------------------------------------------------------------------------------------------
-  logic                                         clk;
-  logic                                         rst_n;
+  logic                                clk;
+  logic                                rst_n;
   longint                              cycle;
 
-  logic                                         run;
-  logic                                         send_ok;
-  logic            [                    EW-1:0] s_epoch;
-  logic            [dnb_pkg::NARROW_LOG2_W-1:0] s_log2;
-  logic                                         s_tvalid;
-  logic                                         s_tready;
-  logic            [                    DW-1:0] s_tdata;
-  logic            [                    SB-1:0] s_tstrb;
-  logic            [                    SB-1:0] s_tkeep;
-  logic                                         s_tlast;
-  logic            [         CFG.axis_id_w-1:0] s_tid;
-  logic            [       CFG.axis_dest_w-1:0] s_tdest;
-  logic            [       CFG.axis_user_w-1:0] s_tuser;
-  logic                                         fifo_ready;
-  logic                                         fifo_valid;
-  logic            [                   E_W-1:0] fifo_data;
-  logic                                         drop;
+  logic                                run;
+  logic                                send_ok;
+  logic   [                    EW-1:0] s_epoch;
+  logic   [dnb_pkg::NARROW_LOG2_W-1:0] s_log2;
+  logic                                s_tvalid;
+  logic                                s_tready;
+  logic   [                    DW-1:0] s_tdata;
+  logic   [                    SB-1:0] s_tstrb;
+  logic   [                    SB-1:0] s_tkeep;
+  logic                                s_tlast;
+  logic   [         CFG.axis_id_w-1:0] s_tid;
+  logic   [       CFG.axis_dest_w-1:0] s_tdest;
+  logic   [       CFG.axis_user_w-1:0] s_tuser;
+  logic                                fifo_ready;
+  logic                                fifo_valid;
+  logic   [                   E_W-1:0] fifo_data;
+  logic                                drop;
 
-  logic                                         usable;
-  logic                                         link_lost;
-  logic            [                    EW-1:0] r_epoch;
-  logic            [dnb_pkg::NARROW_LOG2_W-1:0] r_log2;
-  logic                                         q_valid;
-  logic                                         q_ready;
-  logic            [                   Q_W-1:0] q_data;
-  logic                                         t_valid;
-  logic                                         t_ready;
-  logic            [                    DW-1:0] t_data;
-  logic            [                    SB-1:0] t_strb;
-  logic            [                    SB-1:0] t_keep;
-  logic                                         t_last;
-  logic            [         CFG.axis_id_w-1:0] t_id;
-  logic            [       CFG.axis_dest_w-1:0] t_dest;
-  logic            [       CFG.axis_user_w-1:0] t_user;
+  logic                                usable;
+  logic                                link_lost;
+  logic   [                    EW-1:0] r_epoch;
+  logic   [dnb_pkg::NARROW_LOG2_W-1:0] r_log2;
+  logic                                q_valid;
+  logic                                q_ready;
+  logic   [                   Q_W-1:0] q_data;
+  logic                                t_valid;
+  logic                                t_ready;
+  logic   [                    DW-1:0] t_data;
+  logic   [                    SB-1:0] t_strb;
+  logic   [                    SB-1:0] t_keep;
+  logic                                t_last;
+  logic   [         CFG.axis_id_w-1:0] t_id;
+  logic   [       CFG.axis_dest_w-1:0] t_dest;
+  logic   [       CFG.axis_user_w-1:0] t_user;
 
   dnb_tx_strm_intake #(
       .CFG(CFG)
@@ -132,44 +132,56 @@ module dnb_tb_axis_conv #(
   dnb_axis_split_model          split_m;
   dnb_axis_pack_model           pack_m;
 
-  int                  s_valid_pct;
-  int                  fifo_ready_pct;
-  int                  q_valid_pct;
-  int                  t_ready_pct;
+  int                           s_valid_pct;
+  int                           fifo_ready_pct;
+  int                           q_valid_pct;
+  int                           t_ready_pct;
   xfer_t                        s_src           [$];
   q_item_t                      q_src           [$];
 
   // Intake monitor
   xfer_t                        pend            [$];  // expected pieces, oldest first
   logic                [EW-1:0] pend_epoch;
-  int                  s_accepted;
-  int                  s_dropped;
-  int                  discards;
-  int                  msgs_checked;
-  int                  msgs_ratio      [3];
+  int                           s_accepted;
+  int                           s_dropped;
+  int                           discards;
+  int                           msgs_checked;
+  int                           msgs_ratio      [3];
   // Output monitor
   xfer_t                        exp_out         [$];
-  int                  pieces_in;
-  int                  stale_dropped;
-  int                  outs_checked;
-  int                  outs_ratio      [3];
+  int                           pieces_in;
+  int                           stale_dropped;
+  int                           outs_checked;
+  int                           outs_ratio      [3];
   // Full-rate measurement
   bit                           tp_on;
   longint                       tp_s_first_fire;
   longint                       tp_s_last_fire;
   longint                       tp_s_last_write;
-  int                  tp_s_fires;
-  int                  tp_s_writes;
+  int                           tp_s_fires;
+  int                           tp_s_writes;
   longint                       tp_q_first;
   longint                       tp_q_last;
   longint                       tp_t_last;
-  int                  tp_q_takes;
-  int                  tp_t_outs;
+  int                           tp_q_takes;
+  int                           tp_t_outs;
 
   task automatic fail(input string msg);
     $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
     $fatal(1, "dnb_tb_axis_conv failed");
   endtask
+
+  function automatic string xfer_str(input xfer_t x);
+    return $sformatf(
+        "{last %0b id %0h dest %0h user %0h keep %h strb %h}",
+        x.last,
+        x.id,
+        x.dest,
+        x.user,
+        x.keep[SB-1:0],
+        x.strb[SB-1:0]
+    );
+  endfunction
 
   initial begin
     clk = 1'b0;
@@ -246,8 +258,8 @@ module dnb_tb_axis_conv #(
   logic [7:0] cur_id;
   logic [7:0] cur_dest;
   function automatic xfer_t gen_piece(input int n);
-    xfer_t       x;
-    int p_bytes;
+    xfer_t x;
+    int    p_bytes;
     p_bytes = SB >> n;
     x = '0;
     for (int w = 0; w < DW / 32; w++) begin
@@ -329,15 +341,14 @@ module dnb_tb_axis_conv #(
   // ---------------------------------------------------------------------------------------------
   // Stream message decode (format chapter, rule DW5): returns "" or the first violation
   // ---------------------------------------------------------------------------------------------
-  function automatic string decode_msg(input logic [E_W-1:0] e, input int n,
-                                       output xfer_t pc);
-    logic        [UW-1:0] u        [S_UNITS];
-    logic        [UW-1:0] hdr;
-    int          d;
-    int          m;
-    int          p_bytes;
-    int          pos;
-    bit                   all_ones;
+  function automatic string decode_msg(input logic [E_W-1:0] e, input int n, output xfer_t pc);
+    logic [UW-1:0] u        [S_UNITS];
+    logic [UW-1:0] hdr;
+    int            d;
+    int            m;
+    int            p_bytes;
+    int            pos;
+    bit            all_ones;
     d       = (DW >> n) / UW;
     m       = ((DW >> n) / 8 + UW - 1) / UW;
     p_bytes = SB >> n;
@@ -398,15 +409,15 @@ module dnb_tb_axis_conv #(
   // ---------------------------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n && run) begin
-      bit          fire;
-      bit          wr;
-      bit          disc;
-      bit          exp_tready;
-      int n;
-      int held;
-      xfer_t       x;
-      xfer_t       got;
-      string       err;
+      bit    fire;
+      bit    wr;
+      bit    disc;
+      bit    exp_tready;
+      int    n;
+      int    held;
+      xfer_t x;
+      xfer_t got;
+      string err;
       fire = s_tvalid && s_tready;
       wr   = fifo_valid && fifo_ready;
       n    = int'(s_log2);
@@ -464,21 +475,7 @@ module dnb_tb_axis_conv #(
         err = decode_msg(fifo_data, n, got);
         if (err != "") fail($sformatf("stream message: %s", err));
         if (got !== pend[0]) begin
-          fail($sformatf(
-               "piece differs: got last %0b id %0h dest %0h user %0h keep %h, %s%0b %0h %0h %0h keep %h"
-                   ,
-               got.last,
-               got.id,
-               got.dest,
-               got.user,
-               got.keep,
-               "expected ",
-               pend[0].last,
-               pend[0].id,
-               pend[0].dest,
-               pend[0].user,
-               pend[0].keep
-               ));
+          fail({"piece differs: got ", xfer_str(got), ", expected ", xfer_str(pend[0])});
         end
         void'(pend.pop_front());
         msgs_checked++;
@@ -505,7 +502,7 @@ module dnb_tb_axis_conv #(
     if (rst_n) begin
       bit                  take;
       bit                  ok;
-      int         n;
+      int                  n;
       xfer_t               pc;
       xfer_t               got;
       dnb_rx_pkg::s_meta_t meta;
@@ -545,21 +542,8 @@ module dnb_tb_axis_conv #(
         got.user = 32'(t_user);
         if (exp_out.size() == 0) fail("m_axis transfer with none expected");
         if (got !== exp_out[0]) begin
-          fail($sformatf(
-               "m_axis differs: got last %0b id %0h dest %0h user %0h keep %h, %s%0b %0h %0h %0h keep %h"
-                   ,
-               got.last,
-               got.id,
-               got.dest,
-               got.user,
-               got.keep,
-               "expected ",
-               exp_out[0].last,
-               exp_out[0].id,
-               exp_out[0].dest,
-               exp_out[0].user,
-               exp_out[0].keep
-               ));
+          fail({"m_axis transfer differs: got ", xfer_str(got), ", expected ", xfer_str(exp_out[0])
+               });
         end
         void'(exp_out.pop_front());
         outs_checked++;
@@ -600,8 +584,7 @@ module dnb_tb_axis_conv #(
     usable  = 1'b1;
   endtask
 
-  task automatic random_phase(input int n, input int xfers,
-                              input int pieces, input bit events);
+  task automatic random_phase(input int n, input int xfers, input int pieces, input bit events);
     int made_s;
     int made_q;
     int s_down;
@@ -675,11 +658,11 @@ module dnb_tb_axis_conv #(
 
   // Full rate: whole transfers into the intake, whole pieces of one stream into the output.
   task automatic full_rate(input int n);
-    xfer_t       x;
-    int pieces;
-    real         s_rate;
-    real         p_rate;
-    real         q_rate;
+    xfer_t x;
+    int    pieces;
+    real   s_rate;
+    real   p_rate;
+    real   q_rate;
     pieces = 1 << n;
     @(negedge clk);
     s_valid_pct    = 100;
@@ -714,9 +697,10 @@ module dnb_tb_axis_conv #(
     s_rate = real'(tp_s_writes) / real'(tp_s_last_write - tp_s_first_fire + 1);
     q_rate = real'(tp_q_takes) / real'(tp_q_last - tp_q_first + 1);
     p_rate = real'(tp_s_fires) / real'(tp_s_last_fire - tp_s_first_fire + 1);
-    $display(
-        "THROUGHPUT ratio %0d: intake %0.3f pieces and %0.3f s_axis transfers per cycle, output %0.3f pieces per cycle (%0d m_axis transfers)",
-        pieces, s_rate, p_rate, q_rate, tp_t_outs);
+    $display({$sformatf("THROUGHPUT ratio %0d: intake %0.3f pieces and %0.3f s_axis transfers per ",
+                        pieces, s_rate, p_rate),
+              $sformatf("cycle, output %0.3f pieces per cycle (%0d m_axis transfers)", q_rate,
+                        tp_t_outs)});
     if (tp_s_writes != TP_XFERS * pieces || tp_s_fires != TP_XFERS) begin
       fail("full rate: wrong number of pieces or transfers");
     end
@@ -793,14 +777,16 @@ module dnb_tb_axis_conv #(
     end
     $display("intake: %0d transfers accepted, %0d dropped, %0d held transfers discarded",
              s_accepted, s_dropped, discards);
-    $display(
-        "intake: %0d messages checked (ratio 1: %0d, 2: %0d, 4: %0d); %0d empty pieces skipped, %0d TLAST carriers, %0d null transfers",
-        msgs_checked, msgs_ratio[0], msgs_ratio[1], msgs_ratio[2], split_m.skipped_pieces,
-        split_m.empty_carriers, split_m.null_transfers);
-    $display(
-        "output: %0d pieces, %0d stale entries dropped, %0d transfers checked (ratio 1: %0d, 2: %0d, 4: %0d); %0d flushes by another stream, %0d by a link loss, %0d full",
-        pieces_in, stale_dropped, outs_checked, outs_ratio[0], outs_ratio[1], outs_ratio[2],
-        pack_m.flushes_other, pack_m.flushes_loss, pack_m.full_transfers);
+    $display("intake: %0d messages checked (ratio 1: %0d, 2: %0d, 4: %0d)", msgs_checked,
+             msgs_ratio[0], msgs_ratio[1], msgs_ratio[2]);
+    $display("intake: %0d empty pieces skipped, %0d TLAST carriers, %0d null transfers",
+             split_m.skipped_pieces, split_m.empty_carriers, split_m.null_transfers);
+    $display("output: %0d pieces, %0d stale entries dropped, %0d transfers checked", pieces_in,
+             stale_dropped, outs_checked);
+    $display("output: transfers at ratio 1: %0d, 2: %0d, 4: %0d", outs_ratio[0], outs_ratio[1],
+             outs_ratio[2]);
+    $display("output: %0d flushes by another stream, %0d by a link loss, %0d full transfers",
+             pack_m.flushes_other, pack_m.flushes_loss, pack_m.full_transfers);
     if (s_dropped == 0 || discards == 0 || stale_dropped == 0) fail("no link event met traffic");
     for (int n = 0; n <= MAX_LOG2; n++) begin
       if (msgs_ratio[n] < 500 || outs_ratio[n] < 300) begin
