@@ -3,11 +3,11 @@
 // Checks: s_axis TVALID and payload held until TREADY (the source's AXI4-Stream rule); a piece
 //   offered with piece_ready low stays, unchanged, unless the transfer is discarded (drop) or the
 //   link stops being usable (send_ok low); narrow_log2 within the ratios of the width and stable
-//   while a transfer is held; pieces in compact form (nothing above the partner's width) with
-//   keep_full/strb_full equal to the AND of the piece's bits; no byte lost, duplicated or
-//   reordered: every kept byte of an accepted transfer leaves in a piece, in order, with its
-//   TSTRB, TID, TDEST and TUSER, and TLAST on the piece that ends its transfer (shadow queue of
-//   bytes and TLAST marks; a discarded transfer's bytes are removed).
+//   while a transfer is held and the link usable; pieces in compact form (nothing above the
+//   partner's width) with keep_full/strb_full equal to the AND of the piece's bits; no byte lost,
+//   duplicated or reordered: every kept byte of an accepted transfer leaves in a piece, in order,
+//   with its TSTRB, TID, TDEST and TUSER, and TLAST on the piece that ends its transfer (shadow
+//   queue of bytes and TLAST marks; a discarded transfer's bytes are removed).
 // Attached to every dnb_tx_axis_split by the bind at the end of this file.
 module dnb_tx_axis_split_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
@@ -79,10 +79,12 @@ module dnb_tx_axis_split_sva #(
   a_ratio_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(narrow_log2) <= MAX_LOG2);
 
+  // The ratio changes only with a new link view, where send_ok is low and the held transfer is
+  // discarded.
   a_ratio_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (hold_q && $past(
       hold_q
-  )) |-> $stable(
+  ) && send_ok) |-> $stable(
       narrow_log2
   ));
 
