@@ -787,7 +787,10 @@ module dnb_tb_axis_conv #(
              outs_ratio[2]);
     $display("output: %0d flushes by another stream, %0d by a link loss, %0d full transfers",
              pack_m.flushes_other, pack_m.flushes_loss, pack_m.full_transfers);
-    if (s_dropped == 0 || discards == 0 || stale_dropped == 0) fail("no link event met traffic");
+    // A held transfer exists only at a ratio above 1.
+    if (s_dropped == 0 || stale_dropped == 0 || (MAX_LOG2 > 0 && discards == 0)) begin
+      fail("no link event met traffic");
+    end
     for (int n = 0; n <= MAX_LOG2; n++) begin
       if (msgs_ratio[n] < 500 || outs_ratio[n] < 300) begin
         fail($sformatf("too little traffic at ratio %0d", 1 << n));
