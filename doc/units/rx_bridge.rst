@@ -424,6 +424,22 @@ anyway).
 Reset. Output valid, pieces filled, lane groups filled and the pending flush are reset on
 ``a_rst_n``; the payload registers are not.
 
+Checks. ``dnb_rx_axis_pack_sva`` (bound to every ``dnb_rx_axis_pack``): the ``m_axis`` hold
+rule, the ratio within the width's range, and no kept byte of an accepted piece lost, duplicated,
+changed or reordered on ``m_axis``, with TID, TDEST and TSTRB kept and TLAST on the transfer that
+ends the piece's packet (a shadow queue of bytes and TLAST marks). The unit test
+``wconv/axis_split_pack`` drives the stream queue head with the partner's transfers in compact
+form (the lanes above ``P`` filled with garbage half the time, as the restore of absent masks may
+leave them), entries of ended epochs, link losses and quick bounces, and compares every ``m_axis``
+transfer with a pack model written from rule DW20 and the rules above; at ratio 1 it requires a
+current head to be loaded whenever the output register is free, and at full rate one piece taken
+per cycle and the last transfer one cycle after its last piece (enforced).
+
+Run on this state: the unit test (Baseband-DFE seeds 1 to 4, RF-control seeds 1 and 2) and the
+ratio-1 top-level tests ``perf_stream``, ``strm_tdest`` and ``strm_tdest_rfctl`` passed with
+unchanged figures, and planted faults of the pack were caught (chapter "Protocol TX bridge",
+section "Stream input", lists them). A converted pair was not run at the top level.
+
 Link loss and epochs
 --------------------
 

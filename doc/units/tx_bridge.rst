@@ -271,6 +271,32 @@ with equal clocks). The link, not the split, bounds a converted stream.
 
 Reset. The hold flag and the pieces left are reset on ``a_rst_n``; the held payload is not.
 
+Checks. ``dnb_tx_axis_split_sva`` (bound to every ``dnb_tx_axis_split``): the ``s_axis`` hold
+rule; a piece offered with the queue not ready stays unchanged unless it is discarded or the link
+stops being usable; the ratio within the width's range and stable while a transfer is held; pieces
+in compact form; and no kept byte lost, duplicated, changed or reordered, with TLAST on the piece
+that ends its transfer (a shadow queue of bytes and TLAST marks). The unit test
+``wconv/axis_split_pack`` (section "Stream output" of the chapter "Protocol RX bridge" describes
+the output half) decodes every stream message by the message format with the narrow lengths and
+compares it with a split model written from rule DW19; it also checks ``TREADY`` and the drop
+event in every cycle against the rules above, the message in the handshake cycle at ratio 1, and
+one piece per cycle at full rate (printed and enforced: 1.000 pieces per cycle at ratio 1, 256
+pieces in 257 cycles from the first handshake at ratio 4, 128 in 129 at ratio 2).
+
+Run on this state (stream converters, with the ratio still tied to 0 at the top level, since the
+TX link view does not carry ``narrow_log2`` yet): ``wconv/axis_split_pack`` seeds 1 to 4 and
+``wconv/axis_split_pack_rfctl`` seeds 1 and 2 passed; 14 one-line faults planted by hand in the
+two converters and the message build (TLAST on every piece, no TLAST carrier, empty pieces sent,
+no overlap of the next transfer, discard not counted, epoch check removed, first piece only, mask
+units misplaced; in the pack: TUSER of the last piece, TDEST ignored, no flush at a loss, filled
+groups lost, a piece that fills held back, TLAST on a flush) were each caught by the test or the
+checkers. At the top level (ratio 1) ``perf_stream`` (seeds 1, 2: payload 89.6 and 89.7 %, W 0.934
+and 0.936, stream 0.856 and 0.857 beats per cycle, stream AXI to AXI 25.06 and 25.54 cycles, FDI
+to FDI 14), ``strm_tdest`` and ``strm_tdest_rfctl`` (seeds 1, 2) passed with the figures of the
+tree before the converters (``strm_tdest_rfctl`` compared line by line with a run of that tree;
+``perf_stream`` with the figures recorded for it). Not run: a converted pair at the top level
+(it needs the TX and RX sides of the conversion).
+
 Crossings
 ---------
 
