@@ -13,7 +13,8 @@
 // Handshakes: s_axis valid/ready, TREADY a function of registers and piece_ready (the crossing
 //   queue's wr_ready, itself a register); the next transfer is taken in the cycle of the last
 //   piece, so whole-width transfers leave at one piece per cycle without a gap. piece_valid may
-//   depend on s_axis_tvalid (n = 0) and is never withdrawn once offered with piece_ready low.
+//   depend on s_axis_tvalid (n = 0); a piece offered with piece_ready low stays unchanged unless
+//   send_ok falls or the epoch changes.
 // Reset: synchronous on control state (holding flag, pieces left); payload registers not reset.
 module dnb_tx_axis_split #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
