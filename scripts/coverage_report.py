@@ -155,6 +155,8 @@ def main():
     parser.add_argument("filters", nargs="*", help="tests as for make test (default: all)")
     parser.add_argument("--build", type=Path, default=root / "build",
                         help="build folder of make test (default: %(default)s)")
+    parser.add_argument("--seeds", choices=run_tests.TIERS, default="ci",
+                        help="seed tier of that make test (default: %(default)s)")
     args = parser.parse_args()
     build = args.build.resolve()
     out_dir = build / "coverage"
@@ -172,7 +174,7 @@ def main():
         if error:
             errors.append(f"{test}: {error}")
             continue
-        for seed in cfg["SEEDS"]:
+        for seed in run_tests.tier_seeds(cfg, args.seeds):
             path = build / "tests" / run_tests.short(test) / f"seed{seed}" / run_tests.COVERAGE_FILE
             if path.is_file():
                 files.append((test, seed, path))

@@ -344,8 +344,8 @@ class Runner:
         cfg, error = run_tests.parse_cfg(cfg_path)
         if error:
             return "ERROR", f"dv/tests/{row['test']}/test.cfg: {error}", time.monotonic() - start
-        if row["seed"] not in cfg["SEEDS"]:
-            return ("ERROR", f"seed {row['seed']} is not among the test's SEEDS (make test runs "
+        if row["seed"] not in cfg["CI_SEEDS"]:
+            return ("ERROR", f"seed {row['seed']} is not among the test's CI_SEEDS (the CI runs "
                     "only those unmutated)", time.monotonic() - start)
         tree = work / "tree"
         make_tree(self.root, tree, row, index)

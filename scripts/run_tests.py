@@ -53,8 +53,12 @@ RUN_FLAGS = ["+verilator+rand+reset+2"]
 # them.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/dnb_coverage.vlt"]
 COVERAGE_FILE = "coverage.dat"
-CFG_KEYS = {"TOP", "FILES", "SEEDS", "TIMEOUT", "ARGS", "VFLAGS"}
+CFG_KEYS = {"TOP", "FILES", "SEEDS", "CI_SEEDS", "TIMEOUT", "ARGS", "VFLAGS"}
 CFG_REQUIRED = ("TOP", "FILES", "SEEDS", "TIMEOUT")
+# Seed tiers (--seeds, make test SEEDS=...): "ci" runs each test's CI_SEEDS, or the first of its
+# SEEDS where it has no CI_SEEDS line (the tier of the CI command); "all" runs every seed of SEEDS
+# (doc/flow.rst, "Seed tiers").
+TIERS = ("ci", "all")
 FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
 # Lines a test prints with a measured figure (throughput, latency); the runner repeats them under
 # the seed's result line so that make test shows every figure.
@@ -106,10 +110,21 @@ def parse_cfg(path):
         return cfg, f"{path}: missing {', '.join(missing)}"
     try:
         cfg["SEEDS"] = [int(seed) for seed in cfg["SEEDS"].split()]
+        cfg["CI_SEEDS"] = ([int(seed) for seed in cfg["CI_SEEDS"].split()]
+                           if cfg.get("CI_SEEDS") else cfg["SEEDS"][:1])
         cfg["TIMEOUT"] = float(cfg["TIMEOUT"])
     except ValueError:
-        return cfg, f"{path}: SEEDS must be integers and TIMEOUT a number of seconds"
+        return cfg, f"{path}: SEEDS and CI_SEEDS must be integers and TIMEOUT a number of seconds"
+    # the CI tier is a part of the full one, so that make test SEEDS=all runs every seed CI runs
+    extra = [seed for seed in cfg["CI_SEEDS"] if seed not in cfg["SEEDS"]]
+    if extra or not cfg["CI_SEEDS"]:
+        return cfg, f"{path}: CI_SEEDS must be one or more of SEEDS (not {extra})"
     return cfg, None
+
+
+def tier_seeds(cfg, tier):
+    """The seeds of a parsed test.cfg that the tier runs."""
+    return cfg["CI_SEEDS"] if tier == "ci" else cfg["SEEDS"]
 
 
 def parse_known_failing(path):
@@ -444,13 +459,19 @@ class Runner:
             self.start(token, entry)
 
     # ---- results ---------------------------------------------------------------------------------
-    def record(self, test, seed, ok, detail, log, lines=(), usage=None, figures=()):
+    def record(self, test, seed, ok, detail, log, lines=(), usage=None, figures=(),
+               never_known=False):
+        """never_known: a failure that known_failing.txt cannot excuse (a build error, a bad
+        test.cfg, a runner fault): FAIL even for a listed test."""
         reason = self.known.get(test)
         if ok:
             status = "PASS"
             note = "" if reason is None else " (listed in known_failing.txt, now passes: remove it)"
-        elif reason is not None:
+        elif reason is not None and not never_known:
             status, note = "KNOWN-FAIL", f" ({detail}; known: {reason})"
+        elif reason is not None:
+            status, note = "FAIL", f" ({detail}; listed in known_failing.txt, but a build error " \
+                                   "is never a known failure)"
         else:
             status, note = "FAIL", f" ({detail})"
         took = "" if usage is None else f" time={usage.wall:.1f}s"
@@ -465,7 +486,8 @@ class Runner:
     def fail_build(self, build, detail, log, lines):
         for test, cfg in build.tests:
             for index, seed in enumerate(cfg["SEEDS"]):
-                self.record(test, seed, False, detail, log, lines if index == 0 else ())
+                self.record(test, seed, False, detail, log, lines if index == 0 else (),
+                            never_known=True)
 
     # ---- steps -----------------------------------------------------------------------------------
     def work(self, build):
@@ -553,7 +575,8 @@ class Runner:
         try:
             self.run_seed_checked(build, test, cfg, seed)
         except Exception as err:  # a runner fault fails the seed, never the whole report
-            self.record(test, seed, False, f"runner error: {err!r}", build.binary)
+            self.record(test, seed, False, f"runner error: {err!r}", build.binary,
+                        never_known=True)
 
     def run_seed_checked(self, build, test, cfg, seed):
         work = self.build / "tests" / short(test) / f"seed{seed}"
@@ -609,6 +632,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=cores or 1,
                         help="processes at a time: verilations, C++ compiles, simulations "
                              "(default: %(default)s)")
+    parser.add_argument("--seeds", choices=TIERS, default="ci",
+                        help="seed tier: ci (each test's CI_SEEDS, else its first seed) or all "
+                             "(every seed of SEEDS; default: %(default)s)")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--build-only", action="store_true",
                         help="build the selected tests, run no seed")
@@ -627,6 +653,12 @@ def main():
     all_tests = {str(path.parent.relative_to(root)): parse_cfg(path)
                  for path in sorted((root / "dv" / "tests").glob("**/test.cfg"))}
     tests = select_tests(all_tests, args.filters)
+    # From here on a test's SEEDS are the seeds of the selected tier.
+    skipped = 0
+    for cfg, error in tests.values():
+        if not error:
+            skipped += len(cfg["SEEDS"]) - len(tier_seeds(cfg, args.seeds))
+            cfg["SEEDS"] = tier_seeds(cfg, args.seeds)
     known, errors = parse_known_failing(root / "dv" / "tests" / "known_failing.txt")
     errors += [f"known_failing.txt lists '{name}', which is not a test folder"
                for name in known if name not in all_tests]
@@ -638,11 +670,15 @@ def main():
             seeds = " ".join(map(str, seeds)) if isinstance(seeds, list) else seeds
             say(f"{test}: TOP={cfg.get('TOP')} SEEDS={seeds}{mark}"
                 + (f" ERROR: {error}" if error else ""))
-        say(f"{len(tests)} tests")
+        say(f"{len(tests)} tests, {sum(len(c.get('SEEDS', [])) for c, e in tests.values() if not e)} "
+            f"seeds of tier {args.seeds}")
         return 0 if tests else 1
 
     for error in errors:
         say(f"ERROR {error}")
+    say(f"seeds: tier {args.seeds}"
+        + (f", {skipped} seeds of the full tier not run (make test SEEDS=all runs them)"
+           if skipped else ""))
     runner = Runner(root, build, known, jobs, args.build_only, args.coverage, args.build_timeout)
     builds = {}
     for test, (cfg, error) in tests.items():
@@ -651,7 +687,8 @@ def main():
             log.parent.mkdir(parents=True, exist_ok=True)
             log.write_text(error + "\n")
             for seed in cfg.get("SEEDS") if isinstance(cfg.get("SEEDS"), list) else ["?"]:
-                runner.record(test, seed, False, "bad test.cfg", log, [error])
+                runner.record(test, seed, False, "bad test.cfg", log, [error],
+                              never_known=True)
             continue
         key = (cfg["TOP"], cfg["FILES"], cfg.get("VFLAGS", ""))
         builds.setdefault(key, Build(key, cfg)).tests.append((test, cfg))
@@ -671,9 +708,11 @@ def main():
                 if (test, seed) in seen:
                     continue
                 if not args.build_only:
-                    runner.record(test, seed, False, "no result (runner fault)", build)
+                    runner.record(test, seed, False, "no result (runner fault)", build,
+                                  never_known=True)
                 elif item.binary is None:
-                    runner.record(test, seed, False, "not built (runner fault)", build)
+                    runner.record(test, seed, False, "not built (runner fault)", build,
+                                  never_known=True)
 
     statuses = [status for _, _, status in runner.results]
     passed = statuses.count("PASS")
