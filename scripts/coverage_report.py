@@ -6,7 +6,7 @@ seed's folder. This script checks that every seed of every selected test has one
 with verilator_coverage, and reports line and branch coverage of the RTL (the files under rtl/)
 over the whole design and per unit (one row per folder of rtl/), and every bin of the
 testbench's covergroups. Exclusions come from one file, each with its reason. It fails below the
-targets, on an unhit bin that is not excluded, on a missing or unreadable data file, a data file
+targets, on an unhit bin that is neither excluded nor listed as a known gap, on a missing or unreadable data file, a data file
 without RTL coverage, an exclusion without a reason or one that matches nothing or a reached
 point, and on a covergroup of the testbench that no data file holds. Definitions, file format
 and output: chapter "Build and check flow", make coverage.
@@ -26,6 +26,9 @@ import run_tests  # noqa: E402  (test.cfg parsing and test selection of make tes
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+# Bins and cover properties that are reachable but that no test hits yet, each with its reason:
+# reported as known gaps, not failures; a gap that a test hits is reported so that it is removed.
+KNOWN_GAPS = "dv/coverage/known_gaps.txt"
 HEADER = "# SystemC::Coverage-3"
 # A data line: C '<key>' <count>; the key holds fields of a name and a value, each field opened
 # by \001 and its name ended by \002.
@@ -39,6 +42,12 @@ BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
 DECISION_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 ANON = "__vlAnonCG_"
 LISTED = 40  # unreached points printed (all of them are in the report file)
+# An exclusion of RTL lines names the text of its first line; the line is looked for within
+# ANCHOR_WINDOW lines of the recorded number (the RTL moves as it is edited), and the exclusion
+# fails when the text is not there.
+ANCHOR_WINDOW = 60
+CODE_EXCLUSION = re.compile(r'(line|branch|point)\s+(rtl/\S+):(\d+)(?:-(\d+))?'
+                            r'(?:\s+(\w+))?\s+"(.*)"\s*#\s*(\S.*)')
 
 
 def fields(key):
@@ -76,12 +85,29 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else "(rtl)"
 
 
-def parse_exclusions(path, errors):
+def anchor(root, file, first, last, text):
+    """(first, last) of the lines of an exclusion, moved to where the text of its first line is
+    now (the nearest match within ANCHOR_WINDOW lines), or None when it is not found."""
+    try:
+        lines = (root / file).read_text(errors="replace").splitlines()
+    except OSError:
+        return None
+    hits = [i + 1 for i in range(max(0, first - 1 - ANCHOR_WINDOW),
+                                 min(len(lines), first + ANCHOR_WINDOW))
+            if lines[i].strip() == text.strip()]
+    if not hits:
+        return None
+    found = min(hits, key=lambda i: abs(i - first))
+    return found, last + found - first
+
+
+def parse_exclusions(path, errors, root=None):
     """Entries (kind, pattern, arm or None, first, last, reason, text) of the exclusions file:
-    'line FILE:LINE[-LINE] # reason', 'branch FILE:LINE[-LINE] [ARM] # reason', 'point
-    FILE:LINE[-LINE] [ARM] # reason' (line and branch points), 'bin COVERGROUP.COVERPOINT.BIN #
-    reason' and 'cover INSTANCE.LABEL # reason' (a cover property of a checker), the name as a
-    pattern with '*' for any text."""
+    'line FILE:LINE[-LINE] "TEXT" # reason', 'branch FILE:LINE[-LINE] [ARM] "TEXT" # reason',
+    'point FILE:LINE[-LINE] [ARM] "TEXT" # reason' (line and branch points; TEXT is the text of
+    the first line, without its indentation, which places the lines), 'bin
+    COVERGROUP.COVERPOINT.BIN # reason' and 'cover INSTANCE.LABEL # reason' (a cover property of
+    a checker), the name as a pattern with '*' for any text."""
     entries = []
     if not path.exists():
         errors.append(f"{path}: not found")
@@ -89,6 +115,22 @@ def parse_exclusions(path, errors):
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         text = raw.strip()
         if not text or text.startswith("#"):
+            continue
+        code = CODE_EXCLUSION.fullmatch(text)
+        if code and root is not None:
+            where = f"{path.name}:{number}"
+            kind, file, first, last, arm, line_text, reason = code.groups()
+            first = int(first)
+            last = int(last or first)
+            if arm is not None and arm not in DECISION_KINDS:
+                errors.append(f"{where}: unknown arm '{arm}'")
+                continue
+            placed = anchor(root, file, first, last, line_text)
+            if placed is None:
+                errors.append(f"{where}: the text \"{line_text}\" is not within {ANCHOR_WINDOW} "
+                              f"lines of {file}:{first} (the RTL changed: update the exclusion)")
+                continue
+            entries.append((kind, file, arm, placed[0], placed[1], reason.strip(), where))
             continue
         body, _, reason = text.partition("#")
         words = body.split()
@@ -104,17 +146,8 @@ def parse_exclusions(path, errors):
             for name in words[1:]:
                 entries.append((words[0], name, None, 0, 0, reason.strip(), f"{where} {name}"))
             continue
-        match = (re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", words[1])
-                 if len(words) in (2, 3) and words[0] in ("line", "branch", "point") else None)
-        if not match or (len(words) == 3 and words[2] not in DECISION_KINDS):
-            errors.append(f"{where}: expected 'line|branch|point rtl/FILE:LINE[-LINE] [ARM] # "
-                          "reason' "
-                          f"or 'bin|cover NAME # reason'")
-            continue
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        arm = words[2] if len(words) == 3 else None
-        entries.append((words[0], match.group(1), arm, first, last, reason.strip(), where))
+        errors.append(f"{where}: expected 'line|branch|point rtl/FILE:LINE[-LINE] [ARM] \"TEXT\" "
+                      "# reason' or 'bin|cover NAME # reason'")
     return entries
 
 
@@ -182,7 +215,11 @@ def main():
                 errors.append(f"{test} seed={seed}: no coverage data ({path}); run make test "
                               "with coverage first")
 
-    exclusions = parse_exclusions(root / EXCLUSIONS, errors)
+    exclusions = parse_exclusions(root / EXCLUSIONS, errors, root)
+    gaps = parse_exclusions(root / KNOWN_GAPS, errors)
+    for entry in gaps:
+        if entry[0] not in ("bin", "cover"):
+            errors.append(f"{KNOWN_GAPS} {entry[6]}: a known gap names a bin or a cover property")
     used = collections.Counter()
 
     # Each file readable to its last line and holding RTL points of which one at least was hit.
@@ -288,6 +325,21 @@ def main():
 
     bin_lines = []
     unhit = []
+    gap_lines = []  # unhit bins listed as known gaps, with their reasons
+    gap_unhit = collections.Counter()  # known gap entry -> unhit bins it names
+
+    def known_gap(kind, name, count):
+        """True if an unhit bin is a listed known gap."""
+        entry = next((e for e in gaps if e[0] == kind and bin_matches(e[1], name)), None)
+        if entry is None:
+            return False
+        used[("gap", entry[6])] += 1
+        if count:
+            return False
+        gap_unhit[entry[6]] += 1
+        gap_lines.append(f"{name}: {entry[5]}")
+        return True
+
     groups = collections.defaultdict(lambda: [0, 0, 0])  # hit, total, excluded
     for (group, name), count in sorted(bins.items()):
         entry = next((e for e in exclusions if e[0] == "bin" and bin_matches(e[1], name)), None)
@@ -298,6 +350,8 @@ def main():
                 errors.append(f"{entry[6]}: excludes bin {name}, which is hit ({count} times)")
             continue
         groups[group][1] += 1
+        if known_gap("bin", name, count):
+            continue
         if count:
             groups[group][0] += 1
         else:
@@ -314,6 +368,8 @@ def main():
                               f"({count} times)")
             continue
         groups[group][1] += 1
+        if known_gap("cover", name, count):
+            continue
         if count:
             groups[group][0] += 1
         else:
@@ -326,6 +382,12 @@ def main():
     for entry in exclusions:
         if not used[entry[6]]:
             errors.append(f"{entry[6]}: exclusion matches no point")
+    gap_hit = []  # listed gaps whose bins are all hit: to be removed from the list
+    for entry in gaps:
+        if not used[("gap", entry[6])]:
+            errors.append(f"{KNOWN_GAPS} {entry[6]}: known gap matches no bin")
+        elif not gap_unhit[entry[6]]:
+            gap_hit.append(f"{entry[6]} ({entry[1]}): every bin it names is hit, remove it")
 
     # Report
     line_hit, line_total = totals.get("line", (0, 0))
@@ -346,6 +408,9 @@ def main():
         details += [f"  {path}:{line}:{col} {arm}" for path, line, col, _, arm in missed[kind]]
     details.append(f"unhit bins ({len(unhit)}):")
     details += ["  " + name for name in unhit]
+    details.append(f"known gaps, unhit bins listed in {KNOWN_GAPS} ({len(gap_lines)}):")
+    details += ["  " + line for line in gap_lines]
+    details += ["NOTE known gap " + line for line in gap_hit]
     failures = list(errors)
     if line_pct < LINE_TARGET:
         failures.append(f"line coverage {line_pct:.1f}% is below the target {LINE_TARGET:.0f}%")
@@ -356,7 +421,7 @@ def main():
         failures.append(f"{len(unhit)} bins not hit and not excluded")
     verdict = (f"coverage: {'FAIL' if failures else 'PASS'} (lines {line_pct:.1f}%, branches "
                f"{br_pct:.1f}%, targets {LINE_TARGET:.0f}% and {BRANCH_TARGET:.0f}%; "
-               f"{len(unhit)} unhit bins)")
+               f"{len(unhit)} unhit bins, {len(gap_lines)} known gaps)")
     report = out_dir / "report.txt"
     report.write_text("\n".join(text + [""] + details + [""] + ["ERROR " + item for item in
                                                                   failures] + [verdict]) + "\n")
@@ -371,6 +436,11 @@ def main():
     print(f"\nunhit bins: {len(unhit)}")
     for name in unhit:
         print("  " + name)
+    print(f"\nknown gaps (unhit, listed in {KNOWN_GAPS}): {len(gap_lines)}")
+    for line in gap_lines:
+        print("  " + line)
+    for line in gap_hit:
+        print("NOTE known gap " + line)
     for item in failures:
         print("ERROR " + item)
     print(f"report: {report}")

@@ -242,16 +242,15 @@ module dnb_lsm_pm_sva (
   cover property (
       @(posedge clk) disable iff (!rst_n) (phase == PH_L2_ACTIVATE) ##1 (phase == PH_RUN));
 
+  // The phase before the last change. Sampled in the clocked block below, before the edge's
+  // update: at the edge after a change, phase holds the new phase and prev_phase still the one it
+  // left (a covergroup clocked by the same edge would read prev_phase after its update and see
+  // the new phase on both sides).
   lsm_phase_e prev_phase;
 
-  always @(posedge clk) begin
-    if (rst_n !== 1'b1) prev_phase <= PH_IDLE;
-    else if (phase != prev_phase) prev_phase <= phase;
-  end
-
-  covergroup cg_pm @(posedge clk iff ((rst_n === 1'b1) && (phase != prev_phase)));
+  covergroup cg_pm with function sample (lsm_phase_e from_phase, lsm_phase_e to_phase);
     option.per_instance = 1;
-    cp_from: coverpoint prev_phase {
+    cp_from: coverpoint from_phase {
       bins run = {PH_RUN};
       bins drain = {PH_PM_DRAIN};
       bins wait_ack = {PH_PM_WAIT};
@@ -264,7 +263,7 @@ module dnb_lsm_pm_sva (
       bins l2_activate = {PH_L2_ACTIVATE};
       bins other = default;
     }
-    cp_to: coverpoint phase {
+    cp_to: coverpoint to_phase {
       bins run = {PH_RUN};
       bins drain = {PH_PM_DRAIN};
       bins wait_ack = {PH_PM_WAIT};
@@ -281,6 +280,15 @@ module dnb_lsm_pm_sva (
   endgroup
 
   cg_pm u_cg_pm = new();
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      prev_phase <= PH_IDLE;
+    end else if (phase != prev_phase) begin
+      u_cg_pm.sample(prev_phase, phase);
+      prev_phase <= phase;
+    end
+  end
 
 endmodule
 
