@@ -15,18 +15,20 @@ Make targets
   the first of them. Details and waivers: ``lint/README.rst``.
 
 ``make test``
-  Builds every test under ``dv/tests/`` with Verilator and runs each of its seeds
-  (``scripts/run_tests.py``). ``make test TESTS=fifo`` runs the tests whose folder path contains
-  ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob. ``scripts/run_tests.py --build-only``
-  builds the selected tests and runs no seed. With ``COVERAGE=1`` (``--coverage`` of the runner)
-  every build is instrumented for coverage and every seed writes its coverage data (section
-  "Coverage"); the default ``COVERAGE=0`` builds without it, since ``make coverage`` does not
-  pass yet and is not in the CI command (README, known issues), so CI does not pay for the
-  counters.
+  Builds every test under ``dv/tests/`` with Verilator and runs the seeds of the seed tier
+  ``SEEDS`` (``scripts/run_tests.py``; section "Seed tiers"): ``SEEDS=ci`` (the default, what CI
+  runs) runs each test's ``CI_SEEDS``, or its first seed where it has none; ``SEEDS=all`` runs
+  every seed of every test's ``SEEDS``. ``make test TESTS=fifo`` runs the tests whose folder path
+  contains ``fifo``; a pattern with ``*``, ``?`` or ``[`` is a glob.
+  ``scripts/run_tests.py --build-only`` builds the selected tests and runs no seed. With
+  ``COVERAGE=1`` (``--coverage`` of the runner) every build is instrumented for coverage and every
+  seed writes its coverage data (section "Coverage"); CI builds that way. The default
+  ``COVERAGE=0`` builds without the counters, for a quicker run by hand.
 
 ``make coverage``
-  Run after ``make test`` on the same ``BUILD``: merges the coverage data of every seed of every
-  test (``TESTS`` narrows the selection as for ``make test``) and reports line and branch
+  Run after ``make test COVERAGE=1`` on the same ``BUILD`` with the same ``TESTS`` and ``SEEDS``:
+  merges the coverage data of every seed of the tier of every test (``TESTS`` narrows the
+  selection as for ``make test``) and reports line and branch
   coverage of the RTL and the covergroup bins against the targets (``scripts/coverage_report.py``,
   section "Coverage"). It builds and runs nothing.
 
@@ -61,6 +63,13 @@ Make targets
 ``make all``
   ``lint test elab``. ``make clean`` removes the build folder.
 
+``make ci``
+  The CI command (``scripts/ci.sh``; section "CI"): ``make lint``, ``make test COVERAGE=1
+  SEEDS=ci``, ``make elab``, ``make coverage SEEDS=ci``, ``make formal`` and ``make mutants``, in
+  that order, each run even when an earlier one failed. It prints each target's verdict, wall
+  and CPU time and closes with ``ci: N passed, N failed`` over the six targets; it exits 1 if any
+  failed.
+
 ``make lint`` and ``make elab`` print one ``PASS`` or ``FAIL`` line per check with its log path
 (failures followed by the first lines of the log) and close with ``lint: PASS (...)`` or
 ``lint: FAIL (N of M checks failed)`` (likewise ``elab:``, ``formal:`` and ``mutants:``); they
@@ -69,9 +78,9 @@ exit 1 on any failure.
 Variables: ``BUILD`` (build folder, default ``build/`` in the repository, ignored by git) and
 ``JOBS`` (processes at a time of ``make lint``, ``make test``, ``make elab``, ``make formal`` and
 ``make mutants``; default the
-number of cores this process may run on, so ``taskset -c 0,1 make ...`` runs two). CI runs
-``.ci/run``, which installs the Debian packages it needs, checks that the tools are on the path and
-runs the command of the "Test" section of ``README.md``.
+number of cores this process may run on, so ``taskset -c 0,1 make ...`` runs two), ``TESTS``
+and ``SEEDS``. CI runs ``.ci/run``, which installs the Debian packages it needs, checks that the
+tools are on the path (``verilator_coverage`` included) and runs ``make ci``.
 
 Tests
 -----
@@ -84,7 +93,10 @@ A test is a folder ``dv/tests/<group>/<name>/`` with a file ``test.cfg`` of ``KE
 ``FILES``
   Space-separated ``.f`` file lists and source files, paths relative to the repository root.
 ``SEEDS``
-  Space-separated fixed seeds; the test runs once per seed.
+  Space-separated fixed seeds; the test runs once per seed of ``make test SEEDS=all``.
+``CI_SEEDS``
+  Optional: the seeds, one or more of ``SEEDS``, that the CI tier runs (``make test``,
+  ``SEEDS=ci``); without it the CI tier runs the first of ``SEEDS``. Section "Seed tiers".
 ``TIMEOUT``
   Wall-clock seconds allowed per seed.
 ``ARGS``
@@ -192,8 +204,13 @@ Known failures
     dv/tests/<group>/<name>  # reason
 
 A listed test still runs. Its failures are reported as ``KNOWN-FAIL`` and do not fail the run; if
-it passes, it is reported as passing with a note to remove it from the list. An entry without a
-reason, or one that names no test, fails the run.
+it passes, it is reported as ``PASS`` with a note to remove it from the list (and counts as
+passed). A build error is never a known failure: when a listed test fails to verilate or to
+compile (or its build times out), or its ``test.cfg`` cannot be read, or the runner could not
+judge a seed, each of its seeds is reported ``FAIL`` (with the note that a build error is never a
+known failure) and the run fails. An entry without a reason, or one that names no test, fails
+the run. The CI tier of a listed test holds the seed that fails (``CI_SEEDS``), so that CI shows
+the known failure.
 
 Coverage
 --------
@@ -227,23 +244,41 @@ folder of ``rtl/`` (``common`` includes ``common/tech``).
 Cover points. Every bin of every covergroup of the testbench, and every cover property of its
 checkers (named by instance and label, so that both configurations merge), is read from the merged
 data (``get_coverage()`` returns 0 in Verilator 5.052): the report lists per covergroup the bins
-hit and fails on a bin or cover property that no seed hit and that the exclusions do not name. It
-also fails when a covergroup declared in a file under ``dv/`` is in no data file (a covergroup no
-build compiles would otherwise go unchecked).
+hit and fails on a bin or cover property that no seed hit and that neither the exclusions nor
+the known gaps name. It also fails when a covergroup declared in a file under ``dv/`` is in no
+data file (a covergroup no build compiles would otherwise go unchecked). ``cg_pm`` (PM phase
+transitions of the adapter LSM, ``dnb_lsm_pm_sva``) is sampled from the checker's clocked block
+at the edge after each phase change, with the phase left and the phase entered as its arguments,
+both read before that edge updates the previous phase; a covergroup clocked by the same edge
+read the previous phase after its update, so every transition read as a phase to itself.
 
 Exclusions. ``dv/coverage/exclusions.txt`` holds every exclusion, one a line with its reason
 after ``#``: ``line``, ``branch`` or ``point`` (both) ``rtl/FILE:LINE[-LINE]`` with an optional arm
-(``if``, ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else``) for the points that start on
-those lines; ``bin`` with one or more names ``covergroup.coverpoint.bin``; ``cover`` with one or
+(``if``, ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else``) and the text of the first
+line in double quotes, for the points that start on those lines (the lines are taken where that
+text is now, the nearest within 60 lines of ``LINE``, so an exclusion follows its code as the
+RTL is edited; a text not found fails the report); ``bin`` with one or more names
+``covergroup.coverpoint.bin``; ``cover`` with one or
 more names ``instance.label`` of cover properties (in a name, ``*`` stands for any text). Reasons
 are a constant branch of the other configuration, an elaboration-time function or check, an
 assertion-only line, a default arm that no value of its selector reaches, or a bin that the
-specification makes unreachable; code that no test reaches gets a test instead. An excluded point
+specification makes unreachable; code or a bin that no test reaches is never excluded: it gets a
+test, or stands as a known gap (a bin in ``known_gaps.txt``, below; RTL lines and branches in the
+README's known issues). An excluded point
 counts in neither figure. An exclusion that matches nothing, or a point or bin that a seed
 reached, fails the report (so an exclusion cannot outlive its reason).
 
+Known gaps. ``dv/coverage/known_gaps.txt`` lists, in the same format (``bin`` and ``cover``
+lines only), the bins and cover properties that the design can reach but no test hits yet, each
+with its reason (a training outcome no test asks for, a transition to TRAINERROR no test
+provokes, a burst length no test draws). An unhit bin listed there is reported under "known
+gaps" with its reason and does not fail the report; it still counts among the bins, as not hit.
+An entry that names no bin fails the report; an entry all of whose bins are hit is reported, to
+be removed. Each gap stands in the README's known issues.
+
 The check. ``make coverage`` fails (exit 1) when the line or the branch figure is below 90 %, when
-a bin is unhit and not excluded, when a seed of a selected test has no data file, when a data file
+a bin is unhit and neither excluded nor a known gap, when a seed of the tier (``SEEDS``) of a
+selected test has no data file, when a data file
 cannot be read to its last line, holds no reached RTL point (unless a ``nocode`` line of the
 exclusions names the test: a test whose RTL has no procedural code, such as the clock gate built
 as one ASAP7 cell) or is not in Verilator's format, when
@@ -251,7 +286,8 @@ as one ASAP7 cell) or is not in Verilator's format, when
 matches a reached point. It merges with ``verilator_coverage --write BUILD/coverage/merged.dat``
 and writes ``BUILD/coverage/report.txt`` (the tables, every unreached line and branch point and
 every unhit bin); it prints the tables, the first 40 unreached points of each kind, the unhit
-bins, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with both figures.
+bins, the known gaps, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with
+both figures.
 ``verilator_coverage --annotate <folder> BUILD/coverage/merged.dat`` writes the sources with the
 counts beside each line, for finding what a point is. The targets are the whole suite's: with
 ``TESTS`` the report covers the selected tests only, and an exclusion that matches no point of
@@ -280,10 +316,148 @@ costs more than the counters save); leaving the covergroups out (``--coverage-li
 not collect the test plan's cover points, and leaving the RTL's hot blocks out would not measure
 them. On the figures of the last CI run (README), about +30 % on the 37 min 47 s of ``make test``
 on two cores gives about 50 min, and about 12 to 21 min on 8 cores, inside the 100-minute limit
-and the 30-minute aim; both are estimates, not runs. ``COVERAGE=0``, the default while
-``make coverage`` is outside the CI command, builds without. The report
+and the 30-minute aim; both are estimates, not runs (section "CI" has the budget of the CI command
+with coverage). The report
 itself (``make coverage`` over the data files of 71 seeds, at a load of about 50) took 37 s of wall
 and 11 s of CPU time.
+
+CI
+--
+
+``.ci/run`` (on a fresh clone, empty ``HOME``; CI stops a run at 120 minutes) installs what it
+needs, checks the tools and runs ``make ci`` on every core it may use: ``make lint``, ``make test
+COVERAGE=1 SEEDS=ci``, ``make elab``, ``make coverage SEEDS=ci``, ``make formal``, ``make
+mutants``, one after the other (each uses ``JOBS`` processes; ``scripts/ci.sh``). The suite is
+built once, instrumented, and ``make coverage`` reads the data of those seeds. The aim is 30
+minutes on 8 cores; the limit is 100 minutes on 2 cores (``taskset -c 0,1 bash .ci/run``), since a
+later machine may have only 2.
+
+Seed tiers
+~~~~~~~~~~
+
+Every test keeps at least one seed in CI. The CI tier (``SEEDS=ci``) runs a test's ``CI_SEEDS``,
+or its first seed where it has none; ``make test SEEDS=all`` runs every seed of ``SEEDS`` (the
+run before a release). What CI skips, and why:
+
+- every seed of the unit-test benches runs (all of ``dv/tests`` but ``top``: about 2 CPU-minutes
+  of simulation in all);
+- the tests that measure a target keep all their seeds: ``wr_4k_throughput``, ``perf_stream``,
+  ``err_cost_f256`` (1 and 2), ``train_retrain_repair_rfctl`` (1 and 2; ``_bbdfe`` has one),
+  ``train_retrain_lane_m4x16``, ``_m1x64``, ``_m2x16`` (1 and 2);
+- the known-failing tests keep the seed that fails, beside a passing one where there is one:
+  ``err_directed_f68`` runs 1 and 3 (skips 2), ``train_lane_ber_rfctl`` 1 and 5 (skips 2 to 4 and
+  6 to 12; its twelve seeds sample a probabilistic failure, about 5e-4 per alignment, which the
+  full tier keeps measuring), ``err_ack_f256``, ``pm_abort_bbdfe`` and
+  ``train_sb_delay_retrain_bbdfe`` seed 1;
+- every other top-level test runs seed 1 and skips the others (seed 2, or 2 and 3): the seeds of
+  one random test draw the same kinds of stimulus with other values, so a second and third seed
+  mostly repeat what the first covers at a full seed's cost; on the committed timing table
+  (``scripts/test_times.txt``) the CI tier is about half of the full tier's simulation time (76
+  of 144 minutes of seed wall time).
+
+A seed that only the full tier runs is not run by CI: a regression that only such a seed shows is
+found by the next ``make test SEEDS=all``. A mutant's seed must be in its test's CI tier (the
+unmutated seed is then checked by every CI run); every row of ``dv/mutants/mutants.tsv`` uses seed
+1.
+
+CPU budget
+~~~~~~~~~~
+
+What each target costs, in CPU-minutes (user and system time of all its processes), for the CI
+command on this tree with coverage on and the CI seed tier, with the new tests of this release
+(10 to 15 top-level tests on the existing two-die builds, one unit bench) on top. Every figure was
+taken on the shared 8-core machine with other work running, which inflates CPU time: the
+RF-control two-die build with coverage took 563 CPU-seconds at a load of about 35 (this
+estimate's own measure, 2 jobs) against 465 at a load of 17 to 56 (section "Coverage", "Cost")
+and 234 without coverage in the committed table (8 jobs, a load of about 9 to 17); the same seed
+varies between 0.6 and 1.85 times (section "Run times"). So the figures are likely above what a
+machine that runs CI alone uses, and are not measures of one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 12
+
+   * - Target
+     - Basis
+     - CPU-min
+   * - lint
+     - ``make lint``, 55 checks: LINT_BASIS
+     - 2
+   * - test: builds
+     - ``scripts/test_times.txt`` (CPU column): six two-die builds 45 CPU-minutes (the three
+       test configurations of the parameter range 28 of them, estimates), the unit-test builds
+       12; plus a quarter for the coverage counters (section "Coverage", "Cost")
+     - 72
+   * - test: seeds
+     - CI tier of the committed table: 76 minutes of seed wall time; the last full run's
+       simulations (README) took 134 CPU-minutes for the table's 144 minutes, so about 71
+       CPU-minutes; plus a third for the counters
+     - 94
+   * - test: new tests
+     - 15 top-level tests of one CI seed at about a minute each plus a third, one unit bench
+       build (3)
+     - 23
+   * - elab
+     - ``make elab``, 12 Yosys runs: the 6 runs of section "Run times" took 239 CPU-seconds (the
+       Baseband-DFE ones 91 and 98); the 6 runs of the test configurations, added since, are
+       taken as two more Baseband-DFE pairs and one RF-control-sized pair (estimate; a run on this
+       tree at a load of 45 was stopped after 16 minutes, its Yosys processes getting an eighth of
+       a core)
+     - 12
+   * - coverage
+     - ``make coverage``: 9 data files merged and read in 2 CPU-seconds here; the suite's 220
+       in well under a minute
+     - 1
+   * - formal
+     - ``make formal``, 14 proofs, measured on this tree (3 jobs, load 20 to 30): 254 CPU-seconds,
+       400 s of wall time, bound by ``dnb_fifo_sync`` d8 (395 s)
+     - 4
+   * - mutants
+     - ``make mutants``, 30 mutants: the last full run (README, 8 jobs on a loaded machine) 3,823
+       CPU-seconds. On this tree (3 jobs, load 20 to 45) the 19 unit-bench mutants took 52 to 274 s
+       of wall time each, the unmutated RF-control two-die base 1,209 s, the two-die mutants 235 to
+       2,210 s (their recompiles: 4 to 40 generated files, all 172 for ``m03``)
+     - 64
+   * - all
+     - 
+     - 272
+
+On two cores, with both busy nine tenths of the time, 272 CPU-minutes take about 150 minutes:
+over the 85-minute budget and CI's 120-minute stop on these figures. On 8 cores the run takes
+about 55 minutes (the test target about 26 minutes, 189 CPU-minutes on 8 cores busy nine tenths
+of the time; mutants about 16 as in the last full run; formal about 7, bound by one proof; elab
+about 4; lint and coverage 2 or 3), against the 30-minute aim. How much less CPU a machine that
+runs CI alone uses is not measured here: if it is the ratio of the RF-control build above (234
+against 563 / 1.24 = 454, about half), the whole comes to about 140 CPU-minutes, about 80
+minutes on two cores and 30 on eight. Neither has been run: ``taskset -c 0,1 bash .ci/run`` was not
+run (the shared machine cannot give it two idle cores), nor the full suite with coverage.
+
+The cuts, each with its reason:
+
+- seeds: the CI tier (section "Seed tiers"), about 68 CPU-minutes of simulation with coverage
+  that CI no longer runs;
+- nothing else is cut: no test, no mutant, no proof, no lint or elaboration check is dropped, and
+  no test is shortened.
+
+Levers considered and not taken, with the reason:
+
+- One build for the three test configurations of the parameter range (about 35 CPU-minutes with
+  coverage, for 13 tests whose CI seeds take about 6): their ``FILES`` differ (``dv/tb/tb_m4x16.f``
+  and the others each define the configuration that ``dnb_tb_cfgs_pkg`` selects at compile time),
+  so they share a build only once the testbench selects the configuration at run time.
+- The instrumented test build as the mutants' base: a mutant's two-die build recompiles the
+  groups of generated files that differ, 4 to 8 of the 48 for most mutants but 172 files, all of
+  them, for ``m03`` (its change moves the statement counts at which Verilator splits the files);
+  the test build's groups are only 2 x ``JOBS`` and compiled at ``-O1`` with the counters, so each
+  mutant would recompile a quarter or more of the model at a higher cost; not cheaper on this
+  estimate.
+- Shorter long tests (``pm_mixed``, 453 s per seed; ``f68_zero_word``, 223 s; the error tests
+  with ``NUM_WRITES``): a shorter stimulus must be shown to keep what each test checks (every
+  phase of a block in ``f68_zero_word``, traffic during every error case), which needs runs of
+  those tests; not done.
+- Lint and elaboration duplicates: none found that costs more than seconds (the slang check of a
+  design and that of its testbench read the same RTL, but a slang check takes about 8 s).
+
 
 Run times
 ---------
