@@ -381,8 +381,10 @@ machine that runs CI alone uses, and are not measures of one.
      - Basis
      - CPU-min
    * - lint
-     - ``make lint``, 55 checks: LINT_BASIS
-     - 2
+     - ``make lint``, 55 checks, measured on this tree (2 jobs, load about 40): 348 CPU-seconds,
+       1,223 s of wall time, all PASS (section "Run times": 89 CPU-seconds for 40 checks at a load
+       of about 11)
+     - 6
    * - test: builds
      - ``scripts/test_times.txt`` (CPU column): six two-die builds 45 CPU-minutes (the three
        test configurations of the parameter range 28 of them, estimates), the unit-test builds
@@ -420,9 +422,9 @@ machine that runs CI alone uses, and are not measures of one.
      - 64
    * - all
      - 
-     - 272
+     - 276
 
-On two cores, with both busy nine tenths of the time, 272 CPU-minutes take about 150 minutes:
+On two cores, with both busy nine tenths of the time, 276 CPU-minutes take about 150 minutes:
 over the 85-minute budget and CI's 120-minute stop on these figures. On 8 cores the run takes
 about 55 minutes (the test target about 26 minutes, 189 CPU-minutes on 8 cores busy nine tenths
 of the time; mutants about 16 as in the last full run; formal about 7, bound by one proof; elab
