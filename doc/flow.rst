@@ -415,22 +415,23 @@ machine that runs CI alone uses, and are not measures of one.
        400 s of wall time, bound by ``dnb_fifo_sync`` d8 (395 s)
      - 4
    * - mutants
-     - ``make mutants``, 30 mutants: the last full run (README, 8 jobs on a loaded machine) 3,823
-       CPU-seconds. On this tree (3 jobs, load 20 to 45) the 19 unit-bench mutants took 52 to 274 s
-       of wall time each, the unmutated RF-control two-die base 1,209 s, the two-die mutants 235 to
-       2,210 s (their recompiles: 4 to 40 generated files, all 172 for ``m03``)
-     - 64
+     - ``make mutants``, 30 mutants, measured on this tree (3 jobs, load 20 to 45): PASS, 30
+       killed, 4,791 CPU-seconds, 5,869 s of wall time (the last full run, README, 8 jobs: 3,823
+       CPU-seconds). The 19 unit-bench mutants took 52 to 274 s of wall time each, the unmutated
+       RF-control two-die base 1,209 s, the 11 two-die mutants 235 to 2,210 s (their recompiles:
+       4 to 40 generated files, all 172 for ``m03``)
+     - 80
    * - all
      - 
-     - 276
+     - 292
 
-On two cores, with both busy nine tenths of the time, 276 CPU-minutes take about 150 minutes:
+On two cores, with both busy nine tenths of the time, 292 CPU-minutes take about 160 minutes:
 over the 85-minute budget and CI's 120-minute stop on these figures. On 8 cores the run takes
 about 55 minutes (the test target about 26 minutes, 189 CPU-minutes on 8 cores busy nine tenths
 of the time; mutants about 16 as in the last full run; formal about 7, bound by one proof; elab
 about 4; lint and coverage 2 or 3), against the 30-minute aim. How much less CPU a machine that
 runs CI alone uses is not measured here: if it is the ratio of the RF-control build above (234
-against 563 / 1.24 = 454, about half), the whole comes to about 140 CPU-minutes, about 80
+against 563 / 1.24 = 454, about half), the whole comes to about 150 CPU-minutes, about 85
 minutes on two cores and 30 on eight. Neither has been run: ``taskset -c 0,1 bash .ci/run`` was not
 run (the shared machine cannot give it two idle cores), nor the full suite with coverage.
 
