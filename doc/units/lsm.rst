@@ -12,7 +12,8 @@ gearbox" (TG1 to TG5), "Raw bypass" (the word framing of RW1), "Adapter link sta
 ordering" and "Link status bundle"; the framing, CRC and retry rules are the retry engine's.
 Message codes are those of the chapter "Sideband controller".
 
-Files: ``rtl/lsm/*.sv`` and the file list ``rtl/lsm/lsm.f`` (after ``rtl/pkg/pkg.f``,
+Files: ``rtl/lsm/*.sv`` (the two LSM interfaces before the modules) and the file list
+``rtl/lsm/lsm.f`` (after ``rtl/pkg/pkg.f``,
 ``rtl/common/common.f``, ``rtl/crc/crc.f`` and ``rtl/retry/retry.f``). Bound checker: none of its
 own; the retry engine inside it has ``dv/assertions/dnb_retry_engine_sva.sv``.
 
@@ -32,9 +33,10 @@ Structure
                |      | tx_hold, link_reset;         |                            |
                |      v retry_empty, escalate_*      v                            |
                |  +-------------------- dnb_adapter_lsm ---------------------+    |
-   link <----- |  | phase register, transitions, link status bundle          |    |<- RDI state
-   LINKMGMT <->|  | dnb_lsm_sb: receive head, acceptance, transmit reg.      |    |-> lp_state_req
-   regs <----> |  | dnb_lsm_param: PX1 to PX4; dnb_lsm_timers                |    |-> lp_stall_ack
+   link <----- |  | dnb_lsm_phase: phase register, transitions, timers,      |    |<- RDI state
+               |  |   controls          ^ proposals (dnb_lsm_act_if)         |    |-> lp_state_req
+   LINKMGMT <->|  | dnb_lsm_msg (dnb_lsm_sb) | dnb_lsm_px (dnb_lsm_param)    |    |-> lp_stall_ack
+   regs <----> |  | dnb_lsm_pm | dnb_lsm_link_err   (shared: dnb_lsm_state_if) |    |
                |  +----------------------------------------------------------+    |
                +------------------------------------------------------------------+
 
@@ -51,9 +53,33 @@ Structure
        elaboration), ``lm_param_t`` (PX1 layout), format selection (PX2), LSM phases and their
        mapping to ``lsm_state_e``, the sideband acceptance table ``lm_accept``
    * - ``dnb_adapter_lsm``
-     - the LSM: phases, transition table, LINKERROR conditions, handshake flags, RDI state request
-       and stall acknowledge, retry-engine and gearbox controls, link status bundle, status,
-       events and error report
+     - the LSM, a wrapper of the units below (ports unchanged); the RDI stall acknowledge
+   * - ``dnb_lsm_state_if``
+     - interface: the state the units share (phase register and its one-hot decode, next phase,
+       final actions, timer expiries, decoded controls, the head of the receive queue, the
+       registers one unit reads from another); one modport per unit, each driving its own signals
+   * - ``dnb_lsm_act_if``
+     - interface: the actions one unit proposes for the cycle (``lsm_act_t``), zero outside the
+       phases it owns
+   * - ``dnb_lsm_phase``
+     - phase register and transitions: OR of the proposals, the LINKERROR row over them, timers
+       and their restarts, the resend count; retry-engine, gearbox and RDI-request controls
+       decoded from the phase
+   * - ``dnb_lsm_msg``
+     - LINKMGMT message handling: the sideband client ``dnb_lsm_sb``, the decode of the head of
+       the receive queue, the code and 64-bit data of the message sent
+   * - ``dnb_lsm_px``
+     - RESET.IDLE, TRAIN, PARAM, ACTIVATE and L2's ACTIVE handshake: parameter exchange with
+       resends (``dnb_lsm_param``), active handshake and the implied responses; link status
+       bundle, format, granule, width-conversion values, epoch, adapter status
+   * - ``dnb_lsm_pm``
+     - PM handshake: the PM part of ACTIVE.RUN, PM_DRAIN, PM_WAIT, PM_REMOTE, PM_ENTER (with the
+       resend of a lost ``LM_PM_ACK``), aborts, L1 and L2 IDLE and WAKE; PM flags and events
+   * - ``dnb_lsm_link_err``
+     - link error and retrain requests: the LINKERROR row, the ACTIVE.any row, RETRAIN_STOP,
+       RETRAIN, LINKERROR and LE_FLUSH; pulse requests held until a phase acts on them (the
+       escalation hold), RDI RETRAIN request, ``LM_LINKERROR`` reason, error report with the
+       first-error context, stale-message event
    * - ``dnb_lsm_sb``
      - LINKMGMT client: head of the receive queue with its acceptance in the current phase (acted
        on, waits, stale, flushed), stale and flush pops, one-entry transmit register
@@ -190,6 +216,31 @@ Latency
 
 Link state manager
 ------------------
+
+Units
+~~~~~
+
+Each phase has one owner among the units ``dnb_lsm_px`` (RESET phases and L2's ACTIVE
+handshake), ``dnb_lsm_pm`` (the PM part of the ACTIVE phases, PM_ENTER, L1, L2 IDLE and WAKE)
+and ``dnb_lsm_link_err`` (the ACTIVE.any row in the ACTIVE phases, RETRAIN_STOP, RETRAIN,
+LINKERROR, LE_FLUSH). In each cycle every unit proposes the actions of the phase it owns as an
+``lsm_act_t`` (next phase, pop of the receive head, message sent by small codes of message and
+data, error report by code and context kind, and the one-cycle actions other units read:
+resend, PM entry, exit and abort, retrain requests acted on, late ``LM_ACTIVE_RSP`` arrived) and
+zero otherwise; in the ACTIVE phases the PM unit proposes nothing while the link-error unit's
+``retrain_go`` holds. ``dnb_lsm_phase`` ORs the three proposals (the phase is one-hot, so at most
+one is non-zero), applies the LINKERROR row over them (LINKERROR, pop of a received
+``LM_LINKERROR``, no message, no PM entry or exit event) and publishes the result as the final
+actions in ``dnb_lsm_state_if``; the units' flags read the final actions where the LINKERROR row
+overrides them, and their own proposal elsewhere. ``dnb_lsm_msg`` turns the final message code
+and data code into the 64-bit message; ``dnb_lsm_link_err`` turns the final error code and
+context kind into the error report. Each unit's next-state logic is a few blocks by function,
+its registers in one block apart.
+
+The split from one module into these units kept the behaviour cycle for cycle: the LSM before
+the split and after it (both shipped configurations, through a wrapper that brings the
+interfaces out as ports) were proved equivalent with Yosys (``equiv_make``, ``equiv_simple -seq
+5``, ``equiv_induct -seq 5``, register names of the units mapped to those of the single module).
 
 Phases
 ~~~~~~
@@ -569,7 +620,7 @@ Verification
 ------------
 
 There is no unit test of the LSM; it runs inside every top-level test. Its bound checker
-``dnb_lsm_pm_sva`` (``dv/assertions``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
+``dnb_lsm_pm_sva`` (``dv/assertions``, bound to ``dnb_lsm_pm``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
 with the retry buffer empty and every received flit acknowledged, that the RDI state request is
 L1 or L2 only with the retry buffer empty and that PM_DRAIN and PM_REMOTE hold the FDI transmit
 side; per PM handshake, that the die answers once, enters PM_ENTER only with an ``LM_PM_ACK`` sent

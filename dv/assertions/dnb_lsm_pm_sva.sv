@@ -284,19 +284,19 @@ module dnb_lsm_pm_sva (
 
 endmodule
 
-bind dnb_adapter_lsm dnb_lsm_pm_sva u_lsm_pm_sva (
+bind dnb_lsm_pm dnb_lsm_pm_sva u_lsm_pm_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .phase       (phase_q),
-    .snd         (snd),
-    .snd_code    (snd_code),
-    .act_pop     (act_pop),
-    .head_code   (head_code),
+    .phase       (st.phase),
+    .snd         (st.act.snd),
+    .snd_code    (st.snd_code),
+    .act_pop     (st.act.pop),
+    .head_code   (st.head_code),
     .fdi_lp_valid(fdi_lp_valid),
-    .lsm_expired (lsm_expired),
+    .lsm_expired (st.lsm_expired),
     .pm_abort    (pm_abort_q),
     .retry_empty (retry_empty),
     .rx_all_acked(rx_all_acked),
-    .lp_state_req(lp_state_req),
-    .tx_hold     (tx_hold)
+    .lp_state_req(st.lp_state_req),
+    .tx_hold     (st.tx_hold)
 );

@@ -184,7 +184,7 @@ bind dnb_adapter dnb_adapter_sva #(
     .flit_fmt(flit_fmt),
     .link_reset(link_reset),
     .lsm_state(adapter_status.lsm_state),
-    .phase(u_lsm.phase_q),
+    .phase(u_lsm.u_phase.phase_q),
     .lp_valid(fdi.lp_valid),
     .pl_trdy(fdi.pl_trdy),
     .lp_data(fdi.lp_data),

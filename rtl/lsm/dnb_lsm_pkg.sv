@@ -194,6 +194,71 @@ package dnb_lsm_pkg;
     endcase
   endfunction
 
+  localparam int NUM_PHASES = int'(PH_LE_FLUSH) + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Actions of one cycle. Each unit of the LSM proposes the actions of the phases it owns (all
+  // zero in the others); the phase unit ORs the proposals (exactly one owner per phase, one-hot)
+  // and applies the LINKERROR row over them. Messages, data and error contexts are chosen by
+  // small codes and widened once in the LINKMGMT unit and the error report.
+  // ---------------------------------------------------------------------------------------------
+
+  // Data of a message sent (the LINKMGMT unit forms the 64-bit word).
+  typedef enum logic [3:0] {
+    SD_NONE      = 4'd0,
+    SD_OFFER     = 4'd1,  // own LM_PARAM_REQ data
+    SD_OFFER_SEL = 4'd2,  // own data with the selection for the partner's request at the head
+    SD_OFFER_FMT = 4'd3,  // own data with the format fixed at RESET.ACTIVATE
+    SD_PM_OWN    = 4'd4,  // the state this die asks for
+    SD_PM_AGREE  = 4'd5,  // the agreed state of crossed requests
+    SD_PM_STATE  = 4'd6,  // the agreed state
+    SD_PM_HEAD   = 4'd7,  // the state of the LM_PM_ACK at the head
+    SD_PM_ABORT  = 4'd8,  // LM_PM_NAK with ABORT set
+    SD_RETRAIN   = 4'd9,  // reason of LM_RETRAIN_REQ
+    SD_LE_REASON = 4'd10  // reason of LM_LINKERROR
+  } snd_data_e;
+
+  // Context of an error report (the error-report unit forms the 32-bit word).
+  typedef enum logic [2:0] {
+    CTX_STATE_MSG   = 3'd0,  // state | message code in [15:8]
+    CTX_FMT_PARTNER = 3'd1,  // the recorded partner formats and the local mask
+    CTX_FMT_HEAD    = 3'd2,  // the formats of the LM_PARAM_REQ at the head and the local mask
+    CTX_PARTNER_LE  = 3'd3,  // state | LM_LINKERROR and its reason
+    CTX_WIDTH       = 3'd4   // the partner's protocol data width
+  } ctx_kind_e;
+
+  typedef struct packed {
+    logic                   go;                // a transition: nxt is the next phase
+    lsm_phase_e             nxt;
+    logic                   pop;               // the head of the receive queue is acted on
+    logic                   snd;               // a message is sent
+    logic [LM_IDX_W-1:0]    snd_msg;           // its LM_* code, low bits
+    snd_data_e              snd_sel;           // its data
+    logic                   le;                // enter LINKERROR
+    logic                   le_report;         // and report le_code
+    dnb_reg_pkg::err_code_e le_code;
+    ctx_kind_e              le_ctx_kind;
+    logic [LM_IDX_W-1:0]    le_ctx_msg;
+    logic                   perr;              // an error report that keeps the link up
+    dnb_reg_pkg::err_code_e perr_code;
+    ctx_kind_e              perr_ctx_kind;
+    logic [LM_IDX_W-1:0]    perr_ctx_msg;
+    logic                   resend;            // a handshake request is sent again
+    logic                   pm_entry;          // L1.IDLE or L2.IDLE entered
+    logic                   pm_exit;           // ACTIVE.RUN reached from L1 or L2
+    logic                   pm_abort;          // a PM entry ended for traffic at the FDI
+    logic                   sw_retrain_done;   // LINK_CMD.RETRAIN acted on
+    logic                   esc_retrain_done;  // the retrain escalation acted on
+    logic                   late_clear;        // the late LM_ACTIVE_RSP has arrived
+  } lsm_act_t;
+
+  // The state both dies agree on: L1 when either asked L1, else L2.
+  function automatic dnb_reg_pkg::pm_req_e pm_agree(dnb_reg_pkg::pm_req_e a,
+                                                    dnb_reg_pkg::pm_req_e b);
+    return ((a == dnb_reg_pkg::PM_REQ_L1) || (b == dnb_reg_pkg::PM_REQ_L1)) ?
+        dnb_reg_pkg::PM_REQ_L1 : dnb_reg_pkg::PM_REQ_L2;
+  endfunction
+
   // link_up: ACTIVE, L1, L2 and RETRAIN.
   function automatic logic phase_up(lsm_phase_e ph);
     lsm_state_e st;
