@@ -500,6 +500,20 @@ and expected in the current phase (it is then popped and acted on).
      - receive ``LM_PM_NAK`` (both dies refused one entry: the second answer)
      - popped, nothing else
      - (stay)
+   * - PM entry (``LM_PM_ACK`` sent and received, ``pl_state_sts`` not yet L1 or L2)
+     - the resend timer (``TMR_RESEND_TIMEOUT``, started at the entry) expires and fewer than
+       ``TMR_RESEND_LIMIT`` resends were made in this entry ("Lost PM acknowledge")
+     - send ``LM_PM_ACK`` again (the agreed state); ``pm_resend`` event (``CNT_PM_RESEND``);
+       restart the resend timer
+     - (stay)
+   * - PM entry
+     - ``TMR_LSM_TIMEOUT`` expires (counted from the entry, the resends do not restart it)
+     - ``ERR_PM_TIMEOUT``
+     - LINKERROR
+   * - PM entry, L1.IDLE, L2.IDLE
+     - receive ``LM_PM_ACK`` (the partner sent it again: this die's own ACK had reached it)
+     - popped, nothing else
+     - (stay)
    * - L1.IDLE, L2.IDLE
      - FDI ``lp_valid`` (pending traffic), or ``PM_REQ = NONE`` where this die's ``PM_REQ`` asked
        for L1 or L2 (at entry or since), or ``LINK_CMD.RETRAIN``. A responder whose ``PM_REQ`` stayed
@@ -599,12 +613,13 @@ popped, discarded and counted (``CNT_SB_STALE``). ``LM_LINKERROR`` is expected i
      - ``LM_RETRAIN_REQ``, ``LM_PM_NAK`` (the initiator withdrew)
      - none
      - all others
-   * - PM entry (``LM_PM_ACK`` sent or received, ``pl_state_sts`` not yet L1 or L2)
-     - ``LM_LINKERROR`` only
+   * - PM entry (``LM_PM_ACK`` sent and received, ``pl_state_sts`` not yet L1 or L2)
+     - ``LM_PM_ACK`` (the partner's, sent again: popped, not counted)
      - ``LM_WAKE_REQ`` (the partner may leave the power state before this die has entered it)
      - all others
    * - L1.IDLE, L2.IDLE
-     - ``LM_WAKE_REQ``
+     - ``LM_WAKE_REQ``; ``LM_PM_ACK`` (the partner's, sent again before its PHY reached the state:
+       popped, not counted)
      - none
      - all others
    * - L1.WAKE
@@ -749,8 +764,34 @@ wakes the link from there. Each abort, a ``LM_PM_NAK`` sent or a PM_DRAIN left b
 ``lp_valid``, is the event ``pm_abort`` (``CNT_PM_ABORT``) of the die that aborted; the answers
 that only follow a partner's ``LM_PM_NAK`` are not. A lost ``LM_PM_ACK`` or ``LM_PM_NAK`` (a
 dropped sideband packet) ends the waiting die's PM_WAIT at ``TMR_LSM_TIMEOUT``
-(``ERR_PM_TIMEOUT``); when the lost message was the initiator's final ``LM_PM_ACK``, the initiator
-has requested L1 or L2 and its PM_ENTER times out to LINKERROR, as a lost PHY handshake would.
+(``ERR_PM_TIMEOUT``), except where the next section recovers it.
+
+Lost PM acknowledge
+~~~~~~~~~~~~~~~~~~~
+
+A die whose part of the entry is complete (it sent ``LM_PM_ACK`` and received the partner's)
+requests L1 or L2 at once. When its own ``LM_PM_ACK`` was lost (the initiator's final one, or
+either die's answer after crossed requests), the partner still waits in PM_WAIT and never
+requests the state, so the PHY's entry cannot complete. The die therefore asks again: each time
+its resend timer (``TMR_RESEND_TIMEOUT``, started when its entry completed) expires before
+``pl_state_sts`` reports L1 or L2, it sends ``LM_PM_ACK`` again with the agreed state, at most
+``TMR_RESEND_LIMIT`` times per entry, and counts each resend (``pm_resend``, ``CNT_PM_RESEND``).
+The partner answers the message as it answers the first one:
+
+* still in PM_WAIT with its ``LM_PM_ACK`` sent: the entry is complete, it requests the state
+  (its RDI request is the answer the die's PHY waits for);
+* already in the entry or in L1.IDLE or L2.IDLE (the first ``LM_PM_ACK`` was not lost, the PHY
+  was only slow): the message is popped without effect and is not stale.
+
+One loss therefore costs one ``TMR_RESEND_TIMEOUT`` and one resend; ``n`` losses in a row cost
+``n`` resends, as long as ``n`` is at most ``TMR_RESEND_LIMIT`` and the resend reaches the partner
+before the partner's ``TMR_LSM_TIMEOUT`` in PM_WAIT ends its wait. Only repeated loss ends in
+LINKERROR: when every resend is lost too, or the partner gave up first, the die's entry ends at
+``TMR_LSM_TIMEOUT`` after it completed (``ERR_PM_TIMEOUT``, context ``LM_PM_ACK``), as before.
+With the test-length timers (resend 1,000 cycles, limit 4, handshake 5,000 cycles) one or two
+losses in a row complete the entry with ``CNT_PM_RESEND`` 1 or 2 on the die whose
+``LM_PM_ACK`` was lost and no error on either die beyond the partner's record of the dropped
+packet (``ERR_SB_CRC``, ``CNT_SB_CRC_DROP``).
 
 The responder requests the power state one sideband transit later than before the abort existed
 (after the initiator's answer instead of after its own ``LM_PM_ACK``); the LTSM answers the
@@ -823,6 +864,9 @@ and error reports (first-error capture):
    * - ``pm_abort``
      - ``CNT_PM_ABORT``
      - each PM entry this die ended because traffic waited at its FDI ("PM entry abort")
+   * - ``pm_resend``
+     - ``CNT_PM_RESEND``
+     - each ``LM_PM_ACK`` sent again in a completed PM entry ("Lost PM acknowledge")
 
 Sequence gaps, duplicates and nak timer expiries are reported through the first-error capture
 (``ERR_SEQ_GAP``, and ``ERR_NAK_TIMEOUT`` for the nak timer, see chapter "Error table"); duplicates

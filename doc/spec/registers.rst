@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x444``
+   * - ``0x400`` - ``0x448``
      - ``CNT_*``
      - RO
-     - 18 saturating 32-bit link counters
+     - 19 saturating 32-bit link counters
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -1015,7 +1015,7 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Eighteen 32-bit counters at ``0x400 + 4*i``. Each counts the events of one kind in ``lclk``,
+Nineteen 32-bit counters at ``0x400 + 4*i``. Each counts the events of one kind in ``lclk``,
 saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is cleared by
 ``CNT_CTRL.CLEAR``. All counters are RO.
 
@@ -1128,6 +1128,14 @@ saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is clea
      - PM entries this die ended because traffic waited at its FDI before its part of the PM
        handshake was complete: a PM_DRAIN left, or an ``LM_PM_NAK`` sent with ABORT set (chapter
        "Die-to-die adapter", "PM entry abort"; ``adapter.pm_abort``)
+     - implemented
+   * - ``0x448``
+     - 18
+     - ``CNT_PM_RESEND``
+     - ``LM_PM_ACK`` messages this die sent again because its PHY had not entered L1 or L2 one
+       ``TMR_RESEND_TIMEOUT`` after its part of the PM handshake was complete (its first
+       ``LM_PM_ACK`` presumed lost; chapter "Die-to-die adapter", "Lost PM acknowledge";
+       ``adapter.pm_resend``)
      - implemented
 
 Per-lane error counters

@@ -243,7 +243,7 @@ write executed. The same host cannot issue its next access sooner (an APB access
 takes far longer); an access of the other host can, and may see the previous lane.
 
 Counters (``dnb_regs_counters``). The event record is registered once in the top (with reset, so
-nothing from before a reset is counted). Each of the 18 counters adds its count of the cycle with
+nothing from before a reset is counted). Each of the 19 counters adds its count of the cycle with
 one 33-bit add: ``flit_tx``, ``flit_rx`` and ``crc_error`` are 0..7 per cycle; ``CNT_SB_STALE`` adds
 ``phy.stale_msg + adapter.stale_msg`` and ``CNT_LINKDOWN_SLVERR`` ``proto.slverr_wr +
 proto.slverr_rd``; a carry out saturates the counter at ``0xFFFFFFFF``. ``CNT_CTRL.CLEAR`` is

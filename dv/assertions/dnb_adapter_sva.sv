@@ -182,7 +182,9 @@ module dnb_adapter_sva #(
           c == LM_PM_NAK;
       PH_PM_WAIT: return c == LM_PM_ACK || c == LM_PM_NAK || c == LM_PM_REQ || c == LM_RETRAIN_REQ;
       PH_PM_REMOTE: return c == LM_RETRAIN_REQ || c == LM_PM_NAK;
-      PH_L1_IDLE, PH_L2_IDLE: return c == LM_WAKE_REQ;
+      // LM_PM_ACK: the partner's, sent again before its PHY reached the state (lost PM
+      // acknowledge).
+      PH_L1_IDLE, PH_L2_IDLE: return c == LM_WAKE_REQ || c == LM_PM_ACK;
       PH_L1_WAKE: return c == LM_WAKE_REQ || c == LM_WAKE_RSP;
       PH_L2_WAKE:
       return c == LM_WAKE_REQ || c == LM_WAKE_RSP || c == LM_ACTIVE_REQ || c == LM_ACTIVE_RSP ||

@@ -110,6 +110,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/f68_zero_word/dnb_f68_zero_word_test.svh"
   `include "dv/tests/top/sb_corrupt/dnb_sb_corrupt_test.svh"
   `include "dv/tests/top/die_reset/dnb_die_reset_test.svh"
+  `include "dv/tests/top/pm_lost_ack/dnb_pm_lost_ack_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -492,6 +493,10 @@ package dnb_tests_pkg;
         dnb_die_reset_test t = new();
         test = t;
       end
+      "pm_lost_ack": begin
+        dnb_pm_lost_ack_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -524,7 +529,7 @@ package dnb_tests_pkg;
       " train_reversal_m4x16 train_degrade_m2x16",
       " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort",
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
-      " f68_zero_word sb_corrupt die_reset"
+      " f68_zero_word sb_corrupt die_reset pm_lost_ack"
     };
   endfunction
 

@@ -86,6 +86,7 @@ module dnb_adapter #(
   logic                         evt_pm_exit;
   logic                         evt_stale_msg;
   logic                         evt_pm_abort;
+  logic                         evt_pm_resend;
   err_report_t                  retry_err;
   err_report_t                  lsm_err;
   // Counted elsewhere (framing errors by the logical PHY) or reported through the error
@@ -231,6 +232,7 @@ module dnb_adapter #(
       .evt_pm_exit       (evt_pm_exit),
       .evt_stale_msg     (evt_stale_msg),
       .evt_pm_abort      (evt_pm_abort),
+      .evt_pm_resend     (evt_pm_resend),
       .err_report        (lsm_err)
   );
 
@@ -251,6 +253,7 @@ module dnb_adapter #(
     adapter_events.pm_exit    = evt_pm_exit;
     adapter_events.stale_msg  = evt_stale_msg;
     adapter_events.pm_abort   = evt_pm_abort;
+    adapter_events.pm_resend  = evt_pm_resend;
   end
 
   always_comb begin

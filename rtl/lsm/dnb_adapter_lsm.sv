@@ -1,15 +1,15 @@
 // dnb_adapter_lsm: adapter link state manager (chapter "Die-to-die adapter", LSM transition table,
-//   sideband message acceptance, parameter exchange, PM entry ordering, link status bundle).
-// Function: phases RESET.IDLE/TRAIN/PARAM/ACTIVATE, ACTIVE.RUN/PM_DRAIN/PM_WAIT/PM_REMOTE and
-//   PM_ENTER, RETRAIN (with RETRAIN_STOP while the transmitter stops), L1 and L2 IDLE/WAKE (and
-//   L2's ACTIVE handshake), LINKERROR (with the receive-queue flush). Drives the RDI state request
-//   and the stall acknowledge, the LINKMGMT client (one message held for the sideband at a time;
-//   the head of the receive queue is acted on, left waiting or discarded as stale by the phase),
-//   the retry engine's link_active, tx_hold and link_reset, the gearboxes' open and run, and the
-//   link status bundle (link_up, credits_load, format, epoch). PM requests and acks leave only
-//   with the retry buffer empty and every received flit acknowledged; a PM entry is complete once
-//   this die has sent and received LM_PM_ACK, and traffic at the FDI before that aborts it (the
-//   die answers LM_PM_NAK instead, or leaves PM_DRAIN before asking).
+//   sideband message acceptance, parameter exchange, PM entry ordering and abort, lost PM
+//   acknowledge, link status bundle).
+// Function: wrapper of the LSM's units, which share dnb_lsm_state_if and each propose the actions
+//   of the phases they own (dnb_lsm_act_if): dnb_lsm_phase (phase register, transitions with the
+//   LINKERROR row, timers, controls of the retry engine, gearboxes and RDI state request),
+//   dnb_lsm_msg (LINKMGMT client: one message held for the sideband at a time, the head of the
+//   receive queue acted on, left waiting or discarded as stale by the phase), dnb_lsm_px
+//   (parameter exchange, active handshake, link status bundle), dnb_lsm_pm (PM handshake, PM
+//   entry with the resend of a lost LM_PM_ACK, L1 and L2) and dnb_lsm_link_err (link error and
+//   retrain requests, error report). Holds the RDI stall acknowledge. PM requests and acks leave
+//   only with the retry buffer empty and every received flit acknowledged.
 // Latency: a decision in cycle t is the phase register in t+1; controls decode the phase register.
 // Handshakes: sideband valid/ready both ways (a message waits in its register for tx_ready); RDI
 //   lp_state_req held until pl_state_sts answers; lp_stall_ack registered, only while
@@ -65,6 +65,7 @@ module dnb_adapter_lsm #(
     output logic                                                             evt_pm_exit,
     output logic                                                             evt_stale_msg,
     output logic                                                             evt_pm_abort,
+    output logic                                                             evt_pm_resend,
     output dnb_reg_pkg::err_report_t                                         err_report
 );
 
@@ -149,19 +150,20 @@ module dnb_adapter_lsm #(
   // -------------------------------------------------------------------------------------------
 
   dnb_lsm_pm u_pm (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .st          (st),
-      .pm_act      (pm_act),
-      .pl_state_sts(pl_state_sts),
-      .tx_idle     (tx_idle),
-      .fdi_lp_valid(fdi_lp_valid),
-      .retry_empty (retry_empty),
-      .rx_all_acked(rx_all_acked),
-      .pm_ctrl     (link_ctrl.pm_req),
-      .evt_pm_entry(evt_pm_entry),
-      .evt_pm_exit (evt_pm_exit),
-      .evt_pm_abort(evt_pm_abort)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .st           (st),
+      .pm_act       (pm_act),
+      .pl_state_sts (pl_state_sts),
+      .tx_idle      (tx_idle),
+      .fdi_lp_valid (fdi_lp_valid),
+      .retry_empty  (retry_empty),
+      .rx_all_acked (rx_all_acked),
+      .pm_ctrl      (link_ctrl.pm_req),
+      .evt_pm_entry (evt_pm_entry),
+      .evt_pm_exit  (evt_pm_exit),
+      .evt_pm_abort (evt_pm_abort),
+      .evt_pm_resend(evt_pm_resend)
   );
 
   // -------------------------------------------------------------------------------------------

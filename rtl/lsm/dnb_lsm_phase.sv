@@ -99,7 +99,7 @@ module dnb_lsm_phase (
   assign lsm_restart = enter;
   assign resend_restart = act.resend ||
       (enter && ((phase_d == PH_PARAM) || (phase_d == PH_ACTIVATE) || (phase_d == PH_L2_ACTIVATE) ||
-                 (phase_d == PH_L1_WAKE) || (phase_d == PH_L2_WAKE)));
+                 (phase_d == PH_L1_WAKE) || (phase_d == PH_L2_WAKE) || (phase_d == PH_PM_ENTER)));
 
   dnb_lsm_timers u_timers (
       .clk           (clk),

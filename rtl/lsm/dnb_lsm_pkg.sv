@@ -313,13 +313,16 @@ package dnb_lsm_pkg;
       PH_PM_ENTER: begin
         // The partner may leave the power state before this die has entered it.
         if (code == LM_WAKE_REQ) acc = ACC_WAIT;
+        // The partner's LM_PM_ACK sent again (this die's reached it): popped, nothing else.
+        if (code == LM_PM_ACK) acc = ACC_ACT;
       end
       PH_RETRAIN_STOP, PH_RETRAIN: begin
         if (code == LM_RETRAIN_REQ) acc = ACC_ACT;
         if (code == LM_PM_REQ || code == LM_WAKE_REQ) acc = ACC_WAIT;
       end
       PH_L1_IDLE, PH_L2_IDLE: begin
-        if (code == LM_WAKE_REQ) acc = ACC_ACT;
+        // LM_PM_ACK: sent again by the partner before its PHY reached the state (popped).
+        if (code == LM_WAKE_REQ || code == LM_PM_ACK) acc = ACC_ACT;
       end
       PH_L1_WAKE: begin
         if (code == LM_WAKE_REQ || code == LM_WAKE_RSP) acc = ACC_ACT;

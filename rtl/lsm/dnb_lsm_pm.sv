@@ -1,7 +1,8 @@
 // dnb_lsm_pm: power-management handshake of the adapter link state manager.
 // Function: the PM part of ACTIVE.RUN (idle detection, the partner's request), PM_DRAIN (drain,
 //   then LM_PM_REQ), PM_WAIT (one answer of each die: LM_PM_ACK or LM_PM_NAK, crossed requests),
-//   PM_REMOTE (the responder drains, then LM_PM_ACK), PM_ENTER (the RDI request of L1 or L2),
+//   PM_REMOTE (the responder drains, then LM_PM_ACK), PM_ENTER (the RDI request of L1 or L2;
+//   LM_PM_ACK sent again at each resend timeout while the PHY has not entered the state),
 //   the aborts on traffic at the FDI, L1 and L2 IDLE and WAKE (LM_WAKE_REQ/RSP with resends).
 //   The link-error unit's ACTIVE.any row (retrain) takes precedence in the ACTIVE phases. Holds
 //   the PM flags and registers the PM events.
@@ -26,7 +27,8 @@ module dnb_lsm_pm (
     // Events, one cycle each
     output logic                    evt_pm_entry,
     output logic                    evt_pm_exit,
-    output logic                    evt_pm_abort
+    output logic                    evt_pm_abort,
+    output logic                    evt_pm_resend
 );
 
   import dnb_pkg::*;
@@ -45,6 +47,7 @@ module dnb_lsm_pm (
   logic    pm_entry_q;
   logic    pm_exit_q;
   logic    pm_abort_q;
+  logic    pm_resend_q;
 
   logic    drained;
   logic    wake_done;
@@ -266,14 +269,24 @@ module dnb_lsm_pm (
   end
 
   // -------------------------------------------------------------------------------------------
-  // PM_ENTER: the RDI request of L1 or L2
+  // PM_ENTER: the RDI request of L1 or L2, and the resend of this die's LM_PM_ACK
   // -------------------------------------------------------------------------------------------
 
+  // This die has sent LM_PM_ACK and received the partner's; if its own was lost, the partner
+  // still waits in PM_WAIT and the PHY's entry cannot complete. Each resend timeout without the
+  // power state sends LM_PM_ACK again (at most TMR_RESEND_LIMIT times): a partner in PM_WAIT
+  // completes its entry with it, a partner that already has it pops it. The handshake timer
+  // still ends PM_ENTER in LINKERROR.
   lsm_act_t act_enter;
+  logic     enter_resend;
 
   always_comb begin
-    act_enter = '0;
+    act_enter    = '0;
+    enter_resend = 1'b0;
     if (st.ph[PH_PM_ENTER]) begin
+      if (st.h_pm_ack) begin
+        act_enter.pop = 1'b1;  // the partner's LM_PM_ACK again
+      end
       if (pl_state_sts == RDI_STS_L1) begin
         act_enter.go       = 1'b1;
         act_enter.nxt      = PH_L1_IDLE;
@@ -290,6 +303,12 @@ module dnb_lsm_pm (
         act_enter.le_report  = 1'b1;
         act_enter.le_code    = ERR_PM_TIMEOUT;
         act_enter.le_ctx_msg = lm_idx(LM_PM_ACK);
+      end else if (st.resend_expired && st.resend_left && drained && st.can_send) begin
+        act_enter.snd     = 1'b1;
+        act_enter.snd_msg = lm_idx(LM_PM_ACK);
+        act_enter.snd_sel = SD_PM_STATE;
+        act_enter.resend  = 1'b1;
+        enter_resend      = 1'b1;
       end
     end
   end
@@ -310,6 +329,9 @@ module dnb_lsm_pm (
     idle_wake      = 1'b0;
     idle_wake_sent = 1'b0;
     if (st.ph[PH_L1_IDLE] || st.ph[PH_L2_IDLE]) begin
+      if (st.h_pm_ack) begin
+        act_idle.pop = 1'b1;  // the partner's LM_PM_ACK again
+      end
       if (st.h_wake_req) begin
         if (st.can_send) begin
           act_idle.pop     = 1'b1;
@@ -458,6 +480,7 @@ module dnb_lsm_pm (
       pm_entry_q    <= 1'b0;
       pm_exit_q     <= 1'b0;
       pm_abort_q    <= 1'b0;
+      pm_resend_q   <= 1'b0;
     end else begin
       pm_own_q      <= pm_own_d;
       pm_state_q    <= pm_state_d;
@@ -470,6 +493,7 @@ module dnb_lsm_pm (
       pm_entry_q    <= st.act.pm_entry;
       pm_exit_q     <= st.act.pm_exit;
       pm_abort_q    <= st.act.pm_abort && !st.act.le;
+      pm_resend_q   <= enter_resend && st.act.snd;
     end
   end
 
@@ -480,5 +504,6 @@ module dnb_lsm_pm (
   assign evt_pm_entry  = pm_entry_q;
   assign evt_pm_exit   = pm_exit_q;
   assign evt_pm_abort  = pm_abort_q;
+  assign evt_pm_resend = pm_resend_q;
 
 endmodule

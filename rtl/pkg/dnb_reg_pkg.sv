@@ -410,10 +410,11 @@ package dnb_reg_pkg;
     CNT_LINKDOWN_SLVERR = 5'd14,
     CNT_AXI_RULE_ERR = 5'd15,
     CNT_STREAM_DROP = 5'd16,
-    CNT_PM_ABORT = 5'd17
+    CNT_PM_ABORT = 5'd17,
+    CNT_PM_RESEND = 5'd18
   } cnt_idx_e;
 
-  localparam int NUM_COUNTERS = 18;
+  localparam int NUM_COUNTERS = 19;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // LANE_SEL (RW) and LANE_ERR (RO)
@@ -712,6 +713,7 @@ package dnb_reg_pkg;
     logic pm_exit;  // the LSM returned from L1 or L2 to ACTIVE
     logic stale_msg;  // the LSM discarded a link-management message it can never expect
     logic pm_abort;  // the LSM ended a PM entry because traffic waited at the FDI
+    logic pm_resend;  // the LSM sent its LM_PM_ACK again in PM_ENTER (the first one was lost)
   } ev_adapter_t;
 
   typedef struct packed {

@@ -135,6 +135,7 @@ class dnb_regs_unit_agent;
     e.adapter.pm_exit = ($urandom_range(0, 7) == 0);
     e.adapter.stale_msg = 1'($urandom);
     e.adapter.pm_abort = ($urandom_range(0, 7) == 0);
+    e.adapter.pm_resend = ($urandom_range(0, 7) == 0);
     e.phy.framing_error = 1'($urandom);
     e.phy.retrain = ($urandom_range(0, 7) == 0);
     e.phy.train_error = ($urandom_range(0, 7) == 0);
@@ -170,6 +171,7 @@ class dnb_regs_unit_agent;
     inc[15] = int'(e.proto.axi_rule_error);
     inc[16] = int'(e.proto.stream_drop);
     inc[17] = int'(e.adapter.pm_abort);
+    inc[18] = int'(e.adapter.pm_resend);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
