@@ -321,6 +321,19 @@ Top level
        (test value 5,000) after the request; both dies up in ACTIVE, nothing captured on die B;
        the request, still set, is made again and both dies reach L1; exit, every write once
        (scoreboard), no ``LINK_DOWN``.
+   * - ``pm_lost_ack``, ``pm_lost_ack_bbdfe``
+     - RF-control pair (``pm_lost_ack_bbdfe``: Baseband-DFE pair): writes both ways, 3,000 quiet
+       cycles, then die A asks for L1 with the sideband model dropping (bad CRC) die A's
+       ``LM_PM_ACK`` that answers die B's, once; then again with that ``LM_PM_ACK`` and its first
+       resend dropped; after each entry exit by ``PM_REQ`` = 0 and traffic. Seeds 1 2 3
+       (Baseband-DFE: 1).
+     - Each entry settles in L1 on both dies with ``PM_ENTRY``; die A's ``CNT_PM_RESEND`` rises by
+       the number dropped (1, then 2), die B's by 0; die A sent that many ``LM_PM_ACK`` more than
+       one (sideband model); the model applied that many corruptions and die B's
+       ``CNT_SB_CRC_DROP`` counts them, its first error ``ERR_SB_CRC`` with the ``LM_PM_ACK``
+       header; die A captured no error; ``CNT_SB_STALE`` unchanged on both; the entry took at
+       least that many ``TMR_RESEND_TIMEOUT`` (1,000); exit, every write once (scoreboard),
+       ``dnb_lsm_pm_sva``, no ``LINK_DOWN``.
    * - ``pm_drain_timeout``
      - RF-control pair, test-length timers from the registers with ``TMR_REPLAY`` 12,000 on both
        dies; the valid lane toward die A held at idle, three writes from A, then A asks for L1

@@ -393,8 +393,10 @@ transition.
        ``LM_PM_NAK``); ``lp_valid`` (``LM_PM_NAK`` sent, abort); drained
      - RUN; RUN; RUN; PM_WAIT with ``LM_PM_ACK`` sent
    * - PM_ENTER
-     - ``pl_state_sts`` L1, L2, RETRAIN; timer (``ERR_PM_TIMEOUT``)
-     - L1_IDLE, L2_IDLE (PM entry event), RETRAIN; LINKERROR
+     - ``pl_state_sts`` L1, L2, RETRAIN; timer (``ERR_PM_TIMEOUT``); resend timer expired with
+       resends left, drained and the transmit register free (``LM_PM_ACK`` with ``pm_state_q``
+       sent again, ``pm_resend`` event). The partner's ``LM_PM_ACK`` at the head is popped
+     - L1_IDLE, L2_IDLE (PM entry event), RETRAIN; LINKERROR; stay
    * - RETRAIN_STOP
      - transmit gearbox idle
      - RETRAIN
@@ -431,7 +433,8 @@ late_rsp)``, the table of the chapter "Die-to-die adapter", section "Sideband me
 *acted on* (popped when the phase acts on it, ``act_pop``), *waits* (left at the head), *stale*
 (popped at once, ``stale_msg`` event and ``ERR_SB_STALE`` with ``[7:0]`` the message's attempt,
 ``[15:8]`` the current attempt and ``[23:16]`` the code) or *flush* (LE_FLUSH: popped without
-count). The internal phases have rows of their own: PM_ENTER lets ``LM_WAKE_REQ`` wait; the ACTIVE
+count). The internal phases have rows of their own: PM_ENTER lets ``LM_WAKE_REQ`` wait and acts
+on ``LM_PM_ACK`` (the partner's resend, popped; so do L1_IDLE and L2_IDLE); the ACTIVE
 phases RUN and PM_DRAIN act on a late ``LM_ACTIVE_RSP`` while the link came up on an implied one.
 The transmit side is one register: class LINKMGMT, ``has_data`` from the code, the current
 training attempt; ``can_send`` is low while it holds a message, and LE_FLUSH drops a message not
@@ -452,7 +455,7 @@ Timers
 ~~~~~~
 
 ``dnb_lsm_timers``: the handshake timer restarts at every phase change, the resend timer at every
-resend and at entry to PARAM, ACTIVATE, L2_ACTIVATE and the WAKE phases; both are saturating
+resend and at entry to PARAM, ACTIVATE, L2_ACTIVATE, PM_ENTER and the WAKE phases; both are saturating
 24-bit up counters whose expiry is the registered compare ``count >= value``. The resend count
 restarts at every phase change; ``TMR_RESEND_LIMIT`` 0 acts as 1. The idle counter counts RUN
 cycles without FDI ``lp_valid`` and saturates at 64.
@@ -641,5 +644,10 @@ responder after its ``LM_PM_ACK``), for L1 and L2 asked by either die, and check
 counter and the return of both dies to ACTIVE.RUN, or the completed entry and the wake after it.
 The register-block tests (``dv/tests/top/regs_*``,
 ``rra_mailbox``) run L1 entries and exits beside remote register accesses, a commanded retrain
-and near-end loopback. Not exercised by any test: dies of different RDI widths in PM, sideband
-messages dropped during a PM handshake, ``LM_PARAM_REQ`` in L2.WAKE, and the PM timeouts.
+and near-end loopback. ``pm_lost_ack`` and ``pm_lost_ack_bbdfe`` drop the initiator's final
+``LM_PM_ACK`` once and then twice in a row (with its first resend) and check the resends
+(``CNT_PM_RESEND``), the completed entries and the absence of errors and stale messages; the PM
+timeouts and dropped ``LM_PM_REQ``/``LM_WAKE_REQ`` have tests of their own (``pm_timeout``,
+``pm_drain_timeout``, ``pm_wake_timeout``, ``sb_corrupt``). Not exercised by any test: dies of
+different RDI widths in PM, a lost ``LM_PM_NAK``, and every resend of ``LM_PM_ACK`` lost (the
+LINKERROR at ``TMR_LSM_TIMEOUT`` after the entry).
