@@ -12,7 +12,8 @@ gearbox" (TG1 to TG5), "Raw bypass" (the word framing of RW1), "Adapter link sta
 ordering" and "Link status bundle"; the framing, CRC and retry rules are the retry engine's.
 Message codes are those of the chapter "Sideband controller".
 
-Files: ``rtl/lsm/*.sv`` and the file list ``rtl/lsm/lsm.f`` (after ``rtl/pkg/pkg.f``,
+Files: ``rtl/lsm/*.sv`` (the two LSM interfaces before the modules) and the file list
+``rtl/lsm/lsm.f`` (after ``rtl/pkg/pkg.f``,
 ``rtl/common/common.f``, ``rtl/crc/crc.f`` and ``rtl/retry/retry.f``). Bound checker: none of its
 own; the retry engine inside it has ``dv/assertions/dnb_retry_engine_sva.sv``.
 
@@ -32,9 +33,10 @@ Structure
                |      | tx_hold, link_reset;         |                            |
                |      v retry_empty, escalate_*      v                            |
                |  +-------------------- dnb_adapter_lsm ---------------------+    |
-   link <----- |  | phase register, transitions, link status bundle          |    |<- RDI state
-   LINKMGMT <->|  | dnb_lsm_sb: receive head, acceptance, transmit reg.      |    |-> lp_state_req
-   regs <----> |  | dnb_lsm_param: PX1 to PX4; dnb_lsm_timers                |    |-> lp_stall_ack
+   link <----- |  | dnb_lsm_phase: phase register, transitions, timers,      |    |<- RDI state
+               |  |   controls          ^ proposals (dnb_lsm_act_if)         |    |-> lp_state_req
+   LINKMGMT <->|  | dnb_lsm_msg (dnb_lsm_sb) | dnb_lsm_px (dnb_lsm_param)    |    |-> lp_stall_ack
+   regs <----> |  | dnb_lsm_pm | dnb_lsm_link_err   (shared: dnb_lsm_state_if) |    |
                |  +----------------------------------------------------------+    |
                +------------------------------------------------------------------+
 
@@ -51,9 +53,33 @@ Structure
        elaboration), ``lm_param_t`` (PX1 layout), format selection (PX2), LSM phases and their
        mapping to ``lsm_state_e``, the sideband acceptance table ``lm_accept``
    * - ``dnb_adapter_lsm``
-     - the LSM: phases, transition table, LINKERROR conditions, handshake flags, RDI state request
-       and stall acknowledge, retry-engine and gearbox controls, link status bundle, status,
-       events and error report
+     - the LSM, a wrapper of the units below (ports unchanged); the RDI stall acknowledge
+   * - ``dnb_lsm_state_if``
+     - interface: the state the units share (phase register and its one-hot decode, next phase,
+       final actions, timer expiries, decoded controls, the head of the receive queue, the
+       registers one unit reads from another); one modport per unit, each driving its own signals
+   * - ``dnb_lsm_act_if``
+     - interface: the actions one unit proposes for the cycle (``lsm_act_t``), zero outside the
+       phases it owns
+   * - ``dnb_lsm_phase``
+     - phase register and transitions: OR of the proposals, the LINKERROR row over them, timers
+       and their restarts, the resend count; retry-engine, gearbox and RDI-request controls
+       decoded from the phase
+   * - ``dnb_lsm_msg``
+     - LINKMGMT message handling: the sideband client ``dnb_lsm_sb``, the decode of the head of
+       the receive queue, the code and 64-bit data of the message sent
+   * - ``dnb_lsm_px``
+     - RESET.IDLE, TRAIN, PARAM, ACTIVATE and L2's ACTIVE handshake: parameter exchange with
+       resends (``dnb_lsm_param``), active handshake and the implied responses; link status
+       bundle, format, granule, width-conversion values, epoch, adapter status
+   * - ``dnb_lsm_pm``
+     - PM handshake: the PM part of ACTIVE.RUN, PM_DRAIN, PM_WAIT, PM_REMOTE, PM_ENTER (with the
+       resend of a lost ``LM_PM_ACK``), aborts, L1 and L2 IDLE and WAKE; PM flags and events
+   * - ``dnb_lsm_link_err``
+     - link error and retrain requests: the LINKERROR row, the ACTIVE.any row, RETRAIN_STOP,
+       RETRAIN, LINKERROR and LE_FLUSH; pulse requests held until a phase acts on them (the
+       escalation hold), RDI RETRAIN request, ``LM_LINKERROR`` reason, error report with the
+       first-error context, stale-message event
    * - ``dnb_lsm_sb``
      - LINKMGMT client: head of the receive queue with its acceptance in the current phase (acted
        on, waits, stale, flushed), stale and flush pops, one-entry transmit register
@@ -190,6 +216,31 @@ Latency
 
 Link state manager
 ------------------
+
+Units
+~~~~~
+
+Each phase has one owner among the units ``dnb_lsm_px`` (RESET phases and L2's ACTIVE
+handshake), ``dnb_lsm_pm`` (the PM part of the ACTIVE phases, PM_ENTER, L1, L2 IDLE and WAKE)
+and ``dnb_lsm_link_err`` (the ACTIVE.any row in the ACTIVE phases, RETRAIN_STOP, RETRAIN,
+LINKERROR, LE_FLUSH). In each cycle every unit proposes the actions of the phase it owns as an
+``lsm_act_t`` (next phase, pop of the receive head, message sent by small codes of message and
+data, error report by code and context kind, and the one-cycle actions other units read:
+resend, PM entry, exit and abort, retrain requests acted on, late ``LM_ACTIVE_RSP`` arrived) and
+zero otherwise; in the ACTIVE phases the PM unit proposes nothing while the link-error unit's
+``retrain_go`` holds. ``dnb_lsm_phase`` ORs the three proposals (the phase is one-hot, so at most
+one is non-zero), applies the LINKERROR row over them (LINKERROR, pop of a received
+``LM_LINKERROR``, no message, no PM entry or exit event) and publishes the result as the final
+actions in ``dnb_lsm_state_if``; the units' flags read the final actions where the LINKERROR row
+overrides them, and their own proposal elsewhere. ``dnb_lsm_msg`` turns the final message code
+and data code into the 64-bit message; ``dnb_lsm_link_err`` turns the final error code and
+context kind into the error report. Each unit's next-state logic is a few blocks by function,
+its registers in one block apart.
+
+The split from one module into these units kept the behaviour cycle for cycle: the LSM before
+the split and after it (both shipped configurations, through a wrapper that brings the
+interfaces out as ports) were proved equivalent with Yosys (``equiv_make``, ``equiv_simple -seq
+5``, ``equiv_induct -seq 5``, register names of the units mapped to those of the single module).
 
 Phases
 ~~~~~~
@@ -342,8 +393,10 @@ transition.
        ``LM_PM_NAK``); ``lp_valid`` (``LM_PM_NAK`` sent, abort); drained
      - RUN; RUN; RUN; PM_WAIT with ``LM_PM_ACK`` sent
    * - PM_ENTER
-     - ``pl_state_sts`` L1, L2, RETRAIN; timer (``ERR_PM_TIMEOUT``)
-     - L1_IDLE, L2_IDLE (PM entry event), RETRAIN; LINKERROR
+     - ``pl_state_sts`` L1, L2, RETRAIN; timer (``ERR_PM_TIMEOUT``); resend timer expired with
+       resends left, drained and the transmit register free (``LM_PM_ACK`` with ``pm_state_q``
+       sent again, ``pm_resend`` event). The partner's ``LM_PM_ACK`` at the head is popped
+     - L1_IDLE, L2_IDLE (PM entry event), RETRAIN; LINKERROR; stay
    * - RETRAIN_STOP
      - transmit gearbox idle
      - RETRAIN
@@ -380,7 +433,8 @@ late_rsp)``, the table of the chapter "Die-to-die adapter", section "Sideband me
 *acted on* (popped when the phase acts on it, ``act_pop``), *waits* (left at the head), *stale*
 (popped at once, ``stale_msg`` event and ``ERR_SB_STALE`` with ``[7:0]`` the message's attempt,
 ``[15:8]`` the current attempt and ``[23:16]`` the code) or *flush* (LE_FLUSH: popped without
-count). The internal phases have rows of their own: PM_ENTER lets ``LM_WAKE_REQ`` wait; the ACTIVE
+count). The internal phases have rows of their own: PM_ENTER lets ``LM_WAKE_REQ`` wait and acts
+on ``LM_PM_ACK`` (the partner's resend, popped; so do L1_IDLE and L2_IDLE); the ACTIVE
 phases RUN and PM_DRAIN act on a late ``LM_ACTIVE_RSP`` while the link came up on an implied one.
 The transmit side is one register: class LINKMGMT, ``has_data`` from the code, the current
 training attempt; ``can_send`` is low while it holds a message, and LE_FLUSH drops a message not
@@ -401,7 +455,7 @@ Timers
 ~~~~~~
 
 ``dnb_lsm_timers``: the handshake timer restarts at every phase change, the resend timer at every
-resend and at entry to PARAM, ACTIVATE, L2_ACTIVATE and the WAKE phases; both are saturating
+resend and at entry to PARAM, ACTIVATE, L2_ACTIVATE, PM_ENTER and the WAKE phases; both are saturating
 24-bit up counters whose expiry is the registered compare ``count >= value``. The resend count
 restarts at every phase change; ``TMR_RESEND_LIMIT`` 0 acts as 1. The idle counter counts RUN
 cycles without FDI ``lp_valid`` and saturates at 64.
@@ -569,7 +623,7 @@ Verification
 ------------
 
 There is no unit test of the LSM; it runs inside every top-level test. Its bound checker
-``dnb_lsm_pm_sva`` (``dv/assertions``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
+``dnb_lsm_pm_sva`` (``dv/assertions``, bound to ``dnb_lsm_pm``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
 with the retry buffer empty and every received flit acknowledged, that the RDI state request is
 L1 or L2 only with the retry buffer empty and that PM_DRAIN and PM_REMOTE hold the FDI transmit
 side; per PM handshake, that the die answers once, enters PM_ENTER only with an ``LM_PM_ACK`` sent
@@ -590,5 +644,10 @@ responder after its ``LM_PM_ACK``), for L1 and L2 asked by either die, and check
 counter and the return of both dies to ACTIVE.RUN, or the completed entry and the wake after it.
 The register-block tests (``dv/tests/top/regs_*``,
 ``rra_mailbox``) run L1 entries and exits beside remote register accesses, a commanded retrain
-and near-end loopback. Not exercised by any test: dies of different RDI widths in PM, sideband
-messages dropped during a PM handshake, ``LM_PARAM_REQ`` in L2.WAKE, and the PM timeouts.
+and near-end loopback. ``pm_lost_ack`` and ``pm_lost_ack_bbdfe`` drop the initiator's final
+``LM_PM_ACK`` once and then twice in a row (with its first resend) and check the resends
+(``CNT_PM_RESEND``), the completed entries and the absence of errors and stale messages; the PM
+timeouts and dropped ``LM_PM_REQ``/``LM_WAKE_REQ`` have tests of their own (``pm_timeout``,
+``pm_drain_timeout``, ``pm_wake_timeout``, ``sb_corrupt``). Not exercised by any test: dies of
+different RDI widths in PM, a lost ``LM_PM_NAK``, and every resend of ``LM_PM_ACK`` lost (the
+LINKERROR at ``TMR_LSM_TIMEOUT`` after the entry).
