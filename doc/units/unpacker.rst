@@ -56,7 +56,7 @@ Ports
 -----
 
 ``dnb_flit_unpacker #(parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE)``; the port list is
-the one fixed for the unit, no port was added.
+the one fixed for the unit plus ``narrow_log2`` for the data-width conversion of a mixed pair.
 
 .. list-table::
    :header-rows: 1
@@ -80,6 +80,11 @@ the one fixed for the unit, no port was added.
    * - ``stack_id``
      - in
      - local stack ID (``LINK_CFG.LOCAL_STACK_ID``)
+   * - ``narrow_log2``
+     - in
+     - data-width ratio of the link (``dnb_link_if.narrow_log2``: 0 equal or wider partner, 1 half,
+       2 quarter), fixed while ``link_up``; registered with ``flit_fmt`` (section "Message lengths
+       of a mixed pair")
    * - ``req_rx``, ``rsp_rx``, ``strm_rx``
      - ``dnb_msg_rx_if.src``
      - completed messages of REQ (AW, W, AR), RSP (B, R), STRM; up to two per cycle, slot 0 the
@@ -123,7 +128,7 @@ that message still needs; 0 if none), then up to four headers. Header ``j+1`` st
 ``j`` ends, so the four positions are four dependent length decodes. They are split as follows.
 
 Stage 1 decodes every unit ``u`` of the flit as if a header started there: PAD, reserved type,
-class, length (``dnb_pkg::msg_units``), and the *hop* ``hop1[u]``: the position where the next
+class, length (``dnb_pkg::msg_units_narrow`` at the registered ratio), and the *hop* ``hop1[u]``: the position where the next
 header would start, or, if that is past the flit end, the units the message takes from the next
 flit (exit), or a stop (PAD or reserved type). ``u + length`` is a constant for each of the five
 length classes (1, 2, 1+D, 1+D+S, 1+D+2S units), and whether it leaves the flit depends only on
@@ -138,6 +143,24 @@ positions of headers 0 to 3 (the start, ``hop1`` to ``hop3``), the end of each m
 (``hop1`` to ``hop4``) and the decoded headers. So the loop that carries the message in progress
 from flit to flit (units to come, register, lookup, the exit of the last message, register) is one
 lookup and a few gates long, and the chain of four length decodes never sits in it.
+
+Message lengths of a mixed pair
+-------------------------------
+
+On a link whose partner is narrower (``narrow_log2 = n > 0``, chapter "Protocol layer", section
+"Data-width conversion", DW5) every W, R and stream message carries the partner's beat:
+``dnb_pkg::data_units_narrow(cfg, n)`` data units and ``strb_units_narrow(cfg, n)`` units per mask;
+AW, AR, B and credit messages keep their lengths. The length of each of the five length classes is
+an elaboration constant per ratio (``len_of_class(v, n)`` in ``dnb_flit_unpack_decode``); the
+registered ratio is decoded once into a one-hot select, and the hop of a unit is an AND-OR over
+(length class, ratio) of constant sums, so a header's length and hop are still a select among
+constants and the ratio adds no logic to the hop chain or to the stage-2 loop. A die converts only
+ratios that leave its beat at least 256 bits wide (Baseband-DFE: 1, 2 and 4; RF-control: 1 only, a
+ratio it cannot have selects the ratio-1 table). At ratio 1 the tables are the former ones, so
+every delivery is as before, cycle for cycle. The unpacker delivers the message units as received
+(header, the partner's data units, its mask units, zero above ``num_units``); the RX bridge's lclk
+half builds the compact-form entries from them (unit chapter "Protocol RX bridge", section "Demux
+and entries").
 
 Message extraction and assembly
 -------------------------------
@@ -248,7 +271,11 @@ Verification
 ------------
 
 The bound checker ``dnb_flit_unpacker_sva`` asserts for each class output: slot 1 never valid
-without slot 0, at most two messages per cycle, ``num_units`` equal to ``dnb_pkg::msg_units`` of the
-delivered header unit and not zero, a header type of the output's class, units above
-``num_units`` zero, no delivery while the link is down; no credit return while the link is down;
-and ``evt_unsupported_id`` only after a received flit.
+without slot 0, at most two messages per cycle, ``num_units`` equal to
+``dnb_pkg::msg_units_narrow`` of the delivered header unit at the registered ratio and not zero,
+a header type of the output's class, units above ``num_units`` zero, no delivery while the link is
+down; no credit return while the link is down; and ``evt_unsupported_id`` only after a received
+flit. The packer unit benches (``dv/tests/packer``) run at ratio 1 only (``narrow_log2`` tied to
+0): their message generator builds full-width messages. Narrow lengths are exercised at the top
+level on the mixed pair (tests of ``dv/tb/tb_mixed.f``), where the bound checker compares every
+delivered length with ``msg_units_narrow``.

@@ -1,8 +1,8 @@
 // dnb_flit_unpacker_sva: bound checker of dnb_flit_unpacker.
 // Checks, per class output (REQ, RSP, STRM): slot 1 never valid without slot 0; at most two
-//   messages per cycle; every delivered message's num_units equals dnb_pkg::msg_units of its
-//   header unit (and is not zero), its header type belongs to the class, and its units above
-//   num_units are zero; no delivery while the link is down. Credit output: no credit return while
+//   messages per cycle; every delivered message's num_units equals dnb_pkg::msg_units_narrow of
+//   its header unit at the registered data-width ratio (and is not zero), its header type
+//   belongs to the class, and its units above num_units are zero; no delivery while the link is down. Credit output: no credit return while
 //   the link is down. Events: a dropped-ID event only after a received flit.
 module dnb_flit_unpacker_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -12,15 +12,16 @@ module dnb_flit_unpacker_sva #(
     localparam int NOUT = 3,
     localparam int SLOTS = dnb_pkg::MAX_CLASS_ENDS_PER_FLIT
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          run,
-    input logic                                          pl_valid,
-    input logic [NOUT-1:0][SLOTS-1:0]                    out_valid,
-    input logic [NOUT-1:0][SLOTS-1:0][    M-1:0][UW-1:0] out_data,
-    input logic [NOUT-1:0][SLOTS-1:0][LEN_W-1:0]         out_len,
-    input logic                                          cred_valid,
-    input logic                                          evt_unsupported_id
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                                                            run,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0]                               narrow_log2,
+    input logic                                                            pl_valid,
+    input logic [                  NOUT-1:0][SLOTS-1:0]                    out_valid,
+    input logic [                  NOUT-1:0][SLOTS-1:0][    M-1:0][UW-1:0] out_data,
+    input logic [                  NOUT-1:0][SLOTS-1:0][LEN_W-1:0]         out_len,
+    input logic                                                            cred_valid,
+    input logic                                                            evt_unsupported_id
 );
 
   import dnb_pkg::*;
@@ -46,9 +47,9 @@ module dnb_flit_unpacker_sva #(
       end
 
       a_len :
-      assert property (
-          @(posedge clk) disable iff (!rst_n) out_valid[x][s] |-> (int'(out_len[x][s]) == msg_units(
-          CFG, hdr
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       out_valid[x][s] |-> (int'(out_len[x][s]) == msg_units_narrow(
+          CFG, hdr, int'(narrow_log2)
       )) && (out_len[x][s] != '0))
       else $error("unpacker class %0d slot %0d: num_units does not match the header", x, s);
 
@@ -84,6 +85,7 @@ bind dnb_flit_unpacker dnb_flit_unpacker_sva #(
     .clk               (clk),
     .rst_n             (rst_n),
     .run               (run),
+    .narrow_log2       (narrow_q),
     .pl_valid          (fdi.pl_valid),
     .out_valid         (out_valid),
     .out_data          (out_data),

@@ -548,6 +548,7 @@ module dnb_d2d_top #(
       .flit_fmt          (u_link.flit_fmt),
       .link_up           (u_link.link_up),
       .stack_id          (ctrl.link.local_stack_id),
+      .narrow_log2       (u_link.narrow_log2),
       .req_rx            (u_req_rx),
       .rsp_rx            (u_rsp_rx),
       .strm_rx           (u_strm_rx),

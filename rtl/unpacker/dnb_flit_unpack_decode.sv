@@ -2,7 +2,9 @@
 // Function: checks the protocol ID (0) and stack ID (stack_id) of each received flit; a flit that
 //   fails is dropped (evt_unsupported_id) and reported to stage 2, which then discards the message
 //   in progress. For an accepted flit it decodes every unit as if a header started there: PAD,
-//   reserved type, class and message length (dnb_pkg::msg_units), and the position where the next
+//   reserved type, class and message length (dnb_pkg::msg_units_narrow: W, R and stream lengths
+//   per data-width ratio are elaboration constants, selected with the registered narrow_log2, so
+//   the ratio adds no logic level to the hop chain), and the position where the next
 //   header would start (or how many units the message takes from the next flit). Composing these
 //   tables gives, for every possible start position of the first header (0, or the units a
 //   message in progress still needs), the positions of headers 1 to 3 and of the end of the 4th
@@ -23,35 +25,38 @@ module dnb_flit_unpack_decode #(
     localparam int INFO_W = LEN_W + 4
 ) (
     // Clock and reset
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input logic clk,
+    input logic rst_n,
     // Control
-    input  logic                                    run,
-    input  logic                                    is_f256,
-    input  logic                                    is_f68,
-    input  logic                                    stack_id,
+    input logic run,
+    input logic is_f256,
+    input logic is_f68,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2,  // registered, fixed while up
+    input logic stack_id,
     // FDI receive
-    input  logic                                    pl_valid,
-    input  logic [   S-1:0][    UW-1:0]             pl_data,
-    input  logic [     1:0]                         pl_proto_id,
-    input  logic                                    pl_stack_id,
+    input logic pl_valid,
+    input logic [S-1:0][UW-1:0] pl_data,
+    input logic [1:0] pl_proto_id,
+    input logic pl_stack_id,
     // Decoded flit toward stage 2 (registered)
-    output logic                                    flit_valid,         // accepted flit
-    output logic                                    flit_drop,          // flit dropped for its IDs
-    output logic [   S-1:0][    UW-1:0]             flit_units,
-    output logic [HOPS-1:0][STARTS-1:0][ HOP_W-1:0] hop_tab,            // hop j+1 from each start
-    output logic [HOPS-1:0][STARTS-1:0][INFO_W-1:0] info_tab,           // header j from each start
-    output logic [   S-1:0]                         unit_pad,           // unit is zero-type (PAD)
+    output logic flit_valid,  // accepted flit
+    output logic flit_drop,  // flit dropped for its IDs
+    output logic [S-1:0][UW-1:0] flit_units,
+    output logic [HOPS-1:0][STARTS-1:0][HOP_W-1:0] hop_tab,  // hop j+1 from each start
+    output logic [HOPS-1:0][STARTS-1:0][INFO_W-1:0] info_tab,  // header j from each start
+    output logic [S-1:0] unit_pad,  // unit is zero-type (PAD)
     // Event
-    output logic                                    evt_unsupported_id
+    output logic evt_unsupported_id
 );
 
   import dnb_pkg::*;
 
   localparam int OFF_W = $clog2(S);
-  localparam int D = data_units(CFG);
-  localparam int SU = strb_units(CFG);
   localparam int NLEN = 5;  // length classes: 1, 2, 1+D, 1+D+S, 1+D+2S units
+  // Data-width ratios this die converts: its beat may be 1, 2 or 4 times the partner's, never
+  // below the narrowest protocol width (256 bits).
+  localparam int AXI_DATA_W_MIN = 256;
+  localparam int NARROW_N = $clog2(CFG.axi_data_w / AXI_DATA_W_MIN) + 1;
   localparam int P_F256 = F256_PAYLOAD_UNITS;
   localparam int P_F68 = F68_PAYLOAD_UNITS;
   localparam int P_RAW = S;
@@ -77,15 +82,33 @@ module dnb_flit_unpack_decode #(
     $error("dnb_flit_unpack_decode: table entry widths disagree");
   end
 
-  function automatic int len_of_class(input int v);
+  // Length of class v at data-width ratio 2**n (D data units and SU strobe units per beat).
+  function automatic int len_of_class(input int v, input int n);
+    int d;
+    int su;
+    d  = data_units_narrow(CFG, n);
+    su = strb_units_narrow(CFG, n);
     case (v)
       0:       return 1;
       1:       return 2;
-      2:       return 1 + D;
-      3:       return 1 + D + SU;
-      default: return 1 + D + 2 * SU;
+      2:       return 1 + d;
+      3:       return 1 + d + su;
+      default: return 1 + d + 2 * su;
     endcase
   endfunction
+
+  // One-hot ratio select (a ratio this die does not convert selects ratio 1).
+  logic [NARROW_N-1:0] ratio_sel;
+
+  always_comb begin
+    ratio_sel = '0;
+    for (int n = 0; n < NARROW_N; n++) begin
+      ratio_sel[n] = (int'(narrow_log2) == n);
+    end
+    if (ratio_sel == '0) begin
+      ratio_sel[0] = 1'b1;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------
   // ID check
@@ -107,18 +130,16 @@ module dnb_flit_unpack_decode #(
 
   always_comb begin
     for (int u = 0; u < S; u++) begin
-      logic      [UW-1:0] unit;
-      msg_type_e          mtype;
-      logic               keep_present;
-      logic               strb_present;
-      unit         = pl_data[u];
-      mtype        = msg_type_e'(unit[3:0]);
-      keep_present = unit[5];
-      strb_present = unit[6];
-      info[u].pad  = (unit[3:0] == 4'd0);
-      info[u].rsvd = unit[3];
+      // Header fields that set the length: type [3:0], keep present [5], strobe present [6].
+      msg_type_e mtype;
+      logic      keep_present;
+      logic      strb_present;
+      mtype        = msg_type_e'(pl_data[u][3:0]);
+      keep_present = pl_data[u][5];
+      strb_present = pl_data[u][6];
+      info[u].pad  = (pl_data[u][3:0] == 4'd0);
+      info[u].rsvd = pl_data[u][3];
       info[u].cls  = msg_class(mtype);
-      info[u].len  = LEN_W'(unsigned'(msg_units(CFG, unit)));
       len_class[u] = '0;
       case (mtype)
         MSG_B, MSG_CREDIT: len_class[u][0] = 1'b1;
@@ -136,6 +157,15 @@ module dnb_flit_unpack_decode #(
         MSG_PAD:           ;
         default:           ;
       endcase
+      // Length: AND-OR of the constants of the length class and ratio (PAD and reserved: 0).
+      info[u].len = '0;
+      for (int v = 0; v < NLEN; v++) begin
+        for (int n = 0; n < NARROW_N; n++) begin
+          if (len_class[u][v] && ratio_sel[n]) begin
+            info[u].len = info[u].len | LEN_W'(unsigned'(len_of_class(v, n)));
+          end
+        end
+      end
     end
   end
 
@@ -147,22 +177,24 @@ module dnb_flit_unpack_decode #(
       hop1[u].stop = info[u].pad || info[u].rsvd;
       hop1[u].err  = info[u].rsvd;
       for (int v = 0; v < NLEN; v++) begin
-        int sum;
-        int p;
-        sum = u + len_of_class(v);
-        if (is_f256) begin
-          p = P_F256;
-        end else if (is_f68) begin
-          p = P_F68;
-        end else begin
-          p = P_RAW;
-        end
-        if (len_class[u][v]) begin
-          if (sum >= p) begin
-            hop1[u].exit = 1'b1;
-            hop1[u].pos  = POS_W'(unsigned'(sum - p));
+        for (int n = 0; n < NARROW_N; n++) begin
+          int sum;
+          int p;
+          sum = u + len_of_class(v, n);
+          if (is_f256) begin
+            p = P_F256;
+          end else if (is_f68) begin
+            p = P_F68;
           end else begin
-            hop1[u].pos = POS_W'(unsigned'(sum));
+            p = P_RAW;
+          end
+          if (len_class[u][v] && ratio_sel[n]) begin
+            if (sum >= p) begin
+              hop1[u].exit = 1'b1;
+              hop1[u].pos  = POS_W'(unsigned'(sum - p));
+            end else begin
+              hop1[u].pos = POS_W'(unsigned'(sum));
+            end
           end
         end
       end

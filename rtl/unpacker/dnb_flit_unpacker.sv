@@ -5,7 +5,9 @@
 //   continues, then up to 4 headers start; PAD ends the flit; a reserved type discards the rest
 //   of the flit (evt_msg_type_error) and parsing restarts at unit 0 of the next flit as a header.
 //   Completed messages are delivered whole into their class's interface, up to 2 per class per
-//   cycle with slot 0 the older; credit returns go to credit_rx.
+//   cycle with slot 0 the older; credit returns go to credit_rx. Message lengths follow the
+//   registered data-width ratio (narrow_log2: W, R and stream beats of the narrower partner's
+//   width, dnb_pkg::msg_units_narrow); the units are delivered as received.
 // Pipeline: stage 1 ID check and header tables (dnb_flit_unpack_decode); stage 2 message
 //   extraction (dnb_flit_unpack_extract) and class routing into the output registers
 //   (dnb_flit_unpack_route).
@@ -18,23 +20,25 @@ module dnb_flit_unpacker #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
     // Clock and reset
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // Flit payloads in
-           dnb_fdi_if.proto_rx fdi,
+           dnb_fdi_if.proto_rx                              fdi,
     // Control
-    input  dnb_pkg::flit_fmt_e flit_fmt,
-    input  logic               link_up,
-    input  logic               stack_id,
+    input  dnb_pkg::flit_fmt_e                              flit_fmt,
+    input  logic                                            link_up,
+    input  logic                                            stack_id,
+    // Data-width ratio of a mixed pair (dnb_link_if.narrow_log2, fixed while link_up)
+    input  logic               [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2,
     // Messages out, one interface per class
-           dnb_msg_rx_if.src   req_rx,
-           dnb_msg_rx_if.src   rsp_rx,
-           dnb_msg_rx_if.src   strm_rx,
+           dnb_msg_rx_if.src                                req_rx,
+           dnb_msg_rx_if.src                                rsp_rx,
+           dnb_msg_rx_if.src                                strm_rx,
     // Credit returns out
-           dnb_credit_if.src   credit_rx,
+           dnb_credit_if.src                                credit_rx,
     // Events
-    output logic               evt_unsupported_id,
-    output logic               evt_msg_type_error
+    output logic                                            evt_unsupported_id,
+    output logic                                            evt_msg_type_error
 );
 
   import dnb_pkg::*;
@@ -75,12 +79,13 @@ module dnb_flit_unpacker #(
   // Run control and format
   // -----------------------------------------------------------------------------------------
 
-  logic      run_q;
-  logic      run;
-  flit_fmt_e fmt_q;
-  logic      fmt_supported;
-  logic      is_f256;
-  logic      is_f68;
+  logic                          run_q;
+  logic                          run;
+  flit_fmt_e                     fmt_q;
+  logic      [NARROW_LOG2_W-1:0] narrow_q;
+  logic                          fmt_supported;
+  logic                          is_f256;
+  logic                          is_f68;
 
   always_comb begin
     case (flit_fmt)
@@ -94,11 +99,13 @@ module dnb_flit_unpacker #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_q <= 1'b0;
-      fmt_q <= FMT_NONE;
+      run_q    <= 1'b0;
+      fmt_q    <= FMT_NONE;
+      narrow_q <= '0;
     end else begin
-      run_q <= link_up && fmt_supported;
-      fmt_q <= flit_fmt;
+      run_q    <= link_up && fmt_supported;
+      fmt_q    <= flit_fmt;
+      narrow_q <= narrow_log2;
     end
   end
 
@@ -125,6 +132,7 @@ module dnb_flit_unpacker #(
       .run               (run),
       .is_f256           (is_f256),
       .is_f68            (is_f68),
+      .narrow_log2       (narrow_q),
       .stack_id          (stack_id),
       .pl_valid          (fdi.pl_valid),
       .pl_data           (fdi.pl_data),

@@ -129,6 +129,7 @@ module dnb_pack_tb_harness #(
       .flit_fmt          (dnb_pkg::flit_fmt_e'(tbif.flit_fmt)),
       .link_up           (tbif.link_up),
       .stack_id          (tbif.stack_id),
+      .narrow_log2       ('0),
       .req_rx            (req_rx),
       .rsp_rx            (rsp_rx),
       .strm_rx           (strm_rx),
