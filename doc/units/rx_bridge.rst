@@ -69,6 +69,11 @@ Structure
      - read reorder buffer: R intake, slot RAM, free slots, per-tag lists, reservation count
    * - ``dnb_rx_r_return``
      - s_axi R return: burst pick, beat issue (real or SLVERR), output queue, read tag release
+   * - ``dnb_rx_conv_place``
+     - data-width conversion: a compact beat placed into the byte lanes of its address
+       (m_axi W, s_axi R)
+   * - ``dnb_rx_r_pack``
+     - data-width conversion: R beats of split reads packed into the original beats; others pass
    * - ``dnb_rx_strm_out``
      - m_axis output register
    * - ``dnb_rx_evt_cdc``
@@ -152,7 +157,15 @@ the message had no strobe units), WDATA and ``{WUSER, last, tag}``; a B keeps ``
 tag}``; an R beat ``{RDATA, RUSER, RRESP, last, tag}``; a stream beat ``{TSTRB, TKEEP, TDATA,
 TUSER, TDEST, TID, TLAST}`` with the masks restored to whole vectors (keep units before strobe
 units; all ones when absent). The two messages of one pool in a cycle go to ingress slots 0 and 1
-in arrival order.
+in arrival order. On a link whose partner is narrower (``link.narrow_log2 = n > 0``; chapter
+"Protocol layer", section "Data-width conversion", DW5 and DW6) a W, R or stream message carries
+the partner's beat (the unpacker's lengths follow ``n``), and its entry is built in *compact form*:
+the ``DW >> n`` data bits from unit 1 in the low bits of the data field, the ``DW/8 >> n`` strobe
+or keep bits from the unit after the data units (keep, then strobe, for a stream beat) in the low
+bits of the mask fields, every higher bit 0; an absent mask is all ones in its low ``DW/8 >> n``
+bits only. The field positions per ratio are constants; the ratio (fixed while the link is up)
+selects among them with one AND-OR level, so the entries of ratio 1 are the former ones. The
+ingress buffers, crossing queues and credits count one narrow beat per entry (DW21).
 
 While the link is not usable (``link_up`` low, ``width_mismatch`` high, or the crossing reset
 asserted) the buffers and the pending credit counts are held empty. While the widths mismatch and
@@ -356,6 +369,72 @@ Bursts never interleave either way (rule R6a). RID = ``rd_id``, RLAST on beat AR
 failed read thus returns the beats it has, then SLVERR beats (rule E3); a local read returns ARLEN +
 1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R handshake with RLAST is
 ``trk.rd_release``. A failed read with at least one SLVERR beat counts one ``slverr_rd``.
+
+Data-width conversion
+~~~~~~~~~~~~~~~~~~~~~
+
+The rules are those of the chapter "Protocol layer", section "Data-width conversion" (DW1 to
+DW22); this section gives the RX bridge's part. A die converts only ratios that leave its beat at
+least 256 bits wide (``dnb_rx_pkg::conv_ratios``: Baseband-DFE 1, 2, 4; RF-control 1, where the
+merge registers below are not built). Beat addresses are tracked modulo the widest beat
+(``CONV_ADDR_W = 7`` bits, ``dnb_rx_pkg::conv_next_addr``: INCR from the aligned address, WRAP
+within ``(AxLEN[3:0] + 1) << AxSIZE`` bytes, FIXED the same address), which is all that lane
+placement and original-beat boundaries need. ``dnb_rx_conv_place`` moves a compact beat into the
+``DW >> n``-bit slot of its address (slot ``addr[log2(DW/8)-1 : log2(DW/8) - n]``), strobes
+likewise, zero elsewhere: one AND-OR level over at most 1 + 2 + 4 candidates per bit; at ratio 1
+it is the identity.
+
+*Completer side* (DW17, DW18). AW and AR are issued as they arrive. Every AW handshake pushes
+``{AWADDR[6:0], AWSIZE, AWBURST, AWLEN}`` into the W issue queue; ``dnb_rx_w_issue`` keeps the
+address of the next beat of the head write (the first beat at AWADDR, each next one by the burst
+rules) and places every real W beat (data and strobes) by it before the W output register, using
+``trk.narrow_log2``. Zero-strobe completion beats are zero anyway. At each AR handshake the bridge
+writes ``trk.mgr_rd_conv[ARID]`` (ARLEN, ARSIZE, ARBURST, ARADDR[6:0]; a register per partner tag,
+written with the handshake, so the record is in place before any R beat of that read can return),
+from which the TX bridge compacts the R beats.
+
+*Requester side, B merge* (DW14). ``dnb_rx_b_return`` picks write tags as before (head of their
+ID, data done, B arrived or local or failed). A tag with ``trk.wr_piece_last`` low is a piece that
+is not the last of its original AW: it goes through the B output register like any other but
+without ``s_axi_bvalid``, is released at once (the tracker frees it; its successor in the ID list,
+the next piece, becomes head), and stores the merge so far in the per-ID merge registers: a flag
+(reset), BRESP (the worst of the pieces so far: DECERR > SLVERR > OKAY > EXOKAY, EXOKAY only if
+every piece gave EXOKAY, ``dnb_rx_pkg::resp_merge``), BUSER of the first piece, and whether a
+piece was answered SLVERR because of the link. The pieces of one AW are consecutive in their ID's
+list (DW11), so each ID has at most one original in merge; the next piece becomes head only after
+the previous one's release edge, so its pick sees the stored merge. The last piece's B carries the
+merged BRESP and the first piece's BUSER, and its handshake releases its tag; ``slverr_wr`` counts
+the original once. Registers per ID: ``2**axi_id_w`` x (1 + 2 + ``axi_user_w`` + 1) flops (5,120
+in Baseband-DFE). At ratio 1 ``wr_piece_last`` is all ones and the path is the former one (the
+merge flag is never set), with no added cycle.
+
+*Requester side, R packing* (DW14, DW16). The ratio each read tag was accepted with is captured
+from ``trk.narrow_log2`` at its allocation (``trk.rd_alloc_valid``), so that a read answered after
+a link loss (when the aclk copy may have changed) is packed by the ratio it was split for. When
+``dnb_rx_r_return`` starts a burst it loads the tag's record (``trk.rd_conv``, ratio, ARLEN[3:0])
+and, for every beat it issues, the beat's address; each output-queue entry carries
+``dnb_rx_pkg::r_conv_t`` (ratio, piece_last, ARSIZE of the piece and of the original, address).
+``dnb_rx_r_pack`` then takes the queue head: a beat of ratio 0 passes to ``s_axi`` R as it is, the
+same cycle (the former path, with a multiplexer in front of the R outputs); a beat of a converted
+read is placed by its address and ORed into the beat being packed (RRESP merged as for B, RUSER of
+the first narrow beat); the narrow beat whose last byte ends an ``orig_size`` block, or that is the
+last of its piece, moves the packed beat into the output register, with RLAST when it is the last
+beat of a piece with ``piece_last``. An original beat is returned the cycle after its last narrow
+beat; the packer takes one narrow beat per cycle while the output register is free, so an
+original beat of ``k`` narrow beats takes ``k`` cycles (the narrow link's rate). A piece's tag is
+released at the ``s_axi`` handshake of the original beat that holds its last narrow beat. Failed
+and local pieces give SLVERR narrow beats with data 0, packed the same way, so the original gets
+``ARLEN + 1`` beats with RLAST on the last (DW14, link loss).
+
+Rule R6a holds for the original: while the active burst is a piece that is not the last of its
+original, and after it until the next burst starts, ``dnb_rx_r_return`` lets only a tag of that
+ID start (pick, direct start and staging are masked by ID; the next head of that ID is the next
+piece, allocated in order and answered locally if allocated after a link loss, so the wait always
+ends). Reads of other IDs wait meanwhile; this never happens at ratio 1.
+
+``CNT_LINKDOWN_SLVERR``, ``slverr_wr``, ``slverr_rd`` and the link-loss report count originals: a
+split request is counted by its last piece (a read whose last piece is answered locally while an
+earlier piece failed is not counted).
 
 Stream output
 ~~~~~~~~~~~~~

@@ -6,8 +6,10 @@
 // AWLEN, and no AW or AR with an ID still issued (until the TX bridge reports its completion); on
 // s_axi one B per write (a B only for a busy head tag, once until the tag is allocated again), R
 // beats only for a busy head tag, ARLEN + 1 beats per read with RLAST on the last and nowhere
-// else, no interleaving of bursts; the tag picks are one-hot or zero; the reorder reservation
-// count never exceeds the buffer. In lclk: no ingress buffer overflows outside Raw format, every
+// else, no interleaving of bursts; split requests (data-width conversion): every piece's tag is
+// released once, a B only at the release of a last piece (so one B per original), a packed R
+// beat's RLAST exactly at the release of a last piece, no interleaving inside a piece; the tag
+// picks are one-hot or zero; the reorder reservation count never exceeds the buffer. In lclk: no ingress buffer overflows outside Raw format, every
 // ingress occupancy stays within its pool, every pending credit count stays within its pool, and
 // the credit-return message holds until the packer takes it.
 // Measurement: read first beats staged behind an active burst (counted, with a final check when
@@ -55,6 +57,9 @@ module dnb_rx_bridge_sva #(
     input logic [7:0] mgr_b_done_tag,
     input logic mgr_r_done,
     input logic [7:0] mgr_r_done_tag,
+    input logic [CFG.wr_tags-1:0] wr_piece_last,
+    input logic [CFG.rd_tags-1:0] rd_piece_last,
+    input logic r_packed,
     input logic [CFG.wr_tags-1:0] wr_busy,
     input logic [CFG.wr_tags-1:0] wr_head,
     input logic wr_alloc_valid,
@@ -229,9 +234,11 @@ module dnb_rx_bridge_sva #(
           b_done_q[t] <= 1'b1;
         end
       end
+      // A burst on s_axi is one tag's beats (a piece's, for a split read): it ends at the
+      // tag's release.
       if (r_fire) begin
-        r_in_burst_q <= !rlast;
-        r_beat_q     <= rlast ? '0 : r_beat_q + 9'd1;
+        r_in_burst_q <= !rd_release_valid;
+        r_beat_q     <= rd_release_valid ? '0 : r_beat_q + 9'd1;
       end
     end
   end
@@ -242,23 +249,33 @@ module dnb_rx_bridge_sva #(
     end
   end
 
+  // Every release is of a busy head tag not yet released; the B handshake is exactly the release
+  // of a last piece (all tags without conversion), so each original write has one B.
   a_b_release :
-  assert property (@(posedge aclk) disable iff (!a_rst_n) b_fire == wr_release_valid);
+  assert property (@(posedge aclk) disable iff (!a_rst_n) b_fire ==
+                   (wr_release_valid && wr_piece_last[wr_release_tag]));
   a_b_once :
-  assert property (@(posedge aclk) disable iff (!a_rst_n) b_fire |-> wr_busy[wr_release_tag] &&
-                   wr_head[wr_release_tag] && !b_done_q[wr_release_tag]);
+  assert property (@(posedge aclk) disable iff (!a_rst_n) wr_release_valid |->
+                   wr_busy[wr_release_tag] && wr_head[wr_release_tag] && !b_done_q[wr_release_tag]);
   a_r_head :
   assert
       property (@(posedge aclk) disable iff (!a_rst_n) r_fire |-> rd_busy[r_tag] && rd_head[r_tag]);
   a_r_no_interleave :
   assert property (
       @(posedge aclk) disable iff (!a_rst_n) r_fire && r_in_burst_q |-> (r_tag == r_tag_q));
+  // Beats as received: ARLEN + 1 per tag, RLAST on the last. Packed beats of a split read: the
+  // tag's release only at an R handshake, RLAST exactly at the release of a last piece.
   a_rlast_count :
-  assert property (
-      @(posedge aclk) disable iff (!a_rst_n) r_fire |-> (rlast == (r_beat_q == 9'(rd_len[r_tag]))));
+  assert property (@(posedge aclk) disable iff (!a_rst_n) r_fire &&
+                   !r_packed |-> (rlast == (r_beat_q == 9'(rd_len[r_tag]))));
   a_r_release :
-  assert property (@(posedge aclk) disable iff (!a_rst_n) (rd_release_valid == (r_fire && rlast)) &&
+  assert property (@(posedge aclk) disable iff (!a_rst_n)
+                   !r_packed |-> (rd_release_valid == (r_fire && rlast)) &&
                    (!rd_release_valid || (rd_release_tag == r_tag)));
+  a_r_packed_release :
+  assert property (@(posedge aclk) disable iff (!a_rst_n)
+                   r_packed |-> (!rd_release_valid || (r_fire && (rd_release_tag == r_tag))) &&
+                   (!r_fire || (rlast == (rd_release_valid && rd_piece_last[r_tag]))));
   a_picks_onehot :
   assert property (@(posedge aclk) disable iff (!a_rst_n) $onehot0(b_pick) && $onehot0(r_pick));
   a_rob_free_max :
@@ -491,6 +508,9 @@ bind dnb_rx_bridge dnb_rx_bridge_sva #(
     .mgr_b_done_tag(trk.mgr_b_done_tag),
     .mgr_r_done(trk.mgr_r_done),
     .mgr_r_done_tag(trk.mgr_r_done_tag),
+    .wr_piece_last(trk.wr_piece_last),
+    .rd_piece_last(rd_piece_last),
+    .r_packed(u_r_return.u_pack.ob_valid_q),
     .wr_busy(trk.wr_busy),
     .wr_head(trk.wr_head),
     .wr_alloc_valid(trk.wr_alloc_valid),
@@ -502,7 +522,7 @@ bind dnb_rx_bridge dnb_rx_bridge_sva #(
     .rd_len(trk.rd_len),
     .rd_release_valid(trk.rd_release_valid),
     .rd_release_tag(trk.rd_release_tag),
-    .r_tag(u_r_return.out_head.tag),
+    .r_tag(u_r_return.u_pack.shown_tag),
     .b_pick(u_b_return.pick_onehot),
     .r_pick(u_r_return.pick_onehot),
     .rob_free(trk.rob_free),

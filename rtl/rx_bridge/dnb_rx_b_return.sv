@@ -11,6 +11,8 @@
 //   register with BID = the original AWID and BRESP/BUSER from the table when the B arrived,
 //   else SLVERR and 0. The B handshake releases the tag to the tracker. A picked tag stays
 //   masked until its release. A failed tag answered without a real B counts one slverr_wr.
+//   Split writes: a piece tag (wr_piece_last low) is released without an s_axi B; BRESP (worst
+//   first), first BUSER and failure kept per ID until the last piece's B, which carries them.
 // Latency: B message at the queue head in cycle t: arrived from t + 1, picked in t + 2, BVALID
 //   from t + 3 (when the tag is head and its data done).
 // Handshakes: AXI4 B valid/ready, valid and payload from registers; the queue is always read.
@@ -36,6 +38,8 @@ module dnb_rx_b_return #(
     input  logic [                              CFG.wr_tags-1:0]                   wr_failed,
     input  logic [                              CFG.wr_tags-1:0]                   wr_data_done,
     input  logic [                              CFG.wr_tags-1:0][CFG.axi_id_w-1:0] wr_id,
+    // The tag is the last piece of its original AW (all ones without conversion)
+    input  logic [                              CFG.wr_tags-1:0]                   wr_piece_last,
     // Release of the returned tag
     output logic                                                                   wr_release_valid,
     output logic [         dnb_pkg::clog2_min1(CFG.wr_tags)-1:0]                   wr_release_tag,
@@ -92,6 +96,20 @@ module dnb_rx_b_return #(
   logic                 [          UW-1:0]         user_out_q;
   logic                                            slverr_q;
   logic                                            pick_arrived;
+  logic                                            pick_piece_last;
+  logic                 [             1:0]         pick_resp;
+  logic                                            piece_last_q;
+
+  logic                 [          UW-1:0]         pick_user;
+  logic                                            pick_failed;
+
+  // Merge of the earlier pieces of the picked tag's original (merge_any low: none)
+  localparam bit CONV = dnb_rx_pkg::conv_ratios(CFG.axi_data_w) > 1;
+  localparam int IDS = 1 << CFG.axi_id_w;
+  logic          merge_any;
+  logic [   1:0] merge_resp;
+  logic [UW-1:0] merge_user;
+  logic          merge_failed;
 
   // ---------------------------------------------------------------------------------------------
   // B intake: one entry per cycle, never waiting
@@ -153,11 +171,66 @@ module dnb_rx_b_return #(
   );
 
   always_comb begin
-    fire         = valid_q && b_ready;
-    take         = pick_valid && (!valid_q || b_ready);
+    // A piece that is not the last is taken out of the register without an s_axi handshake.
+    fire         = valid_q && (b_ready || !piece_last_q);
+    take         = pick_valid && (!valid_q || fire);
     picked_d     = (picked_q | (take ? pick_onehot : '0)) & ~release_hit;
     // The pick holds while it waits; its B arrival flag cannot change before its release.
     pick_arrived = |(pick_onehot & arrived_q);
+    pick_resp    = pick_arrived ? resp_q[pick_tag] : dnb_pkg::AXI_RESP_SLVERR;
+    pick_user    = pick_arrived ? user_q[pick_tag] : '0;
+    pick_failed  = !pick_arrived && |(pick_onehot & wr_failed);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-ID merge of split writes (only on a die wide enough to face a narrower partner). The
+  // pieces of one AW are consecutive in their ID's order, so each ID has at most one original
+  // in merge: a piece's fire stores the merge so far, the last piece's fire ends it. A piece is
+  // head only after its predecessor's release edge, so its pick sees the stored merge.
+  // ---------------------------------------------------------------------------------------------
+  if (CONV) begin : g_merge
+    logic [         IDS-1:0]         id_any_q;
+    logic [         IDS-1:0][   1:0] id_resp_q;
+    logic [         IDS-1:0][UW-1:0] id_user_q;
+    logic [         IDS-1:0]         id_failed_q;
+    logic [CFG.axi_id_w-1:0]         pick_id;
+
+    always_comb begin
+      pick_piece_last = |(pick_onehot & wr_piece_last);
+      pick_id         = wr_id[pick_tag];
+      merge_any       = id_any_q[pick_id];
+      merge_resp      = id_resp_q[pick_id];
+      merge_user      = id_user_q[pick_id];
+      merge_failed    = id_failed_q[pick_id];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        id_any_q <= '0;
+      end else if (fire) begin
+        id_any_q[id_q] <= !piece_last_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fire && !piece_last_q) begin
+        id_resp_q[id_q]   <= resp_out_q;
+        id_user_q[id_q]   <= user_out_q;
+        id_failed_q[id_q] <= slverr_q;
+      end
+    end
+  end else begin : g_no_merge
+    always_comb begin
+      pick_piece_last = 1'b1;
+      merge_any       = 1'b0;
+      merge_resp      = dnb_pkg::AXI_RESP_EXOKAY;
+      merge_user      = '0;
+      merge_failed    = 1'b0;
+    end
+
+    // Every write is its own original on a die that never faces a narrower partner.
+    (* maybe_unused *) logic unused_piece_last;
+    assign unused_piece_last = ^wr_piece_last;
   end
 
   always_ff @(posedge clk) begin
@@ -168,29 +241,31 @@ module dnb_rx_b_return #(
     end else begin
       arrived_q <= arrived_d;
       picked_q  <= picked_d;
-      valid_q   <= take || (valid_q && !b_ready);
+      valid_q   <= take || (valid_q && !fire);
     end
   end
 
   // Output register: ID, response and user looked up with the one-hot pick.
   always_ff @(posedge clk) begin
     if (take) begin
-      tag_q      <= pick_tag;
-      id_q       <= wr_id[pick_tag];
-      resp_out_q <= pick_arrived ? resp_q[pick_tag] : dnb_pkg::AXI_RESP_SLVERR;
-      user_out_q <= pick_arrived ? user_q[pick_tag] : '0;
-      slverr_q   <= !pick_arrived && |(pick_onehot & wr_failed);
+      tag_q        <= pick_tag;
+      id_q         <= wr_id[pick_tag];
+      resp_out_q   <= merge_any ? dnb_rx_pkg::resp_merge(merge_resp, pick_resp) : pick_resp;
+      user_out_q   <= merge_any ? merge_user : pick_user;
+      slverr_q     <= (merge_any && merge_failed) || pick_failed;
+      piece_last_q <= pick_piece_last;
     end
   end
 
   always_comb begin
-    b_valid          = valid_q;
+    b_valid          = valid_q && piece_last_q;
     b_id             = id_q;
     b_resp           = resp_out_q;
     b_user           = user_out_q;
     wr_release_valid = fire;
     wr_release_tag   = tag_q;
-    slverr_wr        = fire && slverr_q;
+    // One count per original write answered SLVERR because of the link.
+    slverr_wr        = fire && piece_last_q && slverr_q;
     arrived          = arrived_q;
   end
 

@@ -134,6 +134,9 @@ module dnb_rx_bridge #(
   if (CFG.rob_beats > 256) begin : g_bad_rob
     $error("dnb_rx_bridge: rob_beats above the longest AXI4 burst");
   end
+  if (CFG.axi_addr_w < dnb_rx_pkg::CONV_ADDR_W) begin : g_bad_addr
+    $error("dnb_rx_bridge: address narrower than the conversion's beat offset");
+  end
   if (EW != dnb_tx_pkg::EPOCH_W || dnb_rx_pkg::TAG_W != dnb_tx_pkg::MGR_TAG_W) begin : g_bad_pkg
     $error("dnb_rx_bridge: epoch or manager tag width differs between the bridge packages");
   end
@@ -142,89 +145,94 @@ module dnb_rx_bridge #(
   // Signals
   // ---------------------------------------------------------------------------------------------
   // Crossing queues: write side (lclk) and read side (aclk)
-  logic                                                                   aw_wr_valid;
-  logic                                                                   aw_wr_ready;
-  logic                   [            AX_Q_W-1:0]                        aw_wr_data;
-  logic                                                                   w_wr_valid;
-  logic                                                                   w_wr_ready;
-  logic                   [             W_Q_W-1:0]                        w_wr_data;
-  logic                                                                   ar_wr_valid;
-  logic                                                                   ar_wr_ready;
-  logic                   [            AX_Q_W-1:0]                        ar_wr_data;
-  logic                                                                   b_wr_valid;
-  logic                                                                   b_wr_ready;
-  logic                   [             B_Q_W-1:0]                        b_wr_data;
-  logic                                                                   r_wr_valid;
-  logic                                                                   r_wr_ready;
-  logic                   [             R_Q_W-1:0]                        r_wr_data;
-  logic                                                                   s_wr_valid;
-  logic                                                                   s_wr_ready;
-  logic                   [             S_Q_W-1:0]                        s_wr_data;
-  logic                                                                   aw_rd_valid;
-  logic                                                                   aw_rd_ready;
-  logic                   [            AX_Q_W-1:0]                        aw_rd_data;
-  logic                                                                   w_rd_valid;
-  logic                                                                   w_rd_ready;
-  logic                   [             W_Q_W-1:0]                        w_rd_data;
-  logic                                                                   ar_rd_valid;
-  logic                                                                   ar_rd_ready;
-  logic                   [            AX_Q_W-1:0]                        ar_rd_data;
-  logic                                                                   b_rd_valid;
-  logic                                                                   b_rd_ready;
-  logic                   [             B_Q_W-1:0]                        b_rd_data;
-  logic                                                                   r_rd_valid;
-  logic                                                                   r_rd_ready;
-  logic                   [             R_Q_W-1:0]                        r_rd_data;
-  logic                                                                   s_rd_valid;
-  logic                                                                   s_rd_ready;
-  logic                   [             S_Q_W-1:0]                        s_rd_data;
+  logic                                                                        aw_wr_valid;
+  logic                                                                        aw_wr_ready;
+  logic                   [            AX_Q_W-1:0]                             aw_wr_data;
+  logic                                                                        w_wr_valid;
+  logic                                                                        w_wr_ready;
+  logic                   [             W_Q_W-1:0]                             w_wr_data;
+  logic                                                                        ar_wr_valid;
+  logic                                                                        ar_wr_ready;
+  logic                   [            AX_Q_W-1:0]                             ar_wr_data;
+  logic                                                                        b_wr_valid;
+  logic                                                                        b_wr_ready;
+  logic                   [             B_Q_W-1:0]                             b_wr_data;
+  logic                                                                        r_wr_valid;
+  logic                                                                        r_wr_ready;
+  logic                   [             R_Q_W-1:0]                             r_wr_data;
+  logic                                                                        s_wr_valid;
+  logic                                                                        s_wr_ready;
+  logic                   [             S_Q_W-1:0]                             s_wr_data;
+  logic                                                                        aw_rd_valid;
+  logic                                                                        aw_rd_ready;
+  logic                   [            AX_Q_W-1:0]                             aw_rd_data;
+  logic                                                                        w_rd_valid;
+  logic                                                                        w_rd_ready;
+  logic                   [             W_Q_W-1:0]                             w_rd_data;
+  logic                                                                        ar_rd_valid;
+  logic                                                                        ar_rd_ready;
+  logic                   [            AX_Q_W-1:0]                             ar_rd_data;
+  logic                                                                        b_rd_valid;
+  logic                                                                        b_rd_ready;
+  logic                   [             B_Q_W-1:0]                             b_rd_data;
+  logic                                                                        r_rd_valid;
+  logic                                                                        r_rd_ready;
+  logic                   [             R_Q_W-1:0]                             r_rd_data;
+  logic                                                                        s_rd_valid;
+  logic                                                                        s_rd_ready;
+  logic                   [             S_Q_W-1:0]                             s_rd_data;
 
   // lclk half
-  logic                                                                   l_drain_ok;
-  logic                   [                   2:0]                        l_msg_errors;
-  logic                   [                   2:0]                        l_credit_errors;
-  logic                                                                   l_report_valid;
-  dnb_reg_pkg::err_code_e                                                 l_report_code;
-  logic                   [         MSG_CTX_W-1:0]                        l_report_context;
-  logic                   [dnb_pkg::NUM_POOLS-1:0][  dnb_pkg::CREDIT_W:0] l_occupancy;
-  logic                   [dnb_pkg::NUM_POOLS-1:0]                        l_overflow;
-  logic                   [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W-1:0] l_pending;
+  logic                                                                        l_drain_ok;
+  logic                   [                   2:0]                             l_msg_errors;
+  logic                   [                   2:0]                             l_credit_errors;
+  logic                                                                        l_report_valid;
+  dnb_reg_pkg::err_code_e                                                      l_report_code;
+  logic                   [         MSG_CTX_W-1:0]                             l_report_context;
+  logic                   [dnb_pkg::NUM_POOLS-1:0][       dnb_pkg::CREDIT_W:0] l_occupancy;
+  logic                   [dnb_pkg::NUM_POOLS-1:0]                             l_overflow;
+  logic                   [dnb_pkg::NUM_POOLS-1:0][     dnb_pkg::CREDIT_W-1:0] l_pending;
 
   // aclk: manager port
-  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        aw_head_tag;
-  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        ar_head_tag;
-  logic                                                                   aw_side_ready;
-  logic                                                                   aw_fire;
-  logic                                                                   aw_fire_old;
-  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        aw_fire_tag;
-  logic                   [                   7:0]                        aw_fire_len;
-  logic                                                                   ar_fire;
-  logic                                                                   ar_fire_old;
-  logic                   [ dnb_rx_pkg::TAG_W-1:0]                        ar_fire_tag;
-  logic                   [                   7:0]                        ar_fire_len;
-  logic                   [       CFG.wr_tags-1:0]                        wr_stale;
-  logic                   [       CFG.rd_tags-1:0]                        rd_stale;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                             aw_head_tag;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                             ar_head_tag;
+  logic                                                                        aw_side_ready;
+  logic                                                                        aw_fire;
+  logic                                                                        aw_fire_old;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                             aw_fire_tag;
+  logic                   [                   7:0]                             aw_fire_len;
+  logic                                                                        ar_fire;
+  logic                                                                        ar_fire_old;
+  logic                   [ dnb_rx_pkg::TAG_W-1:0]                             ar_fire_tag;
+  logic                   [                   7:0]                             ar_fire_len;
+  logic                   [       CFG.wr_tags-1:0]                             wr_stale;
+  logic                   [       CFG.rd_tags-1:0]                             rd_stale;
 
   // aclk: requester side
-  logic                   [       CFG.wr_tags-1:0]                        b_arrived;
-  logic                                                                   b_slverr;
-  logic                                                                   b_msg_error;
-  logic                   [         MSG_CTX_W-1:0]                        b_msg_context;
-  logic                   [       CFG.rd_tags-1:0]                        rob_has_beat;
-  logic                   [       CFG.rd_tags-1:0]                        rob_reserved;
-  logic                                                                   rob_deq_valid;
-  logic                   [          RD_TAG_W-1:0]                        rob_deq_tag;
-  logic                                                                   rob_rsv_release;
-  logic                   [           SLOT_DW-1:0]                        rob_rdata;
-  logic                                                                   rob_byp_valid;
-  logic                   [          RD_TAG_W-1:0]                        rob_byp_tag;
-  logic                   [           SLOT_DW-1:0]                        rob_byp_data;
-  logic                                                                   rob_bypass;
-  logic                                                                   r_msg_error;
-  logic                   [         MSG_CTX_W-1:0]                        r_msg_context;
-  logic                                                                   r_slverr;
-  logic                   [       CFG.wr_tags-1:0]                        lost_wr;
-  logic                   [       CFG.rd_tags-1:0]                        lost_rd;
+  logic                   [       CFG.wr_tags-1:0]                             b_arrived;
+  logic                                                                        b_slverr;
+  logic                                                                        b_msg_error;
+  logic                   [         MSG_CTX_W-1:0]                             b_msg_context;
+  logic                   [       CFG.rd_tags-1:0]                             rob_has_beat;
+  logic                   [       CFG.rd_tags-1:0]                             rob_reserved;
+  logic                                                                        rob_deq_valid;
+  logic                   [          RD_TAG_W-1:0]                             rob_deq_tag;
+  logic                                                                        rob_rsv_release;
+  logic                   [           SLOT_DW-1:0]                             rob_rdata;
+  logic                                                                        rob_byp_valid;
+  logic                   [          RD_TAG_W-1:0]                             rob_byp_tag;
+  logic                   [           SLOT_DW-1:0]                             rob_byp_data;
+  logic                                                                        rob_bypass;
+  logic                                                                        r_msg_error;
+  logic                   [         MSG_CTX_W-1:0]                             r_msg_context;
+  logic                                                                        r_slverr;
+  // Data-width conversion: per read tag the ratio it was accepted with; per partner read tag
+  // the m_axi read issued under it
+  logic                   [       CFG.rd_tags-1:0][dnb_pkg::NARROW_LOG2_W-1:0] rd_ratio_q;
+  dnb_tx_pkg::conv_mgr_t  [       CFG.rd_tags-1:0]                             mgr_rd_conv_q;
+  logic                   [       CFG.rd_tags-1:0]                             rd_piece_last;
+  logic                   [       CFG.wr_tags-1:0]                             lost_wr;
+  logic                   [       CFG.rd_tags-1:0]                             lost_rd;
 
   // ---------------------------------------------------------------------------------------------
   // lclk half: demux, ingress buffers, credit release
@@ -418,7 +426,11 @@ module dnb_rx_bridge #(
       .aw_fire      (aw_fire),
       .aw_fire_old  (aw_fire_old),
       .aw_fire_len  (aw_fire_len),
+      .aw_fire_size (m_axi_awsize),
+      .aw_fire_burst(m_axi_awburst),
+      .aw_fire_addr (m_axi_awaddr[dnb_rx_pkg::CONV_ADDR_W-1:0]),
       .aw_side_ready(aw_side_ready),
+      .narrow_log2  (trk.narrow_log2),
       .q_valid      (w_rd_valid),
       .q_ready      (w_rd_ready),
       .q_data       (w_rd_data),
@@ -515,6 +527,7 @@ module dnb_rx_bridge #(
       .wr_failed        (trk.wr_failed),
       .wr_data_done     (trk.wr_data_done),
       .wr_id            (trk.wr_id),
+      .wr_piece_last    (trk.wr_piece_last),
       .wr_release_valid (trk.wr_release_valid),
       .wr_release_tag   (trk.wr_release_tag),
       .b_valid          (s_axi_bvalid),
@@ -576,6 +589,8 @@ module dnb_rx_bridge #(
       .rd_failed       (trk.rd_failed),
       .rd_id           (trk.rd_id),
       .rd_len          (trk.rd_len),
+      .rd_conv         (trk.rd_conv),
+      .rd_ratio        (rd_ratio_q),
       .rd_release_valid(trk.rd_release_valid),
       .rd_release_tag  (trk.rd_release_tag),
       .has_beat        (rob_has_beat),
@@ -629,8 +644,9 @@ module dnb_rx_bridge #(
   // Requests that fail at a link loss: outstanding, forwarded, not failed yet; a write whose B
   // has arrived still returns that B and is not counted.
   always_comb begin
-    lost_wr = trk.wr_busy & ~trk.wr_local & ~trk.wr_failed & ~b_arrived;
-    lost_rd = trk.rd_busy & ~trk.rd_local & ~trk.rd_failed;
+    // Originals are counted: a split request by its last piece.
+    lost_wr = trk.wr_busy & ~trk.wr_local & ~trk.wr_failed & ~b_arrived & trk.wr_piece_last;
+    lost_rd = trk.rd_busy & ~trk.rd_local & ~trk.rd_failed & rd_piece_last;
   end
 
   dnb_rx_evt_cdc #(
@@ -672,17 +688,49 @@ module dnb_rx_bridge #(
   // ---------------------------------------------------------------------------------------------
   (* maybe_unused *) logic unused_trk;
   assign unused_trk = trk.wr_alloc_valid ^ (^trk.wr_alloc_tag) ^ trk.wr_promote_valid ^
-      (^trk.wr_promote_tag) ^ trk.wr_done_valid ^ (^trk.wr_done_tag) ^ trk.rd_alloc_valid ^
-      (^trk.rd_alloc_tag) ^ trk.rd_promote_valid ^ (^trk.rd_promote_tag) ^ (^ar_fire_len) ^
-      (^l_occupancy) ^ (^l_overflow) ^ (^l_pending) ^ link.credits_load ^ (^link.partner_pools) ^
-      (^link.flit_fmt) ^ link.raw_mode ^ link.partner_stack_id;
+      (^trk.wr_promote_tag) ^ trk.wr_done_valid ^ (^trk.wr_done_tag) ^ trk.rd_promote_valid ^
+      (^trk.rd_promote_tag) ^ (^ar_fire_len) ^ (^l_occupancy) ^ (^l_overflow) ^ (^l_pending) ^
+      link.credits_load ^ (^link.partner_pools) ^ (^link.flit_fmt) ^ link.raw_mode ^
+      link.partner_stack_id;
 
   // Head tags above the tag counts never reach the manager port (the lclk half drops them), so
   // only the tag number's low bits index the issue tables.
   (* maybe_unused *) logic unused_head_tags;
   assign unused_head_tags = (^aw_head_tag) ^ (^ar_head_tag);
 
-  // Data-width conversion records of the m_axi reads toward the TX bridge: no conversion yet.
-  assign trk.mgr_rd_conv  = '0;
+  // ---------------------------------------------------------------------------------------------
+  // Data-width conversion records
+  // ---------------------------------------------------------------------------------------------
+  // Requester side: the ratio a read tag was accepted (and split) with, captured at its
+  // allocation, so that its R beats are packed by the same ratio even when they are answered
+  // after a link loss that changed the aclk copy.
+  always_ff @(posedge aclk) begin
+    for (int t = 0; t < CFG.rd_tags; t++) begin
+      if (trk.rd_alloc_valid && (int'(trk.rd_alloc_tag) == t)) begin
+        rd_ratio_q[t] <= trk.narrow_log2;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < CFG.rd_tags; t++) begin
+      rd_piece_last[t] = (rd_ratio_q[t] == '0) || trk.rd_conv[t].piece_last;
+    end
+  end
+
+  // Completer side: the m_axi read issued under each partner tag, written at its AR handshake,
+  // so that the TX bridge compacts its R beats (the tag's R beats cannot return before it).
+  always_ff @(posedge aclk) begin
+    for (int t = 0; t < CFG.rd_tags; t++) begin
+      if (ar_fire && (int'(ar_fire_tag) == t)) begin
+        mgr_rd_conv_q[t].len     <= m_axi_arlen;
+        mgr_rd_conv_q[t].size    <= m_axi_arsize;
+        mgr_rd_conv_q[t].burst   <= m_axi_arburst;
+        mgr_rd_conv_q[t].addr_lo <= m_axi_araddr[dnb_rx_pkg::CONV_ADDR_W-1:0];
+      end
+    end
+  end
+
+  assign trk.mgr_rd_conv = mgr_rd_conv_q;
 
 endmodule

@@ -2,7 +2,8 @@
 //
 // Function: takes the up to two messages per class and cycle of the flit unpacker, sorts those of
 //   REQ into AW, W and AR and those of RSP into B and R, reduces each to its entry (the fields the
-//   aclk side needs; strobe and keep units expanded to whole masks, all ones when absent) and
+//   aclk side needs; strobe and keep units expanded to whole masks, all ones when absent; with
+//   a narrower partner (narrow_log2 = n > 0) in compact form: the low DW >> n bits) and
 //   writes it into the ingress buffer of its pool (dnb_rx_ingress, pool-sized, two writes per
 //   cycle). Each buffer drains one entry per cycle into its crossing queue, tagged with the
 //   current epoch, while drain_ok shows that aclk has seen that epoch; every entry that leaves
@@ -73,13 +74,9 @@ module dnb_rx_lclk #(
   localparam int UW = dnb_pkg::UNIT_W;
   localparam int DW = CFG.axi_data_w;
   localparam int SW = DW / 8;
-  localparam int D_UNITS = dnb_tx_pkg::beat_units(DW);
-  localparam int M_UNITS = dnb_tx_pkg::mask_units(DW);
   localparam int MAX_UNITS = dnb_pkg::max_msg_units(CFG);
   localparam int MSG_W = UW * MAX_UNITS;
   localparam int DATA_LSB = UW;  // data units follow the header unit
-  localparam int MASK_LSB = UW * (1 + D_UNITS);  // first keep or strobe unit
-  localparam int MASK2_LSB = UW * (1 + D_UNITS + M_UNITS);  // strobe units after keep units
   localparam int EW = dnb_rx_pkg::EPOCH_W;
   localparam int AX_E = dnb_rx_pkg::AX_ENTRY_W;
   localparam int W_E = dnb_rx_pkg::w_entry_w(DW);
@@ -92,6 +89,10 @@ module dnb_rx_lclk #(
   localparam int Q_B = dnb_rx_pkg::Q_B;
   localparam int Q_R = dnb_rx_pkg::Q_R;
   localparam int Q_S = dnb_rx_pkg::Q_S;
+  // Data-width ratios this die converts (its width over the partner's: 1, 2 or 4), never below
+  // the narrowest protocol width.
+  localparam int AXI_DATA_W_MIN = 256;
+  localparam int NARROW_N = $clog2(DW / AXI_DATA_W_MIN) + 1;
 
   if (dnb_pkg::cfg_error(CFG) != 0) begin : g_bad_cfg
     $error("dnb_rx_lclk: illegal configuration record");
@@ -163,6 +164,9 @@ module dnb_rx_lclk #(
   logic                                                                       mismatch_report;
   logic                                                                       mismatch_reported_q;
 
+  // Data-width ratio (one-hot; a ratio this die does not convert selects ratio 1)
+  logic               [                    NARROW_N-1:0]                      ratio_sel;
+
   // ---------------------------------------------------------------------------------------------
   // Link state: the buffers hold messages only while the link is usable
   // ---------------------------------------------------------------------------------------------
@@ -171,6 +175,61 @@ module dnb_rx_lclk #(
     flush         = !usable;
     mismatch_drop = link.link_up && link.width_mismatch && x_rst_n;
   end
+
+  // The ratio is fixed while the link is up; it only selects among constant field positions.
+  always_comb begin
+    ratio_sel = '0;
+    for (int n = 0; n < NARROW_N; n++) begin
+      ratio_sel[n] = (int'(link.narrow_log2) == n);
+    end
+    if (ratio_sel == '0) begin
+      ratio_sel[0] = 1'b1;
+    end
+  end
+
+  // Field positions of a beat of DW >> n bits: data units follow the header unit, then the mask
+  // units (keep before strobe for a stream beat).
+  function automatic int mask_lsb(int n);
+    return UW * (1 + dnb_tx_pkg::beat_units(DW >> n));
+  endfunction
+
+  function automatic int mask2_lsb(int n);
+    return UW * (1 + dnb_tx_pkg::beat_units(DW >> n) + dnb_tx_pkg::mask_units(DW >> n));
+  endfunction
+
+  // Compact data: the beat's DW >> n data bits, zero above.
+  function automatic logic [DW-1:0] compact_data(logic [DW-1:0] data, logic [NARROW_N-1:0] sel);
+    logic [DW-1:0] d;
+    d = '0;
+    for (int n = 0; n < NARROW_N; n++) begin
+      if (sel[n]) begin
+        d = d | (data & ({DW{1'b1}} >> (DW - (DW >> n))));
+      end
+    end
+    return d;
+  endfunction
+
+  // Compact mask from mask units at lsb(n) (second mask when second is set): SW >> n bits; all
+  // ones there when absent.
+  function automatic logic [SW-1:0] compact_mask(logic [MSG_W-1:0] msg, logic present, logic second,
+                                                 logic [NARROW_N-1:0] sel);
+    logic [SW-1:0] m;
+    logic [SW-1:0] low;
+    m = '0;
+    for (int n = 0; n < NARROW_N; n++) begin
+      low = {SW{1'b1}} >> (SW - (SW >> n));
+      if (sel[n]) begin
+        if (!present) begin
+          m = m | low;
+        end else if (second) begin
+          m = m | (msg[mask2_lsb(n)+:SW] & low);
+        end else begin
+          m = m | (msg[mask_lsb(n)+:SW] & low);
+        end
+      end
+    end
+    return m;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Message kinds per slot
@@ -220,11 +279,11 @@ module dnb_rx_lclk #(
       ax_entry[s] = req_rx.data[s][AX_E-1:0];
 
       w_hdr[s] = dnb_pkg::w_hdr_t'(req_rx.data[s][UW-1:0]);
-      wstrb = w_hdr[s].strb_present ? req_rx.data[s][MASK_LSB+:SW] : '1;
+      wstrb = compact_mask(req_rx.data[s], w_hdr[s].strb_present, 1'b0, ratio_sel);
       w_meta.user = w_hdr[s].user;
       w_meta.last = w_hdr[s].last;
       w_meta.tag = w_hdr[s].tag;
-      w_entry[s] = {wstrb, req_rx.data[s][DATA_LSB+:DW], w_meta};
+      w_entry[s] = {wstrb, compact_data(req_rx.data[s][DATA_LSB+:DW], ratio_sel), w_meta};
 
       rb_hdr[s] = dnb_pkg::rb_hdr_t'(rsp_rx.data[s][UW-1:0]);
       b_ent.user = rb_hdr[s].user;
@@ -235,23 +294,18 @@ module dnb_rx_lclk #(
       r_meta.resp = rb_hdr[s].resp;
       r_meta.last = rb_hdr[s].last;
       r_meta.tag = rb_hdr[s].tag;
-      r_entry[s] = {rsp_rx.data[s][DATA_LSB+:DW], r_meta};
+      r_entry[s] = {compact_data(rsp_rx.data[s][DATA_LSB+:DW], ratio_sel), r_meta};
 
       // Keep units first when present; strobe units in their place when keep is absent.
       s_hdr[s] = dnb_pkg::s_hdr_t'(strm_rx.data[s][UW-1:0]);
-      tkeep = s_hdr[s].keep_present ? strm_rx.data[s][MASK_LSB+:SW] : '1;
-      if (!s_hdr[s].strb_present) begin
-        tstrb = '1;
-      end else if (s_hdr[s].keep_present) begin
-        tstrb = strm_rx.data[s][MASK2_LSB+:SW];
-      end else begin
-        tstrb = strm_rx.data[s][MASK_LSB+:SW];
-      end
+      tkeep = compact_mask(strm_rx.data[s], s_hdr[s].keep_present, 1'b0, ratio_sel);
+      tstrb =
+          compact_mask(strm_rx.data[s], s_hdr[s].strb_present, s_hdr[s].keep_present, ratio_sel);
       s_meta.tuser = s_hdr[s].tuser;
       s_meta.tdest = s_hdr[s].tdest;
-      s_meta.tid   = s_hdr[s].tid;
-      s_meta.last  = s_hdr[s].last;
-      s_entry[s]   = {tstrb, tkeep, strm_rx.data[s][DATA_LSB+:DW], s_meta};
+      s_meta.tid = s_hdr[s].tid;
+      s_meta.last = s_hdr[s].last;
+      s_entry[s] = {tstrb, tkeep, compact_data(strm_rx.data[s][DATA_LSB+:DW], ratio_sel), s_meta};
     end
   end
 

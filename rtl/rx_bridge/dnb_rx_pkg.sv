@@ -61,6 +61,73 @@ package dnb_rx_pkg;
     return axi_data_w + 2 * (axi_data_w / 8) + S_META_W;
   endfunction
 
+  // Data-width conversion (chapter "Protocol layer", section "Data-width conversion"). A beat in
+  // compact form holds the partner's DW >> n bits in the low lanes; on the wide AXI bus its bytes
+  // belong in the partner-width slot of the beat's address. Beat addresses are tracked modulo
+  // the widest beat (CONV_ADDR_W bits), which is all that lane placement and original-beat
+  // boundaries need. The narrowest protocol width bounds the ratio: 2**n <= DW / 256.
+  localparam int CONV_ADDR_W = dnb_tx_pkg::CONV_ADDR_W;
+  localparam int CONV_MIN_W = 256;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+
+  // Number of ratios (1, 2, 4) a die of this width converts.
+  function automatic int conv_ratios(int axi_data_w);
+    return $clog2(axi_data_w / CONV_MIN_W) + 1;
+  endfunction
+
+  // Address of the beat after the one at addr (AXI4 burst rules; WRAP wraps at (len + 1) beats,
+  // len = AxLEN[3:0] (a WRAP burst has at most 16 beats),
+  // FIXED repeats the address, INCR continues from the aligned address).
+  function automatic logic [CONV_ADDR_W-1:0] conv_next_addr(
+      logic [CONV_ADDR_W-1:0] addr, logic [2:0] size, logic [1:0] burst, logic [3:0] len);
+    logic [CONV_ADDR_W-1:0] step;
+    logic [CONV_ADDR_W-1:0] step_mask;
+    logic [CONV_ADDR_W-1:0] wrap_mask;
+    logic [CONV_ADDR_W-1:0] next;
+    step      = CONV_ADDR_W'(1'b1) << size;
+    step_mask = step - 1'b1;
+    wrap_mask = (CONV_ADDR_W'(len) << size) | step_mask;
+    next      = (addr & ~step_mask) + step;
+    if (burst == BURST_FIXED) begin
+      next = addr;
+    end else if (burst == BURST_WRAP) begin
+      next = (addr & ~wrap_mask) | (next & wrap_mask);
+    end
+    return next;
+  endfunction
+
+  // The beat at addr (AxSIZE size) ends a beat of AxSIZE orig_size: its last byte is the last
+  // byte of an orig_size-aligned block.
+  function automatic logic conv_ends_orig(logic [CONV_ADDR_W-1:0] addr, logic [2:0] size,
+                                          logic [2:0] orig_size);
+    logic [CONV_ADDR_W-1:0] step_mask;
+    logic [CONV_ADDR_W-1:0] orig_mask;
+    step_mask = (CONV_ADDR_W'(1'b1) << size) - 1'b1;
+    orig_mask = (CONV_ADDR_W'(1'b1) << orig_size) - 1'b1;
+    return ((addr | step_mask) & orig_mask) == orig_mask;
+  endfunction
+
+  // Worst of two responses merged from the pieces of one original request: DECERR > SLVERR >
+  // OKAY > EXOKAY (EXOKAY only if both are EXOKAY, so EXOKAY is the identity of the merge).
+  function automatic logic [1:0] resp_merge(logic [1:0] a, logic [1:0] b);
+    if (a[1] || b[1]) begin
+      return (a > b) ? a : b;
+    end
+    return {1'b0, a[0] && b[0]};
+  endfunction
+
+  // Conversion record of one R beat on its way to s_axi (requester side): the ratio of its
+  // read (0: no conversion, the beat passes as it is), the beat's address, the piece's ARSIZE
+  // and the original's, and whether the piece is the last of its original read.
+  typedef struct packed {
+    logic [dnb_pkg::NARROW_LOG2_W-1:0] ratio;
+    logic piece_last;
+    logic [2:0] size;
+    logic [2:0] orig_size;
+    logic [CONV_ADDR_W-1:0] addr;
+  } r_conv_t;
+
   // Index of each ingress buffer and crossing queue: the pool it holds (dnb_pkg::pool_e).
   localparam int Q_AW = int'(dnb_pkg::POOL_WREQ_HDR);
   localparam int Q_W = int'(dnb_pkg::POOL_WREQ_DATA);

@@ -5,8 +5,11 @@
 //   head of the W crossing queue are issued only for the write at the head of this queue, so a
 //   beat never runs ahead of its AW; the burst is framed by count (beat AWLEN carries WLAST, which
 //   equals the message's last flag in every correct stream), WSTRB all ones when the message had
-//   no strobe units. A head entry is read and dropped when the aclk view is not usable, shows a
-//   loss, or has another epoch. At a link loss every write whose AW has had (or will finish) its
+//   no strobe units. On a link whose partner is narrower (narrow_log2 = n > 0) the beats arrive
+//   in compact form, each placed into the byte lanes of its address (dnb_rx_conv_place; address
+//   from the queued AWADDR, AWSIZE, AWBURST, AWLEN), strobes likewise; n = 0: no change. A head
+//   entry is read and dropped when the aclk view is not usable, shows a loss, or has another
+//   epoch. At a link loss every write whose AW has had (or will finish) its
 //   handshake is completed: old_count counts the queue entries of ended epochs (always the oldest
 //   ones), and while it is not zero the head write's remaining beats are issued with WSTRB = 0,
 //   WDATA = 0, WUSER = 0 and WLAST on the last, so the completer fabric sees whole bursts and
@@ -30,7 +33,12 @@ module dnb_rx_w_issue #(
     input  logic                                                                 aw_fire,
     input  logic                                                                 aw_fire_old,
     input  logic [                                                          7:0] aw_fire_len,
+    input  logic [                                                          2:0] aw_fire_size,
+    input  logic [                                                          1:0] aw_fire_burst,
+    input  logic [                                  dnb_rx_pkg::CONV_ADDR_W-1:0] aw_fire_addr,
     output logic                                                                 aw_side_ready,
+    // Data-width ratio (aclk copy of dnb_link_if.narrow_log2, fixed while usable)
+    input  logic [                                   dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2,
     // W crossing queue head: {epoch, WSTRB, WDATA, w_meta_t}
     input  logic                                                                 q_valid,
     output logic                                                                 q_ready,
@@ -51,6 +59,18 @@ module dnb_rx_w_issue #(
   localparam int W_E = dnb_rx_pkg::w_entry_w(DW);
   localparam int CNT_W = $clog2(WQ_DEPTH + 1);
   localparam logic [CNT_W-1:0] AW_ROOM_MAX = CNT_W'(WQ_DEPTH - 2);
+  localparam int AW_W = dnb_rx_pkg::CONV_ADDR_W;
+  localparam int RATIOS = dnb_rx_pkg::conv_ratios(DW);
+
+  // One W issue queue entry: the burst of one AW handshake.
+  typedef struct packed {
+    logic [AW_W-1:0] addr;
+    logic [2:0]      size;
+    logic [1:0]      burst;
+    logic [7:0]      len;
+  } wq_entry_t;
+
+  localparam int WQ_W = $bits(wq_entry_t);
 
   if (WQ_DEPTH < 4) begin : g_bad_depth
     $error("dnb_rx_w_issue: WQ_DEPTH must be at least 4");
@@ -69,6 +89,9 @@ module dnb_rx_w_issue #(
   logic                                     wq_valid;
   logic                                     wq_pop;
   logic                [               7:0] wq_len;
+  wq_entry_t                                wq_in;
+  wq_entry_t                                wq_head;
+  logic                [          WQ_W-1:0] wq_head_bits;
   logic                [         CNT_W-1:0] wq_count;
   logic                [         CNT_W-1:0] old_count_q;
   logic                [         CNT_W-1:0] old_count_d;
@@ -88,22 +111,38 @@ module dnb_rx_w_issue #(
   logic                                     last_q;
   logic                [CFG.axi_user_w-1:0] user_q;
 
+  // Lane placement
+  logic                [        RATIOS-1:0] ratio_sel;
+  logic                [          AW_W-1:0] baddr_q;
+  logic                [          AW_W-1:0] cur_addr;
+  logic                [            DW-1:0] placed_data;
+  logic                [            SW-1:0] placed_strb;
+
   // ---------------------------------------------------------------------------------------------
   // W issue queue: AWLEN of every write whose AW has had its handshake and whose beats are not
   // all issued. The AW side needs two free places: one for the AW handing over in this cycle.
   // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    wq_in.addr  = aw_fire_addr;
+    wq_in.size  = aw_fire_size;
+    wq_in.burst = aw_fire_burst;
+    wq_in.len   = aw_fire_len;
+    wq_head     = wq_entry_t'(wq_head_bits);
+    wq_len      = wq_head.len;
+  end
+
   dnb_fifo_sync #(
-      .WIDTH(8),
+      .WIDTH(WQ_W),
       .DEPTH(WQ_DEPTH)
   ) u_wq (
       .clk     (clk),
       .rst_n   (rst_n),
       .wr_valid(aw_fire),
       .wr_ready(wq_wr_ready),
-      .wr_data (aw_fire_len),
+      .wr_data (wq_in),
       .rd_valid(wq_valid),
       .rd_ready(wq_pop),
-      .rd_data (wq_len),
+      .rd_data (wq_head_bits),
       .count   (wq_count)
   );
 
@@ -153,10 +192,43 @@ module dnb_rx_w_issue #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Lane placement: the first beat's address is AWADDR, each next one follows the burst rules
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ratio_sel = '0;
+    for (int n = 0; n < RATIOS; n++) begin
+      ratio_sel[n] = (int'(narrow_log2) == n);
+    end
+    if (ratio_sel == '0) begin
+      ratio_sel[0] = 1'b1;
+    end
+    cur_addr = (beat_q == '0) ? wq_head.addr : baddr_q;
+  end
+
+  dnb_rx_conv_place #(
+      .DW    (DW),
+      .RATIOS(RATIOS)
+  ) u_place (
+      .in_data  (q_wdata),
+      .in_strb  (q_wstrb),
+      .addr     (cur_addr),
+      .ratio_sel(ratio_sel),
+      .out_data (placed_data),
+      .out_strb (placed_strb)
+  );
+
   always_ff @(posedge clk) begin
     if (load) begin
-      data_q <= load_zero ? '0 : q_wdata;
-      strb_q <= load_zero ? '0 : q_wstrb;
+      baddr_q <=
+          dnb_rx_pkg::conv_next_addr(cur_addr, wq_head.size, wq_head.burst, wq_head.len[3:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      data_q <= load_zero ? '0 : placed_data;
+      strb_q <= load_zero ? '0 : placed_strb;
       user_q <= load_zero ? '0 : q_meta.user[CFG.axi_user_w-1:0];
       last_q <= last;
     end
