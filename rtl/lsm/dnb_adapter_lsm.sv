@@ -576,7 +576,9 @@ module dnb_adapter_lsm #(
           a_implied = !own_act_q;
           a_pm_exit = (phase_q == PH_L2_ACTIVATE);
           // PX4: the link comes up, and a protocol width mismatch is reported once per link up.
-          if ((phase_q == PH_ACTIVATE) && partner_width_differs) begin
+          if ((phase_q == PH_ACTIVATE) && partner_width_differs && !width_convertible(
+                  CFG.axi_data_w, int'(phy_partner.axi_data_w)
+              )) begin
             perr          = 1'b1;
             perr_code     = ERR_WIDTH_MISMATCH;
             perr_ctx_kind = CTX_WIDTH;
@@ -1197,7 +1199,7 @@ module dnb_adapter_lsm #(
         gran_code_q <= param_gran_code;
       end
       if (enter && (phase_q == PH_ACTIVATE) && (phase_d == PH_RUN)) begin
-        width_mismatch_q <= partner_width_differs;
+        width_mismatch_q <= !width_convertible(CFG.axi_data_w, int'(phy_partner.axi_data_w));
         narrow_log2_q    <= partner_narrow_log2;
       end else if (!phase_up(phase_d)) begin
         width_mismatch_q <= 1'b0;
