@@ -46,6 +46,11 @@ Structure
      - top: instances and the six crossing queues (``dnb_fifo_async``, depth ``cfg.xing_depth``)
    * - ``dnb_rx_pkg``
      - entry layouts of the ingress buffers and crossings, aclk view and event word, error contexts
+   * - ``dnb_rx_conv_place``
+     - data-width conversion: a compact beat placed into the byte lanes of its address
+       (m_axi W, s_axi R)
+   * - ``dnb_rx_r_pack``
+     - data-width conversion: R beats of split reads packed into the original beats; others pass
    * - ``dnb_rx_lclk``
      - lclk half: class demux into entries, the six ingress buffers, drain, credit release, lclk
        message and credit errors
@@ -69,11 +74,6 @@ Structure
      - read reorder buffer: R intake, slot RAM, free slots, per-tag lists, reservation count
    * - ``dnb_rx_r_return``
      - s_axi R return: burst pick, beat issue (real or SLVERR), output queue, read tag release
-   * - ``dnb_rx_conv_place``
-     - data-width conversion: a compact beat placed into the byte lanes of its address
-       (m_axi W, s_axi R)
-   * - ``dnb_rx_r_pack``
-     - data-width conversion: R beats of split reads packed into the original beats; others pass
    * - ``dnb_rx_strm_out``
      - m_axis output register
    * - ``dnb_rx_evt_cdc``
@@ -370,8 +370,30 @@ failed read thus returns the beats it has, then SLVERR beats (rule E3); a local 
 1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R handshake with RLAST is
 ``trk.rd_release``. A failed read with at least one SLVERR beat counts one ``slverr_rd``.
 
+Stream output
+~~~~~~~~~~~~~
+
+``dnb_rx_strm_out`` loads a current head into the ``m_axis`` register (TID, TDEST, TUSER cut to
+the local widths; rule S2); other heads are dropped (S4). ``m_axis_tready`` low holds the queue,
+the STRM ingress buffer and, through the credits, the partner (S3).
+
+Link loss and epochs
+--------------------
+
+At the first aclk cycle that sees the loss (``trk.link_lost``): the tracker marks outstanding
+forwarded tags failed; the B return answers them (real B if it had arrived, else SLVERR) in per-ID
+order once their W beats are taken; the R return completes failed reads with SLVERR beats; the
+manager port completes started bursts with zero strobes and marks its issued tags stale; every
+queue head of the old epoch is dropped. In lclk the ingress buffers, pending counts and the credit
+message are cleared when ``link_up`` falls (rule E2). Requests accepted while the link is not usable
+are local and failed in the tracker and answered SLVERR the same way (rule E4).
+
+``dnb_rx_evt_cdc`` counts the requests that fail at each loss (forwarded, outstanding, not failed
+yet, and for writes without a real B) from the two tag vectors in two pipeline stages (16-tag
+population counts, then their sum) and reports ``ERR_LINKDOWN_SLVERR`` with that number.
+
 Data-width conversion
-~~~~~~~~~~~~~~~~~~~~~
+---------------------
 
 The rules are those of the chapter "Protocol layer", section "Data-width conversion" (DW1 to
 DW22); this section gives the RX bridge's part. A die converts only ratios that leave its beat at
@@ -436,28 +458,6 @@ ends). Reads of other IDs wait meanwhile; this never happens at ratio 1.
 split request is counted by its last piece (a read whose last piece is answered locally while an
 earlier piece failed is not counted).
 
-Stream output
-~~~~~~~~~~~~~
-
-``dnb_rx_strm_out`` loads a current head into the ``m_axis`` register (TID, TDEST, TUSER cut to
-the local widths; rule S2); other heads are dropped (S4). ``m_axis_tready`` low holds the queue,
-the STRM ingress buffer and, through the credits, the partner (S3).
-
-Link loss and epochs
---------------------
-
-At the first aclk cycle that sees the loss (``trk.link_lost``): the tracker marks outstanding
-forwarded tags failed; the B return answers them (real B if it had arrived, else SLVERR) in per-ID
-order once their W beats are taken; the R return completes failed reads with SLVERR beats; the
-manager port completes started bursts with zero strobes and marks its issued tags stale; every
-queue head of the old epoch is dropped. In lclk the ingress buffers, pending counts and the credit
-message are cleared when ``link_up`` falls (rule E2). Requests accepted while the link is not usable
-are local and failed in the tracker and answered SLVERR the same way (rule E4).
-
-``dnb_rx_evt_cdc`` counts the requests that fail at each loss (forwarded, outstanding, not failed
-yet, and for writes without a real B) from the two tag vectors in two pipeline stages (16-tag
-population counts, then their sum) and reports ``ERR_LINKDOWN_SLVERR`` with that number.
-
 Events and error reports (X8, RX part)
 --------------------------------------
 
@@ -508,7 +508,13 @@ handshake, WLAST exactly on beat AWLEN, and no AW or AR with an ID still issued 
 completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag
 that has not had its B since its allocation (one B per write), R beats only for a busy head tag,
 RLAST exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag;
-both tag picks one-hot or zero; ``rob_free`` at most ``rob_beats``. It counts the staged first beats
+both tag picks one-hot or zero; ``rob_free`` at most ``rob_beats``. Data-width conversion: every
+write release is of a busy head tag not released since its allocation, and a B handshake happens
+exactly at the release of a tag with ``wr_piece_last`` (so each original write has exactly one B:
+the TX bridge marks exactly one piece of each original as last); the R checks above apply to beats
+as received (ratio 0); a packed R beat releases a tag only at its handshake and with the beat's
+tag, and has RLAST exactly when it releases a piece that is the last of its original (one RLAST per
+original read); bursts on ``s_axi`` R are per tag (piece) and never interleave. It counts the staged first beats
 and their starts and prints them at the end (``INFO read first beats staged``); with the plusarg
 ``+RD_STAGED_EXPECT`` a run without a staged beat, or with a staged beat never started, fails. In lclk: no ingress overflow
 outside Raw format, every ingress occupancy, every pending credit count and their sum within the
@@ -572,9 +578,27 @@ with the runner's command line on the build of ``make test`` because its C++ com
 runner's 30-minute limit on the loaded machine; seed 2 of those, ``linkdrop_rd`` and
 ``strm_tdest`` on Baseband-DFE were not run on this state.
 
+Data-width conversion runs (this change):
+
+* ``dv/tests/wconv/rx_conv_pack`` (new, seeds 1 to 3): ``dnb_rx_r_pack``, ``dnb_rx_conv_place``,
+  ``dnb_rx_pkg::conv_next_addr`` and ``resp_merge`` against a byte-level model written from the
+  section "Data-width conversion" (pieces of DW10, original beats of DW14); passed. A planted fault
+  in the placement slot was caught.
+* Ratio 1 (every Baseband-DFE and RF-control figure unchanged): see the report of this change in
+  the README's measured results for the exact runs.
+* Not run here: the converted pair at the top level needs the TX bridge's split and compaction;
+  see the README for the runs with it.
+
 Known limitations
 -----------------
 
+* Data-width conversion: a split read whose last piece is answered locally (allocated after a link
+  loss) while an earlier piece failed is not counted in ``slverr_rd`` and the link-loss report. The
+  merge registers of split writes are per ID (``2**axi_id_w`` entries). While a split read's pieces
+  are returned, reads of other IDs wait for its next piece (rule R6a for the original). The
+  ratio of a read tag is captured one cycle after its allocation; a read accepted in the cycle the
+  aclk copy of ``narrow_log2`` changes (a link loss) could be packed by the new ratio (it is then
+  answered SLVERR; its beat count stays right only if the TX bridge split it by the same ratio).
 * Additions to the specification that this unit relies on: the aclk view of the link travels back
   to lclk in the X8 word and gates the ingress drain (``drain_ok``, section "Drain and credit
   release"); the chapter "Clocks, resets and crossings" lists X8 as events and reports only.

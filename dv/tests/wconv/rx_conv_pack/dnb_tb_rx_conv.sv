@@ -19,14 +19,16 @@ module dnb_tb_rx_conv;
 
   localparam cfg_t CFG = CFG_BASEBAND_DFE;
   localparam int DW = CFG.axi_data_w;
-  localparam int W = DW / 8;  // wide beat, bytes
+  localparam int unsigned W = DW / 8;  // wide beat, bytes
+  localparam int unsigned DWORDS = DW / 32;
+  localparam int unsigned TAGS = CFG.rd_tags;
   localparam int UW = CFG.axi_user_w;
   localparam int IDW = CFG.axi_id_w;
   localparam int TW = clog2_min1(CFG.rd_tags);
   localparam int SLOT_DW = DW + 2 + UW;
   localparam int RATIOS = dnb_rx_pkg::conv_ratios(DW);
-  localparam int ORIGINALS = 1500;
-  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned ORIGINALS = 1500;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
 
   typedef struct {
     logic [DW-1:0]       data;
@@ -46,34 +48,34 @@ module dnb_tb_rx_conv;
     logic           last;
   } obeat_t;
 
-  logic                                  clk;
-  logic                                  rst_n;
+  logic                                              clk;
+  logic                                              rst_n;
 
   // DUT: R packing
-  logic                                  in_valid;
-  logic                                  in_ready;
-  logic                [   SLOT_DW-1:0]  in_beat;
-  logic                [       IDW-1:0]  in_id;
-  logic                                  in_last;
-  logic                [        TW-1:0]  in_tag;
-  dnb_rx_pkg::r_conv_t                   in_conv;
-  logic                                  release_valid;
-  logic                [        TW-1:0]  release_tag;
-  logic                                  r_valid;
-  logic                                  r_ready;
-  logic                [       IDW-1:0]  r_id;
-  logic                [        DW-1:0]  r_data;
-  logic                [           1:0]  r_resp;
-  logic                                  r_last;
-  logic                [        UW-1:0]  r_user;
+  logic                                              in_valid;
+  logic                                              in_ready;
+  logic                [                SLOT_DW-1:0] in_beat;
+  logic                [                    IDW-1:0] in_id;
+  logic                                              in_last;
+  logic                [                     TW-1:0] in_tag;
+  dnb_rx_pkg::r_conv_t                               in_conv;
+  logic                                              release_valid;
+  logic                [                     TW-1:0] release_tag;
+  logic                                              r_valid;
+  logic                                              r_ready;
+  logic                [                    IDW-1:0] r_id;
+  logic                [                     DW-1:0] r_data;
+  logic                [                        1:0] r_resp;
+  logic                                              r_last;
+  logic                [                     UW-1:0] r_user;
 
   // DUT: W placement
-  logic                [        DW-1:0]  pl_in_data;
-  logic                [         W-1:0]  pl_in_strb;
-  logic [dnb_rx_pkg::CONV_ADDR_W-1:0]    pl_addr;
-  logic                [    RATIOS-1:0]  pl_sel;
-  logic                [        DW-1:0]  pl_out_data;
-  logic                [         W-1:0]  pl_out_strb;
+  logic                [                     DW-1:0] pl_in_data;
+  logic                [                      W-1:0] pl_in_strb;
+  logic                [dnb_rx_pkg::CONV_ADDR_W-1:0] pl_addr;
+  logic                [                 RATIOS-1:0] pl_sel;
+  logic                [                     DW-1:0] pl_out_data;
+  logic                [                      W-1:0] pl_out_strb;
 
   dnb_rx_r_pack #(
       .CFG(CFG)
@@ -110,9 +112,9 @@ module dnb_tb_rx_conv;
       .out_strb (pl_out_strb)
   );
 
-  nbeat_t      in_q     [$];
-  obeat_t      exp_q    [$];
-  int unsigned rel_q    [$];
+  nbeat_t      in_q        [$];
+  obeat_t      exp_q       [$];
+  int unsigned rel_q       [$];
   int unsigned errors;
   int unsigned salt;
   int unsigned next_tag;
@@ -180,7 +182,7 @@ module dnb_tb_rx_conv;
     int unsigned a;
     p_bytes = W >> n;
     tag = next_tag;
-    next_tag = (next_tag + 1) % CFG.rd_tags;
+    next_tag = (next_tag + 1) % TAGS;
     rel_q.push_back(tag);
     for (int unsigned i = 0; i < beats; i++) begin
       nbeat_t b;
@@ -194,8 +196,9 @@ module dnb_tb_rx_conv;
         addr_checks++;
         if (nxt != 7'(beat_addr(a0, ps, pb, beats, i + 1))) begin
           errors++;
-          $error("conv_next_addr: beat %0d of a piece at 0x%0h size %0d burst %0d: 0x%0h, model 0x%0h",
-                 i, a0, ps, pb, nxt, 7'(beat_addr(a0, ps, pb, beats, i + 1)));
+          $error(
+              "conv_next_addr: beat %0d of a piece at 0x%0h size %0d burst %0d: 0x%0h, model 0x%0h",
+              i, a0, ps, pb, nxt, 7'(beat_addr(a0, ps, pb, beats, i + 1)));
         end
       end
       chunk = a & ~(p_bytes - 1);
@@ -254,10 +257,12 @@ module dnb_tb_rx_conv;
     logic [UW-1:0] ouser[];
     bit oseen[];
     p_bytes = W >> n;
-    p = $clog2(p_bytes);
+    p = unsigned'($clog2(p_bytes));
     salt++;
     id = IDW'($urandom);
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0: burst = AXI_BURST_INCR;
       1: burst = AXI_BURST_WRAP;
       default: burst = AXI_BURST_FIXED;
@@ -284,7 +289,7 @@ module dnb_tb_rx_conv;
       add_piece(n, a0, s_size, burst, beats, s_size, 1'b1, id, 0, burst, a0, beats, oresp, ouser,
                 oseen);
     end else begin
-      k = (32'd1 << s_size) / p_bytes;
+      k  = (32'd1 << s_size) / p_bytes;
       sk = (a0 % (32'd1 << s_size)) >> p;
       if (burst == AXI_BURST_INCR) begin
         add_piece(n, a0, p, AXI_BURST_INCR, beats * k - sk, s_size, 1'b1, id, 0, burst, a0, beats,
@@ -297,7 +302,7 @@ module dnb_tb_rx_conv;
           int unsigned region;
           int unsigned base;
           region = beats * (32'd1 << s_size);
-          base = a0 & ~(region - 1);
+          base   = a0 & ~(region - 1);
           add_piece(n, a0, p, AXI_BURST_INCR, (base + region - a0) / p_bytes, s_size, a0 == base,
                     id, 0, burst, a0, beats, oresp, ouser, oseen);
           if (a0 != base) begin
@@ -331,7 +336,7 @@ module dnb_tb_rx_conv;
       end
       e.resp = oresp[i];
       e.user = ouser[i];
-      e.id = id;
+      e.id   = id;
       e.last = (i + 1 == beats);
       exp_q.push_back(e);
     end
@@ -345,12 +350,12 @@ module dnb_tb_rx_conv;
     beats = $urandom_range(8, 1);
     id = IDW'($urandom);
     tag = next_tag;
-    next_tag = (next_tag + 1) % CFG.rd_tags;
+    next_tag = (next_tag + 1) % TAGS;
     rel_q.push_back(tag);
     for (int unsigned i = 0; i < beats; i++) begin
       nbeat_t b;
       obeat_t e;
-      for (int unsigned w = 0; w < DW / 32; w++) b.data[32*w+:32] = $urandom;
+      for (int unsigned w = 0; w < DWORDS; w++) b.data[32*w+:32] = $urandom;
       b.resp = random_resp();
       b.user = UW'($urandom);
       b.id = id;
@@ -364,7 +369,7 @@ module dnb_tb_rx_conv;
       e.data = b.data;
       e.resp = b.resp;
       e.user = b.user;
-      e.id = id;
+      e.id   = id;
       e.last = b.last;
       exp_q.push_back(e);
     end
@@ -382,8 +387,8 @@ module dnb_tb_rx_conv;
       logic [W-1:0] exp_strb;
       n = $urandom_range(RATIOS - 1);
       p_bytes = W >> n;
-      for (int unsigned w = 0; w < DW / 32; w++) pl_in_data[32*w+:32] = $urandom;
-      for (int unsigned w = 0; w < W / 32; w++) pl_in_strb[32*w+:32] = $urandom;
+      for (int unsigned w = 0; w < DWORDS; w++) pl_in_data[32*w+:32] = $urandom;
+      for (int unsigned w = 0; w < W / 32'd32; w++) pl_in_strb[32*w+:32] = $urandom;
       // Compact form: lanes above the partner's beat are 0.
       for (int unsigned l = p_bytes; l < W; l++) begin
         pl_in_data[8*l+:8] = '0;
@@ -392,7 +397,7 @@ module dnb_tb_rx_conv;
       pl_addr = 7'($urandom);
       pl_sel = '0;
       pl_sel[n] = 1'b1;
-      slot = (int'(pl_addr) % W) / p_bytes;
+      slot = (32'(pl_addr) % W) / p_bytes;
       exp_data = '0;
       exp_strb = '0;
       for (int unsigned l = 0; l < p_bytes; l++) begin
@@ -412,8 +417,8 @@ module dnb_tb_rx_conv;
       for (int unsigned b = 0; b < 4; b++) begin
         if (dnb_rx_pkg::resp_merge(2'(a), 2'(b)) != worst(2'(a), 2'(b))) begin
           errors++;
-          $error("resp_merge(%0d, %0d) = %0d, model %0d", a, b,
-                 dnb_rx_pkg::resp_merge(2'(a), 2'(b)), worst(2'(a), 2'(b)));
+          $error("resp_merge(%0d, %0d) = %0d, model %0d", a, b, dnb_rx_pkg::resp_merge(2'(a), 2'(b)
+                 ), worst(2'(a), 2'(b)));
         end
       end
     end
@@ -458,14 +463,14 @@ module dnb_tb_rx_conv;
           if ((r_data != e.data) || (r_resp != e.resp) || (r_user != e.user) || (r_id != e.id) ||
               (r_last != e.last)) begin
             errors++;
-            $error("R beat %0d: resp %0d user %0h id %0d last %0d, expected resp %0d user %0h id %0d last %0d%s",
+            $error("R beat %0d: resp %0d user %0h id %0d last %0d, expected %0d %0h %0d %0d%s",
                    beats_out, r_resp, r_user, r_id, r_last, e.resp, e.user, e.id, e.last,
                    (r_data != e.data) ? ", data differs" : "");
           end
         end
       end
       if (release_valid) begin
-        if ((rel_q.size() == 0) || (int'(release_tag) != rel_q[0])) begin
+        if ((rel_q.size() == 0) || (32'(release_tag) != rel_q[0])) begin
           errors++;
           $error("release of tag %0d out of order", release_tag);
         end else begin
