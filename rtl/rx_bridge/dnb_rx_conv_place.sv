@@ -49,4 +49,8 @@ module dnb_rx_conv_place #(
     end
   end
 
+  // Address bits above the beat (a beat narrower than the widest) select nothing.
+  (* maybe_unused *) logic unused_addr;
+  assign unused_addr = ^addr;
+
 endmodule
