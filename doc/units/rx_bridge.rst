@@ -584,10 +584,32 @@ Data-width conversion runs (this change):
   ``dnb_rx_pkg::conv_next_addr`` and ``resp_merge`` against a byte-level model written from the
   section "Data-width conversion" (pieces of DW10, original beats of DW14); passed. A planted fault
   in the placement slot was caught.
-* Ratio 1 (every Baseband-DFE and RF-control figure unchanged): see the report of this change in
-  the README's measured results for the exact runs.
-* Not run here: the converted pair at the top level needs the TX bridge's split and compaction;
-  see the README for the runs with it.
+* Ratio 1, RF-control, on the final state of this change (the test runner, ``scripts/run_tests.py``
+  as ``make test`` calls it, with ``--build-timeout 3600``): ``mixed_both_rfctl``,
+  ``rd_random_both_rfctl``, ``linkdrop_rd_rfctl``, ``linkdrop_wr_rfctl``, seeds 1 and 2: passed.
+  Packer unit benches ``pack_unpack_random`` (seeds 1 to 3), ``pack_unpack_raw``,
+  ``pack_unpack_rfctl``, ``pack_arb_weights`` (seeds 1 to 3): passed.
+* Ratio 1, Baseband-DFE: the runner's 30-minute C++ limit was exceeded on the loaded machine, so
+  the build of ``make test`` was finished by hand (its make command) and the seeds run by hand with
+  the runner's command line and pass rules. That build predates three parts of the final state:
+  the hold of rule R6a for split reads (it masks nothing while no read is converted), the updated
+  bound checker properties (at ratio 1 they reduce to the former ones) and the LSM change of
+  ``width_mismatch`` (equal widths are unaffected). Passed, seeds 1 and 2 each:
+  ``wr_4k_throughput`` (0.958 A to B, 0.994 B to A W beats per cycle, as before),
+  ``perf_stream`` (payload 89.6 to 89.7 % per direction, W 0.934 to 0.936, stream 0.856 to 0.857
+  beats per cycle, stream latency 14 cycles FDI to FDI and 25.06 to 25.54 AXI to AXI, as before),
+  ``wr_random_both``, ``rd_random_both``, ``mixed_both``. ``linkdrop_wr`` and ``linkdrop_rd`` on
+  Baseband-DFE were not run on this change.
+* ``make lint`` on the final state: all 55 checks passed.
+* Mixed pair (Baseband-DFE against RF-control) with the TX bridge's split and compaction, the
+  stream converters and the mixed-pair tests merged in a scratch copy (not part of this branch):
+  every test stops at the packer's bound checker (``dnb_flit_packer_sva``, ``a_input_len``
+  compares each message length with ``dnb_pkg::msg_units``, which a narrow W, R or stream message
+  does not meet; the packer has no ratio input). With every assertion off
+  (``+verilator+noassert``), ``wconv_wr_rd`` seeds 1 and 2 passed against the reference model
+  (die A: 170 narrow, 104 INCR split, 45 WRAP kept, 24 WRAP as two INCR, 57 FIXED split requests,
+  937 pieces, SLVERR and DECERR responses among them). So the conversion's own bound checkers
+  (this unit's and the unpacker's) have not yet run on a converted pair.
 
 Known limitations
 -----------------
