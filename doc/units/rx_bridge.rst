@@ -505,20 +505,20 @@ Bound checker
 every channel the bridge drives (valid held until ready, payload stable): ``m_axi`` AW, W, AR,
 ``s_axi`` B, R and ``m_axis``; on ``m_axi`` a W beat only inside a burst whose AW has had its
 handshake, WLAST exactly on beat AWLEN, and no AW or AR with an ID still issued (until the
-completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag
-that has not had its B since its allocation (one B per write), R beats only for a busy head tag,
-RLAST exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag;
-both tag picks one-hot or zero; ``rob_free`` at most ``rob_beats``. Data-width conversion: every
-write release is of a busy head tag not released since its allocation, and a B handshake happens
-exactly at the release of a tag with ``wr_piece_last`` (so each original write has exactly one B:
-the TX bridge marks exactly one piece of each original as last); the R checks above apply to beats
-as received (ratio 0); a packed R beat releases a tag only at its handshake and with the beat's
-tag, and has RLAST exactly when it releases a piece that is the last of its original (one RLAST per
-original read); bursts on ``s_axi`` R are per tag (piece) and never interleave. It counts the staged first beats
-and their starts and prints them at the end (``INFO read first beats staged``); with the plusarg
-``+RD_STAGED_EXPECT`` a run without a staged beat, or with a staged beat never started, fails. In lclk: no ingress overflow
-outside Raw format, every ingress occupancy, every pending credit count and their sum within the
-pool, and the credit-return message held until taken.
+completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag that
+has not had its B since its allocation (one B per write), R beats only for a busy head tag, RLAST
+exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag; both tag
+picks one-hot or zero; ``rob_free`` at most ``rob_beats``. Data-width conversion: every write
+release is of a busy head tag not released since its allocation, and a B handshake happens exactly
+at the release of a tag with ``wr_piece_last`` (so each original write has exactly one B: the TX
+bridge marks exactly one piece of each original as last); the R checks above apply to beats as
+received (ratio 0); a packed R beat releases a tag only at its handshake and with the beat's tag,
+and has RLAST exactly when it releases a piece that is the last of its original (one RLAST per
+original read); bursts on ``s_axi`` R are per tag (piece) and never interleave. It counts the staged
+first beats and their starts and prints them at the end (``INFO read first beats staged``); with the
+plusarg ``+RD_STAGED_EXPECT`` a run without a staged beat, or with a staged beat never started,
+fails. In lclk: no ingress overflow outside Raw format, every ingress occupancy, every pending
+credit count and their sum within the pool, and the credit-return message held until taken.
 
 What was run
 ------------

@@ -128,15 +128,15 @@ that message still needs; 0 if none), then up to four headers. Header ``j+1`` st
 ``j`` ends, so the four positions are four dependent length decodes. They are split as follows.
 
 Stage 1 decodes every unit ``u`` of the flit as if a header started there: PAD, reserved type,
-class, length (``dnb_pkg::msg_units_narrow`` at the registered ratio), and the *hop* ``hop1[u]``: the position where the next
-header would start, or, if that is past the flit end, the units the message takes from the next
-flit (exit), or a stop (PAD or reserved type). ``u + length`` is a constant for each of the five
-length classes (1, 2, 1+D, 1+D+S, 1+D+2S units), and whether it leaves the flit depends only on
-the format, so ``hop1`` is a select among constants. The hops are then composed by table lookups
-(a stop or an exit stays as it is): ``hop2 = hop1 o hop1``, ``hop3 = hop1 o hop2``,
-``hop4 = hop2 o hop2``, together with the header decode found at each hop. Three lookup levels of
-a 32:1 select each. The tables are registered only for the start positions a flit can have (0 to
-M-1, M the longest message: 21 in Baseband-DFE, 7 in RF-control).
+class, length (``dnb_pkg::msg_units_narrow`` at the registered ratio), and the *hop* ``hop1[u]``:
+the position where the next header would start, or, if that is past the flit end, the units the
+message takes from the next flit (exit), or a stop (PAD or reserved type). ``u + length`` is a
+constant for each of the five length classes (1, 2, 1+D, 1+D+S, 1+D+2S units), and whether it leaves
+the flit depends only on the format, so ``hop1`` is a select among constants. The hops are then
+composed by table lookups (a stop or an exit stays as it is): ``hop2 = hop1 o hop1``, ``hop3 = hop1
+o hop2``, ``hop4 = hop2 o hop2``, together with the header decode found at each hop. Three lookup
+levels of a 32:1 select each. The tables are registered only for the start positions a flit can have
+(0 to M-1, M the longest message: 21 in Baseband-DFE, 7 in RF-control).
 
 Stage 2 knows the start position from the message in progress and needs one lookup per table: the
 positions of headers 0 to 3 (the start, ``hop1`` to ``hop3``), the end of each message
