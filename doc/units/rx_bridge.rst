@@ -46,6 +46,11 @@ Structure
      - top: instances and the six crossing queues (``dnb_fifo_async``, depth ``cfg.xing_depth``)
    * - ``dnb_rx_pkg``
      - entry layouts of the ingress buffers and crossings, aclk view and event word, error contexts
+   * - ``dnb_rx_conv_place``
+     - data-width conversion: a compact beat placed into the byte lanes of its address
+       (m_axi W, s_axi R)
+   * - ``dnb_rx_r_pack``
+     - data-width conversion: R beats of split reads packed into the original beats; others pass
    * - ``dnb_rx_lclk``
      - lclk half: class demux into entries, the six ingress buffers, drain, credit release, lclk
        message and credit errors
@@ -152,7 +157,15 @@ the message had no strobe units), WDATA and ``{WUSER, last, tag}``; a B keeps ``
 tag}``; an R beat ``{RDATA, RUSER, RRESP, last, tag}``; a stream beat ``{TSTRB, TKEEP, TDATA,
 TUSER, TDEST, TID, TLAST}`` with the masks restored to whole vectors (keep units before strobe
 units; all ones when absent). The two messages of one pool in a cycle go to ingress slots 0 and 1
-in arrival order.
+in arrival order. On a link whose partner is narrower (``link.narrow_log2 = n > 0``; chapter
+"Protocol layer", section "Data-width conversion", DW5 and DW6) a W, R or stream message carries
+the partner's beat (the unpacker's lengths follow ``n``), and its entry is built in *compact form*:
+the ``DW >> n`` data bits from unit 1 in the low bits of the data field, the ``DW/8 >> n`` strobe
+or keep bits from the unit after the data units (keep, then strobe, for a stream beat) in the low
+bits of the mask fields, every higher bit 0; an absent mask is all ones in its low ``DW/8 >> n``
+bits only. The field positions per ratio are constants; the ratio (fixed while the link is up)
+selects among them with one AND-OR level, so the entries of ratio 1 are the former ones. The
+ingress buffers, crossing queues and credits count one narrow beat per entry (DW21).
 
 While the link is not usable (``link_up`` low, ``width_mismatch`` high, or the crossing reset
 asserted) the buffers and the pending credit counts are held empty. While the widths mismatch and
@@ -455,6 +468,72 @@ are local and failed in the tracker and answered SLVERR the same way (rule E4).
 yet, and for writes without a real B) from the two tag vectors in two pipeline stages (16-tag
 population counts, then their sum) and reports ``ERR_LINKDOWN_SLVERR`` with that number.
 
+Data-width conversion
+---------------------
+
+The rules are those of the chapter "Protocol layer", section "Data-width conversion" (DW1 to
+DW22); this section gives the RX bridge's part. A die converts only ratios that leave its beat at
+least 256 bits wide (``dnb_rx_pkg::conv_ratios``: Baseband-DFE 1, 2, 4; RF-control 1, where the
+merge registers below are not built). Beat addresses are tracked modulo the widest beat
+(``CONV_ADDR_W = 7`` bits, ``dnb_rx_pkg::conv_next_addr``: INCR from the aligned address, WRAP
+within ``(AxLEN[3:0] + 1) << AxSIZE`` bytes, FIXED the same address), which is all that lane
+placement and original-beat boundaries need. ``dnb_rx_conv_place`` moves a compact beat into the
+``DW >> n``-bit slot of its address (slot ``addr[log2(DW/8)-1 : log2(DW/8) - n]``), strobes
+likewise, zero elsewhere: one AND-OR level over at most 1 + 2 + 4 candidates per bit; at ratio 1
+it is the identity.
+
+*Completer side* (DW17, DW18). AW and AR are issued as they arrive. Every AW handshake pushes
+``{AWADDR[6:0], AWSIZE, AWBURST, AWLEN}`` into the W issue queue; ``dnb_rx_w_issue`` keeps the
+address of the next beat of the head write (the first beat at AWADDR, each next one by the burst
+rules) and places every real W beat (data and strobes) by it before the W output register, using
+``trk.narrow_log2``. Zero-strobe completion beats are zero anyway. At each AR handshake the bridge
+writes ``trk.mgr_rd_conv[ARID]`` (ARLEN, ARSIZE, ARBURST, ARADDR[6:0]; a register per partner tag,
+written with the handshake, so the record is in place before any R beat of that read can return),
+from which the TX bridge compacts the R beats.
+
+*Requester side, B merge* (DW14). ``dnb_rx_b_return`` picks write tags as before (head of their
+ID, data done, B arrived or local or failed). A tag with ``trk.wr_piece_last`` low is a piece that
+is not the last of its original AW: it goes through the B output register like any other but
+without ``s_axi_bvalid``, is released at once (the tracker frees it; its successor in the ID list,
+the next piece, becomes head), and stores the merge so far in the per-ID merge registers: a flag
+(reset), BRESP (the worst of the pieces so far: DECERR > SLVERR > OKAY > EXOKAY, EXOKAY only if
+every piece gave EXOKAY, ``dnb_rx_pkg::resp_merge``), BUSER of the first piece, and whether a
+piece was answered SLVERR because of the link. The pieces of one AW are consecutive in their ID's
+list (DW11), so each ID has at most one original in merge; the next piece becomes head only after
+the previous one's release edge, so its pick sees the stored merge. The last piece's B carries the
+merged BRESP and the first piece's BUSER, and its handshake releases its tag; ``slverr_wr`` counts
+the original once. Registers per ID: ``2**axi_id_w`` x (1 + 2 + ``axi_user_w`` + 1) flops (5,120
+in Baseband-DFE). At ratio 1 ``wr_piece_last`` is all ones and the path is the former one (the
+merge flag is never set), with no added cycle.
+
+*Requester side, R packing* (DW14, DW16). The ratio each read tag was accepted with is captured
+from ``trk.narrow_log2`` at its allocation (``trk.rd_alloc_valid``), so that a read answered after
+a link loss (when the aclk copy may have changed) is packed by the ratio it was split for. When
+``dnb_rx_r_return`` starts a burst it loads the tag's record (``trk.rd_conv``, ratio, ARLEN[3:0])
+and, for every beat it issues, the beat's address; each output-queue entry carries
+``dnb_rx_pkg::r_conv_t`` (ratio, piece_last, ARSIZE of the piece and of the original, address).
+``dnb_rx_r_pack`` then takes the queue head: a beat of ratio 0 passes to ``s_axi`` R as it is, the
+same cycle (the former path, with a multiplexer in front of the R outputs); a beat of a converted
+read is placed by its address and ORed into the beat being packed (RRESP merged as for B, RUSER of
+the first narrow beat); the narrow beat whose last byte ends an ``orig_size`` block, or that is the
+last of its piece, moves the packed beat into the output register, with RLAST when it is the last
+beat of a piece with ``piece_last``. An original beat is returned the cycle after its last narrow
+beat; the packer takes one narrow beat per cycle while the output register is free, so an
+original beat of ``k`` narrow beats takes ``k`` cycles (the narrow link's rate). A piece's tag is
+released at the ``s_axi`` handshake of the original beat that holds its last narrow beat. Failed
+and local pieces give SLVERR narrow beats with data 0, packed the same way, so the original gets
+``ARLEN + 1`` beats with RLAST on the last (DW14, link loss).
+
+Rule R6a holds for the original: while the active burst is a piece that is not the last of its
+original, and after it until the next burst starts, ``dnb_rx_r_return`` lets only a tag of that
+ID start (pick, direct start and staging are masked by ID; the next head of that ID is the next
+piece, allocated in order and answered locally if allocated after a link loss, so the wait always
+ends). Reads of other IDs wait meanwhile; this never happens at ratio 1.
+
+``CNT_LINKDOWN_SLVERR``, ``slverr_wr``, ``slverr_rd`` and the link-loss report count originals: a
+split request is counted by its last piece (a read whose last piece is answered locally while an
+earlier piece failed is not counted).
+
 Events and error reports (X8, RX part)
 --------------------------------------
 
@@ -502,14 +581,20 @@ Bound checker
 every channel the bridge drives (valid held until ready, payload stable): ``m_axi`` AW, W, AR,
 ``s_axi`` B, R and ``m_axis``; on ``m_axi`` a W beat only inside a burst whose AW has had its
 handshake, WLAST exactly on beat AWLEN, and no AW or AR with an ID still issued (until the
-completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag
-that has not had its B since its allocation (one B per write), R beats only for a busy head tag,
-RLAST exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag;
-both tag picks one-hot or zero; ``rob_free`` at most ``rob_beats``. It counts the staged first beats
-and their starts and prints them at the end (``INFO read first beats staged``); with the plusarg
-``+RD_STAGED_EXPECT`` a run without a staged beat, or with a staged beat never started, fails. In lclk: no ingress overflow
-outside Raw format, every ingress occupancy, every pending credit count and their sum within the
-pool, and the credit-return message held until taken.
+completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag that
+has not had its B since its allocation (one B per write), R beats only for a busy head tag, RLAST
+exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag; both tag
+picks one-hot or zero; ``rob_free`` at most ``rob_beats``. Data-width conversion: every write
+release is of a busy head tag not released since its allocation, and a B handshake happens exactly
+at the release of a tag with ``wr_piece_last`` (so each original write has exactly one B: the TX
+bridge marks exactly one piece of each original as last); the R checks above apply to beats as
+received (ratio 0); a packed R beat releases a tag only at its handshake and with the beat's tag,
+and has RLAST exactly when it releases a piece that is the last of its original (one RLAST per
+original read); bursts on ``s_axi`` R are per tag (piece) and never interleave. It counts the staged
+first beats and their starts and prints them at the end (``INFO read first beats staged``); with the
+plusarg ``+RD_STAGED_EXPECT`` a run without a staged beat, or with a staged beat never started,
+fails. In lclk: no ingress overflow outside Raw format, every ingress occupancy, every pending
+credit count and their sum within the pool, and the credit-return message held until taken.
 
 What was run
 ------------
@@ -569,9 +654,49 @@ with the runner's command line on the build of ``make test`` because its C++ com
 runner's 30-minute limit on the loaded machine; seed 2 of those, ``linkdrop_rd`` and
 ``strm_tdest`` on Baseband-DFE were not run on this state.
 
+Data-width conversion runs (this change):
+
+* ``dv/tests/wconv/rx_conv_pack`` (new, seeds 1 to 3): ``dnb_rx_r_pack``, ``dnb_rx_conv_place``,
+  ``dnb_rx_pkg::conv_next_addr`` and ``resp_merge`` against a byte-level model written from the
+  section "Data-width conversion" (pieces of DW10, original beats of DW14); passed. A planted fault
+  in the placement slot was caught.
+* Ratio 1, RF-control, on the final state of this change (the test runner, ``scripts/run_tests.py``
+  as ``make test`` calls it, with ``--build-timeout 3600``): ``mixed_both_rfctl``,
+  ``rd_random_both_rfctl``, ``linkdrop_rd_rfctl``, ``linkdrop_wr_rfctl``, seeds 1 and 2: passed.
+  Packer unit benches ``pack_unpack_random`` (seeds 1 to 3), ``pack_unpack_raw``,
+  ``pack_unpack_rfctl``, ``pack_arb_weights`` (seeds 1 to 3): passed.
+* Ratio 1, Baseband-DFE: the runner's 30-minute C++ limit was exceeded on the loaded machine, so
+  the build of ``make test`` was finished by hand (its make command) and the seeds run by hand with
+  the runner's command line and pass rules. That build predates three parts of the final state:
+  the hold of rule R6a for split reads (it masks nothing while no read is converted), the updated
+  bound checker properties (at ratio 1 they reduce to the former ones) and the LSM change of
+  ``width_mismatch`` (equal widths are unaffected). Passed, seeds 1 and 2 each:
+  ``wr_4k_throughput`` (0.958 A to B, 0.994 B to A W beats per cycle, as before),
+  ``perf_stream`` (payload 89.6 to 89.7 % per direction, W 0.934 to 0.936, stream 0.856 to 0.857
+  beats per cycle, stream latency 14 cycles FDI to FDI and 25.06 to 25.54 AXI to AXI, as before),
+  ``wr_random_both``, ``rd_random_both``, ``mixed_both``. ``linkdrop_wr`` and ``linkdrop_rd`` on
+  Baseband-DFE were not run on this change.
+* ``make lint`` on the final state: all 55 checks passed.
+* Mixed pair (Baseband-DFE against RF-control) with the TX bridge's split and compaction, the
+  stream converters and the mixed-pair tests merged in a scratch copy (not part of this branch):
+  every test stops at the packer's bound checker (``dnb_flit_packer_sva``, ``a_input_len``
+  compares each message length with ``dnb_pkg::msg_units``, which a narrow W, R or stream message
+  does not meet; the packer has no ratio input). With every assertion off
+  (``+verilator+noassert``), ``wconv_wr_rd`` seeds 1 and 2 passed against the reference model
+  (die A: 170 narrow, 104 INCR split, 45 WRAP kept, 24 WRAP as two INCR, 57 FIXED split requests,
+  937 pieces, SLVERR and DECERR responses among them). So the conversion's own bound checkers
+  (this unit's and the unpacker's) have not yet run on a converted pair.
+
 Known limitations
 -----------------
 
+* Data-width conversion: a split read whose last piece is answered locally (allocated after a link
+  loss) while an earlier piece failed is not counted in ``slverr_rd`` and the link-loss report. The
+  merge registers of split writes are per ID (``2**axi_id_w`` entries). While a split read's pieces
+  are returned, reads of other IDs wait for its next piece (rule R6a for the original). The
+  ratio of a read tag is captured one cycle after its allocation; a read accepted in the cycle the
+  aclk copy of ``narrow_log2`` changes (a link loss) could be packed by the new ratio (it is then
+  answered SLVERR; its beat count stays right only if the TX bridge split it by the same ratio).
 * Additions to the specification that this unit relies on: the aclk view of the link travels back
   to lclk in the X8 word and gates the ingress drain (``drain_ok``, section "Drain and credit
   release"); the chapter "Clocks, resets and crossings" lists X8 as events and reports only.

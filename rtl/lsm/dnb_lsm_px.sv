@@ -113,10 +113,15 @@ module dnb_lsm_px #(
       .own_data        (offer_data)
   );
 
+  // The partner's protocol data width differs and cannot be converted (chapter "Protocol layer",
+  // section "Data-width conversion", DW3): only then does the protocol layer answer SLVERR.
   logic                     partner_width_differs;
   // log2 of the local over the partner's data width when the partner's is narrower (converters)
   logic [NARROW_LOG2_W-1:0] partner_narrow_log2;
-  assign partner_width_differs = phy_partner.valid && (phy_partner.axi_data_w != LOCAL_AXI_W);
+  assign partner_width_differs = phy_partner.valid && (phy_partner.axi_data_w != LOCAL_AXI_W) &&
+      !width_convertible(
+      CFG.axi_data_w, int'(phy_partner.axi_data_w)
+  );
   assign partner_narrow_log2 = phy_partner.valid ? narrow_code(
       CFG.axi_data_w, int'(phy_partner.axi_data_w)
   ) : '0;

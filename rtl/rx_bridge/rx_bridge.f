@@ -1,4 +1,6 @@
 rtl/rx_bridge/dnb_rx_pkg.sv
+rtl/rx_bridge/dnb_rx_conv_place.sv
+rtl/rx_bridge/dnb_rx_r_pack.sv
 rtl/rx_bridge/dnb_rx_ingress.sv
 rtl/rx_bridge/dnb_rx_credit_return.sv
 rtl/rx_bridge/dnb_rx_lclk.sv
