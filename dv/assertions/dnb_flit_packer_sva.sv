@@ -1,6 +1,6 @@
 // dnb_flit_packer_sva: bound checker of dnb_flit_packer.
 // Checks: the message inputs (valid held with stable data until ready, num_units equal to
-//   dnb_pkg::msg_units of the header, header type of the input's class); the arbitration (selects
+//   dnb_pkg::msg_units_narrow of the header at the link's data-width ratio narrow_log2, header type of the input's class); the arbitration (selects
 //   one-hot, distinct, only to valid classes, at most two messages per cycle, ready only with
 //   valid; a credit return never second, passed over in at most CRED_WAIT_MAX - 1 cycles that
 //   take a message);
@@ -25,33 +25,35 @@ module dnb_flit_packer_sva #(
     localparam int FA_W = $clog2(4 * S / dnb_pkg::F68_PAYLOAD_UNITS) + 1,
     localparam int OFF_W = $clog2(S)
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                run,
-    input logic                                is_f256,
-    input logic                                is_f68,
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 run,
+    input logic                                                 is_f256,
+    input logic                                                 is_f68,
+    // Data-width ratio of a mixed pair (dnb_link_if.narrow_log2): message lengths on the link
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0]                    narrow_log2,
     // Class inputs
-    input logic [ NCLS-1:0]                    msg_valid,
-    input logic [ NCLS-1:0]                    msg_ready,
-    input logic [ NCLS-1:0][LEN_W-1:0]         msg_len,
-    input logic [ NCLS-1:0][    M-1:0][UW-1:0] msg_data,
+    input logic [                  NCLS-1:0]                    msg_valid,
+    input logic [                  NCLS-1:0]                    msg_ready,
+    input logic [                  NCLS-1:0][LEN_W-1:0]         msg_len,
+    input logic [                  NCLS-1:0][    M-1:0][UW-1:0] msg_data,
     // Arbitration
-    input logic                                take,
-    input logic                                dual,
-    input logic [ NCLS-1:0]                    sel0,
-    input logic [ NCLS-1:0]                    sel1,
+    input logic                                                 take,
+    input logic                                                 dual,
+    input logic [                  NCLS-1:0]                    sel0,
+    input logic [                  NCLS-1:0]                    sel1,
     // Unit buffer
-    input logic [ FA_W-1:0]                    head_fa,
-    input logic [ FA_W-1:0]                    tail_fa,
-    input logic [OFF_W-1:0]                    tail_off,
-    input logic                                cut,
-    input logic                                close_now,
+    input logic [                  FA_W-1:0]                    head_fa,
+    input logic [                  FA_W-1:0]                    tail_fa,
+    input logic [                 OFF_W-1:0]                    tail_off,
+    input logic                                                 cut,
+    input logic                                                 close_now,
     // FDI transmit
-    input logic                                lp_valid,
-    input logic [    S-1:0][   UW-1:0]         lp_data,
-    input logic [      1:0]                    lp_proto_id,
-    input logic                                lp_stack_id,
-    input logic                                pl_trdy
+    input logic                                                 lp_valid,
+    input logic [                     S-1:0][   UW-1:0]         lp_data,
+    input logic [                       1:0]                    lp_proto_id,
+    input logic                                                 lp_stack_id,
+    input logic                                                 pl_trdy
 );
 
   import dnb_pkg::*;
@@ -77,8 +79,8 @@ module dnb_flit_packer_sva #(
 
     a_input_len :
     assert property (
-        @(posedge clk) disable iff (!rst_n) msg_valid[c] |-> (int'(msg_len[c]) == msg_units(
-        CFG, msg_data[c][0]
+        @(posedge clk) disable iff (!rst_n) msg_valid[c] |-> (int'(msg_len[c]) == msg_units_narrow(
+        CFG, msg_data[c][0], int'(narrow_log2)
     )) && (msg_class(
         msg_type_e'(msg_data[c][0][3:0])
     ) == msg_class_e'(c)) && (msg_data[c][0][3:0] != 4'd0) && !msg_data[c][0][3])
@@ -333,7 +335,7 @@ module dnb_flit_packer_sva #(
   } walk_t;
 
   function automatic walk_t walk(input logic [S-1:0][UW-1:0] flit, input bit f256, input bit f68,
-                                 input int carry_in, input int carry_cls_in);
+                                 input int carry_in, input int carry_cls_in, input int narrow);
     walk_t w;
     int    p;
     int    pos;
@@ -375,7 +377,7 @@ module dnb_flit_packer_sva #(
         w.err = 3;  // reserved type
         pos   = p;
       end else begin
-        len = msg_units(CFG, hdr);
+        len = msg_units_narrow(CFG, hdr, narrow);
         cls = int'(msg_class(msg_type_e'(hdr[3:0])));
         if (w.first_cls < 0) begin
           w.first_cls = cls;
@@ -417,7 +419,7 @@ module dnb_flit_packer_sva #(
   assign fire = run && lp_valid && pl_trdy;
 
   always_comb begin
-    cur           = walk(lp_data, is_f256, is_f68, carry_q, carry_cls_q);
+    cur           = walk(lp_data, is_f256, is_f68, carry_q, carry_cls_q, int'(narrow_log2));
     pad_justified = 1'b1;
     if (pend_q && !pend_timeout_q) begin
       pad_justified = (pend_walk_q.hdrs >= MAX_HDRS_PER_FLIT);
@@ -455,32 +457,6 @@ module dnb_flit_packer_sva #(
 
 endmodule
 
-// lp_valid is the packer's own valid register (what the packer offers); the FDI net itself can
-// carry beats a test puts there (dnb_adapter_sva_inject), which the FDI checker covers.
-bind dnb_flit_packer dnb_flit_packer_sva #(
-    .CFG(CFG)
-) u_dnb_flit_packer_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .run        (run),
-    .is_f256    (is_f256),
-    .is_f68     (is_f68),
-    .msg_valid  (msg_valid),
-    .msg_ready  (msg_ready),
-    .msg_len    (msg_len),
-    .msg_data   (in_units),
-    .take       (take),
-    .dual       (dual),
-    .sel0       (sel0),
-    .sel1       (sel1),
-    .head_fa    (head_fa),
-    .tail_fa    (tail_fa),
-    .tail_off   (u_place.off_q),
-    .cut        (u_buffer.cut),
-    .close_now  (close_now),
-    .lp_valid   (u_buffer.lp_valid_q),
-    .lp_data    (lp_data),
-    .lp_proto_id(fdi.lp_proto_id),
-    .lp_stack_id(fdi.lp_stack_id),
-    .pl_trdy    (fdi.pl_trdy)
-);
+// Bound by dv/assertions/dnb_tb_bind.sv in the two-die bench (at dnb_d2d_top, where the link
+// status gives narrow_log2) and by dv/tests/packer/common/dnb_pack_sva_bind.sv in the packer's
+// unit benches (equal widths).

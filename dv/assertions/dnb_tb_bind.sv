@@ -234,3 +234,36 @@ bind dnb_d2d_top dnb_ltsm_sva #(
     .repaired(u_ltsm.repaired),
     .flit_fmt(u_link.flit_fmt)
 );
+
+// The packer checker at every DUT top, so that it reads the link's data-width ratio
+// (u_link.narrow_log2) beside the packer's signals. lp_valid is the packer's own valid register
+// (what the packer offers); the FDI net itself can carry beats a test puts there
+// (dnb_adapter_sva_inject), which the FDI checker covers.
+bind dnb_d2d_top dnb_flit_packer_sva #(
+    .CFG(CFG)
+) u_dnb_flit_packer_sva (
+    .clk        (u_packer.clk),
+    .rst_n      (u_packer.rst_n),
+    .run        (u_packer.run),
+    .is_f256    (u_packer.is_f256),
+    .is_f68     (u_packer.is_f68),
+    .narrow_log2(u_link.narrow_log2),
+    .msg_valid  (u_packer.msg_valid),
+    .msg_ready  (u_packer.msg_ready),
+    .msg_len    (u_packer.msg_len),
+    .msg_data   (u_packer.in_units),
+    .take       (u_packer.take),
+    .dual       (u_packer.dual),
+    .sel0       (u_packer.sel0),
+    .sel1       (u_packer.sel1),
+    .head_fa    (u_packer.head_fa),
+    .tail_fa    (u_packer.tail_fa),
+    .tail_off   (u_packer.u_place.off_q),
+    .cut        (u_packer.u_buffer.cut),
+    .close_now  (u_packer.close_now),
+    .lp_valid   (u_packer.u_buffer.lp_valid_q),
+    .lp_data    (u_packer.lp_data),
+    .lp_proto_id(u_fdi.lp_proto_id),
+    .lp_stack_id(u_fdi.lp_stack_id),
+    .pl_trdy    (u_fdi.pl_trdy)
+);
