@@ -8,6 +8,9 @@
 // at_risk: the link was lost while the read was outstanding ("Link loss and epochs"): the read may
 // be absent at the manager port, and its response on the subordinate port may be a prefix of real
 // beats followed by SLVERR beats with RDATA and RUSER zero.
+// On a mixed pair (section "Data-width conversion") a read of the wider die may reach the partner
+// as several pieces (piece of num_pieces, each its own read here); the requester's beats are then
+// packed from the pieces' beats (dnb_ref_wconv), which the scoreboard does for the whole request.
 class dnb_ref_exp_read;
 
   int src_die;  // die whose subordinate port accepted the read
@@ -16,6 +19,8 @@ class dnb_ref_exp_read;
   int src_id;  // original ARID
   int tag_limit;  // the manager port's ARID must be below this (source's read tags)
   bit at_risk = 1'b0;
+  int piece = 0;
+  int num_pieces = 1;
 
   // Attributes as they must appear at the manager port
   logic [AXI_ADDR_W-1:0] addr;
@@ -43,8 +48,11 @@ class dnb_ref_exp_read;
 
   function string text();
     return $sformatf(
-        "read #%0d %s->%s (ARID %0h): addr 0x%0h len %0d size %0d burst %0d",
+        "read #%0d%s %s->%s (ARID %0h): addr 0x%0h len %0d size %0d burst %0d",
         seq,
+        (num_pieces > 1) ? $sformatf(
+            " piece %0d of %0d", piece, num_pieces
+        ) : "",
         dnb_ref_exp_write::die_name(
             src_die
         ),

@@ -6,6 +6,10 @@
 // the beats, and the memory's B (time, BRESP, BUSER).
 // at_risk: the link was lost while the write was outstanding ("Link loss and epochs"): the write
 // may be absent, or complete with a tail of beats whose WSTRB, WDATA and WUSER are zero.
+// On a mixed pair (section "Data-width conversion") a write of the wider die may reach the partner
+// as several pieces (piece of num_pieces, each its own write here), and a converted write's data
+// are compared on its strobed bytes only (strobed_only): the other bytes of a compacted or placed
+// beat carry nothing.
 class dnb_ref_exp_write;
 
   int src_die;  // die whose subordinate port accepted the write
@@ -14,6 +18,9 @@ class dnb_ref_exp_write;
   int src_id;  // original AWID (never visible at the manager port)
   int tag_limit;  // the manager port's AWID must be below this (source's write tags)
   bit at_risk = 1'b0;
+  bit strobed_only = 1'b0;
+  int piece = 0;
+  int num_pieces = 1;
 
   // Attributes and beats as they must appear at the manager port
   logic [AXI_ADDR_W-1:0] addr;
@@ -65,8 +72,11 @@ class dnb_ref_exp_write;
 
   function string text();
     return $sformatf(
-        "write #%0d %s->%s (AWID %0h): %s",
+        "write #%0d%s %s->%s (AWID %0h): %s",
         seq,
+        (num_pieces > 1) ? $sformatf(
+            " piece %0d of %0d", piece, num_pieces
+        ) : "",
         die_name(
             src_die
         ),
@@ -105,18 +115,29 @@ class dnb_ref_exp_write;
     return s;
   endfunction
 
+  // The data bits of the strobed bytes.
+  static function logic [AXI_DATA_W-1:0] strobe_bits(logic [AXI_DATA_W/8-1:0] st);
+    logic [AXI_DATA_W-1:0] m;
+    m = '0;
+    for (int b = 0; b < AXI_DATA_W / 8; b++) if (st[b]) m[8*b+:8] = 8'hFF;
+    return m;
+  endfunction
+
   // "" when beat i (observed data, strobe, WUSER) is as expected, otherwise the differences.
   function string beat_diff(int i, logic [AXI_DATA_W-1:0] o_data, logic [AXI_DATA_W/8-1:0] o_strb,
                             logic [AXI_USER_W-1:0] o_wuser);
     string s;
     s = "";
     if (o_strb !== strb[i]) s = {s, $sformatf(" strobe %0h/%0h", o_strb, strb[i])};
-    if (o_data !== data[i]) begin
+    if (o_data !== data[i] && !(strobed_only && ((o_data ^ data[i]) & strobe_bits(
+            strb[i]
+        )) == 0)) begin
       logic [AXI_DATA_W-1:0] x;
       int first;
       int strobed;
       x = o_data ^ data[i];
-      first = -1;
+      if (strobed_only) x &= strobe_bits(strb[i]);
+      first   = -1;
       strobed = 0;
       for (int b = 0; b < AXI_DATA_W; b++) begin
         if (x[b] !== 1'b0) begin

@@ -17,6 +17,15 @@
 // in acceptance order; while it is not usable, nothing (the transfer is discarded, S4).
 // Predictions go to the connected sinks (the scoreboard) in acceptance order per die. The model
 // predicts no tag values, no order across IDs and no timing ("Reference model notes").
+// Mixed pair (section "Data-width conversion"): when the two data widths differ and can be
+// converted, a request is forwarded as on an equal pair, converted on the wider die
+// (dnb_ref_wconv): a request of the wider die reaches the partner as its pieces, in compact form,
+// with one merged B or the packed R beats for the original; a request of the narrower die reaches
+// the wider die's manager port with its attributes unchanged and its data placed by address. A
+// stream transfer of the wider die reaches the partner as its pieces of the partner's width (empty
+// pieces not sent, TLAST on the last piece sent); transfers of the narrower die are packed into
+// full-width transfers per TID and TDEST (pack state per source die). Widths that cannot be
+// converted answer every request SLVERR and discard every stream transfer.
 // Link view: LINK_USABLE, LINK_NOT_USABLE, or LINK_CHANGING (a request or transfer accepted then
 // is at risk: either outcome is legal). link_lost() tells the sinks that the link dropped.
 class dnb_ref_model extends dnb_component;
@@ -46,7 +55,13 @@ class dnb_ref_model extends dnb_component;
   longint streams_expected[NUM_DIES] = '{default: 0};
   longint streams_discarded[NUM_DIES] = '{default: 0};
   longint losses = 0;
+  longint pieces_expected[NUM_DIES] = '{default: 0};  // AXI4 pieces predicted at the partner
+  longint stream_pieces[NUM_DIES] = '{default: 0};  // stream pieces predicted at the partner
   protected dnb_ref_sink sinks[$];
+  // Stream packing of transfers from a narrower die: the partial transfer per source die.
+  protected dnb_axis_txn pack_acc[NUM_DIES];
+  protected int pack_count[NUM_DIES] = '{default: 0};
+  protected bit pack_at_risk[NUM_DIES] = '{default: 1'b0};
 
   function new(string name, dnb_pkg::cfg_t cfg_a, dnb_pkg::cfg_t cfg_b);
     super.new(name);
@@ -69,6 +84,7 @@ class dnb_ref_model extends dnb_component;
   function void link_lost();
     losses++;
     link_view = LINK_NOT_USABLE;
+    foreach (pack_acc[d]) pack_acc[d] = null;
     foreach (sinks[i]) sinks[i].link_lost();
   endfunction
 
@@ -117,11 +133,11 @@ class dnb_ref_model extends dnb_component;
            t.len
            ));
     end
-    if (r.rule == 0 && link_view != LINK_NOT_USABLE &&
-        cfg[DIE_A].axi_data_w == cfg[DIE_B].axi_data_w) begin
+    if (r.rule == 0 && link_view != LINK_NOT_USABLE && pair_usable()) begin
       r.kind = dnb_ref_exp_resp::RSP_PARTNER;
       r.wr = expected_write(die, r.seq, t);
       r.wr.at_risk = r.at_risk;
+      convert_write(r, t);
       forwarded[die]++;
     end else begin
       r.kind = dnb_ref_exp_resp::RSP_SLVERR;
@@ -145,11 +161,11 @@ class dnb_ref_model extends dnb_component;
     r.rule = axi_rule(t.burst, t.len, t.size, t.addr, cfg[die].axi_data_w);
     r.at_risk = (link_view == LINK_CHANGING);
     r.wr = null;
-    if (r.rule == 0 && link_view != LINK_NOT_USABLE &&
-        cfg[DIE_A].axi_data_w == cfg[DIE_B].axi_data_w) begin
+    if (r.rule == 0 && link_view != LINK_NOT_USABLE && pair_usable()) begin
       r.kind = dnb_ref_exp_resp::RSP_PARTNER;
       r.rd = expected_read(die, r.seq, t);
       r.rd.at_risk = r.at_risk;
+      convert_read(r, t);
       reads_forwarded[die]++;
     end else begin
       r.kind = dnb_ref_exp_resp::RSP_SLVERR;
@@ -162,19 +178,36 @@ class dnb_ref_model extends dnb_component;
 
   // A stream transfer accepted on die's s_axis.
   function void stream_accepted(int die, dnb_axis_txn t);
-    dnb_ref_exp_stream e;
     int o;
     o = (die == DIE_A) ? DIE_B : DIE_A;
     streams_accepted[die]++;
-    if (link_view == LINK_NOT_USABLE || cfg[DIE_A].axi_data_w != cfg[DIE_B].axi_data_w) begin
+    if (link_view == LINK_NOT_USABLE || !pair_usable()) begin
       streams_discarded[die]++;
+      pack_acc[die] = null;
       return;
     end
+    if (cfg[die].axi_data_w > cfg[o].axi_data_w) begin
+      split_stream(die, t);
+      return;
+    end
+    if (cfg[die].axi_data_w < cfg[o].axi_data_w) begin
+      pack_stream(die, t);
+      return;
+    end
+    emit_stream(die, t, link_view == LINK_CHANGING, 1'b0);
+  endfunction
+
+  // Expect transfer t at the partner of die (header fields truncated to both dies' widths).
+  protected function void emit_stream(int die, dnb_axis_txn t, bit at_risk, bit kept_only);
+    dnb_ref_exp_stream e;
+    int o;
+    o = (die == DIE_A) ? DIE_B : DIE_A;
     e = new();
     e.src_die = die;
     e.dst_die = o;
     e.seq = streams_expected[die]++;
-    e.at_risk = (link_view == LINK_CHANGING);
+    e.at_risk = at_risk;
+    e.kept_only = kept_only;
     e.accept_time = $realtime;
     e.t = t.copy();
     // Header fields: low bits of the sender's ports, truncated to the receiver's (S1, S2).
@@ -184,6 +217,150 @@ class dnb_ref_model extends dnb_component;
     e.t.tuser = t.tuser &
         AXIS_USER_W'(field_mask(min_int(cfg[die].axis_user_w, cfg[o].axis_user_w)));
     foreach (sinks[i]) sinks[i].expect_stream(e);
+  endfunction
+
+  // A transfer of the wider die: its pieces of the partner's width, byte lanes [k*P, (k+1)*P),
+  // TKEEP and TSTRB per piece, TID, TDEST and TUSER on each; a piece with no byte kept is not sent,
+  // TLAST goes on the last piece sent, and a TLAST transfer with no byte kept sends its last piece
+  // with TKEEP 0 to carry TLAST.
+  protected function void split_stream(int die, dnb_axis_txn t);
+    int o;
+    int p;
+    int n;
+    int last_sent;
+    dnb_axis_txn q[$];
+    o = (die == DIE_A) ? DIE_B : DIE_A;
+    p = cfg[o].axi_data_w / 8;
+    n = cfg[die].axi_data_w / cfg[o].axi_data_w;
+    last_sent = -1;
+    for (int k = 0; k < n; k++) begin
+      dnb_axis_txn x;
+      x = t.copy();
+      x.data = (t.data >> (8 * p * k)) & dnb_ref_wconv::narrow_data_mask(p);
+      x.keep = (t.keep >> (p * k)) & dnb_ref_wconv::narrow_strb_mask(p);
+      x.strb = (t.strb >> (p * k)) & dnb_ref_wconv::narrow_strb_mask(p);
+      x.last = 1'b0;
+      if (x.keep != 0) q.push_back(x);
+      else if (k == n - 1 && t.last && q.size() == 0) q.push_back(x);
+    end
+    if (q.size() == 0) return;
+    q[$].last = t.last;
+    foreach (q[i]) begin
+      stream_pieces[die]++;
+      emit_stream(die, q[i], link_view == LINK_CHANGING, 1'b1);
+    end
+  endfunction
+
+  // A transfer of the narrower die: packed with the earlier ones of its TID and TDEST into a
+  // full-width transfer (piece k in byte lanes [k*P, (k+1)*P)), sent at TLAST or when full; a
+  // transfer of another TID or TDEST first sends the partial transfer (TKEEP of the filled pieces
+  // only, TLAST 0). TUSER is that of the first piece.
+  protected function void pack_stream(int die, dnb_axis_txn t);
+    int o;
+    int p;
+    int n;
+    o = (die == DIE_A) ? DIE_B : DIE_A;
+    p = cfg[die].axi_data_w / 8;
+    n = cfg[o].axi_data_w / cfg[die].axi_data_w;
+    if (pack_acc[die] != null &&
+        (pack_acc[die].tid != t.tid || pack_acc[die].tdest != t.tdest)) begin
+      emit_stream(die, pack_acc[die], pack_at_risk[die], 1'b1);
+      pack_acc[die] = null;
+    end
+    if (pack_acc[die] == null) begin
+      pack_acc[die] = t.copy();
+      pack_acc[die].data = '0;
+      pack_acc[die].keep = '0;
+      pack_acc[die].strb = '0;
+      pack_acc[die].last = 1'b0;
+      pack_count[die] = 0;
+      pack_at_risk[die] = 1'b0;
+    end
+    pack_acc[die].data |= (t.data & dnb_ref_wconv::narrow_data_mask(
+        p
+    )) << (8 * p * pack_count[die]);
+    pack_acc[die].keep |= (t.keep & dnb_ref_wconv::narrow_strb_mask(p)) << (p * pack_count[die]);
+    pack_acc[die].strb |= (t.strb & dnb_ref_wconv::narrow_strb_mask(p)) << (p * pack_count[die]);
+    pack_count[die]++;
+    pack_at_risk[die] |= (link_view == LINK_CHANGING);
+    if (t.last || pack_count[die] == n) begin
+      pack_acc[die].last = t.last;
+      emit_stream(die, pack_acc[die], pack_at_risk[die], 1'b1);
+      pack_acc[die] = null;
+    end
+  endfunction
+
+  // Whether the pair can carry AXI4 and AXI4-Stream traffic: equal or convertible data widths.
+  function bit pair_usable();
+    return dnb_ref_wconv::convertible(cfg[DIE_A].axi_data_w, cfg[DIE_B].axi_data_w);
+  endfunction
+
+  // Partial packed transfers the model still holds (the packing waits for more pieces).
+  function int pack_pending();
+    int n;
+    n = 0;
+    foreach (pack_acc[d]) if (pack_acc[d] != null) n++;
+    return n;
+  endfunction
+
+  // A forwarded write on a mixed pair: its pieces (wider requester) or its placed beats.
+  protected function void convert_write(dnb_ref_exp_resp r, dnb_axi_txn t);
+    int o;
+    int src_b;
+    int dst_b;
+    o = (r.die == DIE_A) ? DIE_B : DIE_A;
+    src_b = cfg[r.die].axi_data_w / 8;
+    dst_b = cfg[o].axi_data_w / 8;
+    if (src_b == dst_b) return;
+    r.wide_bytes   = (src_b > dst_b) ? src_b : dst_b;
+    r.narrow_bytes = (src_b > dst_b) ? dst_b : src_b;
+    if (src_b < dst_b) begin
+      r.conv = dnb_ref_exp_resp::CONV_PLACE;
+      dnb_ref_wconv::place_write(t, dst_b, src_b, r.wr);
+      return;
+    end
+    r.conv = dnb_ref_exp_resp::CONV_SPLIT;
+    dnb_ref_wconv::split_write(t, src_b, dst_b, r.wr_pieces);
+    foreach (r.wr_pieces[i]) begin
+      r.wr_pieces[i].src_die = r.wr.src_die;
+      r.wr_pieces[i].dst_die = r.wr.dst_die;
+      r.wr_pieces[i].seq = r.wr.seq;
+      r.wr_pieces[i].src_id = r.wr.src_id;
+      // Toward a narrower partner only tags below the partner's RSP_HDR pool (DW15).
+      r.wr_pieces[i].tag_limit = min_int(cfg[r.die].wr_tags, cfg[o].pool_rsp_hdr);
+      r.wr_pieces[i].at_risk = r.wr.at_risk;
+      pieces_expected[r.die]++;
+    end
+    r.wr = r.wr_pieces[0];
+  endfunction
+
+  // A forwarded read on a mixed pair: its pieces (wider requester), or unchanged (narrower).
+  protected function void convert_read(dnb_ref_exp_resp r, dnb_axi_txn t);
+    int o;
+    int src_b;
+    int dst_b;
+    o = (r.die == DIE_A) ? DIE_B : DIE_A;
+    src_b = cfg[r.die].axi_data_w / 8;
+    dst_b = cfg[o].axi_data_w / 8;
+    if (src_b == dst_b) return;
+    r.wide_bytes   = (src_b > dst_b) ? src_b : dst_b;
+    r.narrow_bytes = (src_b > dst_b) ? dst_b : src_b;
+    if (src_b < dst_b) begin
+      r.conv = dnb_ref_exp_resp::CONV_PLACE;
+      return;
+    end
+    r.conv = dnb_ref_exp_resp::CONV_SPLIT;
+    dnb_ref_wconv::split_read(t, src_b, dst_b, r.rd_pieces);
+    foreach (r.rd_pieces[i]) begin
+      r.rd_pieces[i].src_die = r.rd.src_die;
+      r.rd_pieces[i].dst_die = r.rd.dst_die;
+      r.rd_pieces[i].seq = r.rd.seq;
+      r.rd_pieces[i].src_id = r.rd.src_id;
+      r.rd_pieces[i].tag_limit = min_int(cfg[r.die].rd_tags, cfg[o].pool_rsp_hdr);
+      r.rd_pieces[i].at_risk = r.rd.at_risk;
+      pieces_expected[r.die]++;
+    end
+    r.rd = r.rd_pieces[0];
   endfunction
 
   static function longint unsigned field_mask(int bits);

@@ -14,6 +14,7 @@ package dnb_ref_model_pkg;
   `include "dv/model/dnb_ref_exp_read.svh"
   `include "dv/model/dnb_ref_exp_stream.svh"
   `include "dv/model/dnb_ref_exp_resp.svh"
+  `include "dv/model/dnb_ref_wconv.svh"
   `include "dv/model/dnb_ref_sink.svh"
   `include "dv/model/dnb_ref_model.svh"
   `include "dv/model/dnb_ref_accept_listener.svh"

@@ -13,6 +13,12 @@
 //   - R bursts of different IDs do not interleave on the subordinate port (rule R6: one burst
 //     at a time);
 //   - the handshake counts on the ports equal the counts that the agents and the model reported.
+// On a mixed pair (section "Data-width conversion") a read of the wider die is expected as its
+// pieces, each issued in order on the partner's manager port, and its R beats must be the pieces'
+// beats packed back (check_split: per beat the data of its byte lanes and the worst RRESP); a
+// read of the narrower die is one read whose R beats must carry the bytes of each beat's address
+// from the wider die's memory (check_placed). Converted beats are compared on the beat's byte
+// lanes only.
 // The port checks sample the testbench interfaces (mon_cb), independently of the agents.
 class dnb_sb_reads;
 
@@ -68,16 +74,27 @@ class dnb_sb_reads;
   // From the reference model
   // -------------------------------------------------------------------------------------------
   function void expect_read(dnb_ref_exp_resp r);
+    dnb_ref_exp_read q[$];
     requests[r.die]++;
     pend[r.die].push_back(r);
-    if (r.rd != null) exp_ar[r.rd.dst_die].push_back(r.rd);
+    pieces_of(r, q);
+    foreach (q[i]) exp_ar[q[i].dst_die].push_back(q[i]);
+  endfunction
+
+  // The reads at the partner's manager port for request r: its pieces, or its one read.
+  static function void pieces_of(dnb_ref_exp_resp r, ref dnb_ref_exp_read q[$]);
+    q.delete();
+    if (r.conv == dnb_ref_exp_resp::CONV_SPLIT) q = r.rd_pieces;
+    else if (r.rd != null) q.push_back(r.rd);
   endfunction
 
   function void link_lost();
     foreach (pend[d]) begin
       for (int i = 0; i < $size(pend[d]); i++) begin
+        dnb_ref_exp_read q[$];
         pend[d][i].at_risk = 1'b1;
-        if (pend[d][i].rd != null) pend[d][i].rd.at_risk = 1'b1;
+        pieces_of(pend[d][i], q);
+        foreach (q[k]) q[k].at_risk = 1'b1;
       end
     end
   endfunction
@@ -86,7 +103,9 @@ class dnb_sb_reads;
   function void port_reset(int d);
     port_was_reset[d] = 1'b1;
     for (int i = 0; i < $size(pend[d]); i++) begin
-      if (pend[d][i].rd != null && !pend[d][i].rd.ar_seen) drop_expected(pend[d][i].rd);
+      dnb_ref_exp_read q[$];
+      pieces_of(pend[d][i], q);
+      foreach (q[k]) if (!q[k].ar_seen) drop_expected(q[k]);
     end
     pend[d].delete();
   endfunction
@@ -132,6 +151,8 @@ class dnb_sb_reads;
     end
     if (any_slverr) slverr_reads[d]++;
     if (r.kind == dnb_ref_exp_resp::RSP_SLVERR) check_local(r, t);
+    else if (r.conv == dnb_ref_exp_resp::CONV_SPLIT) check_split(r, t);
+    else if (r.conv == dnb_ref_exp_resp::CONV_PLACE) check_placed(r, t);
     else check_forwarded(r, t);
     info($sformatf("R %s done", r.text()), 3);
   endfunction
@@ -173,6 +194,126 @@ class dnb_sb_reads;
              "%s (at risk): R beat %0d neither the partner's beat nor SLVERR with RDATA and %s",
              r.text(),
              i,
+             "RUSER 0"
+             ));
+        return;
+      end
+    end
+    if (filler) begin
+      failed_reads[r.die]++;
+      if (!e.ar_seen) drop_expected(e);
+    end
+  endfunction
+
+  // A read of the wider die split into pieces (DW14): beat k carries, in its byte lanes, the bytes
+  // the partner's memory returned for its chunks, 0 outside its chunks, with the worst RRESP of
+  // those narrow beats and the first one's RUSER, and no beat comes before the partner returned
+  // all of its chunks. At risk of a link loss the beats are a prefix of such beats, then SLVERR
+  // beats (a piece failed by the loss; their data are not compared).
+  protected function void check_split(dnb_ref_exp_resp r, dnb_axi_txn t);
+    logic [AXI_DATA_W-1:0] nb[$];
+    logic [1:0] rs[$];
+    logic [AXI_USER_W-1:0] nu[$];
+    logic [AXI_DATA_W-1:0] exp_data[$];
+    logic [AXI_DATA_W-1:0] exp_lanes[$];
+    logic [1:0] exp_resp[$];
+    logic [AXI_USER_W-1:0] exp_user[$];
+    bit ok[$];
+    bit any_lost;
+    bit match;
+    foreach (r.rd_pieces[i]) begin
+      // A piece's beats count only up to its last; a piece cut short leaves the rest unreturned.
+      foreach (r.rd_pieces[i].obs_data[k]) nb.push_back(r.rd_pieces[i].obs_data[k]);
+      foreach (r.rd_pieces[i].obs_resp[k]) rs.push_back(r.rd_pieces[i].obs_resp[k]);
+      foreach (r.rd_pieces[i].obs_ruser[k]) nu.push_back(r.rd_pieces[i].obs_ruser[k]);
+      if (!r.rd_pieces[i].r_done) break;
+    end
+    void'(dnb_ref_wconv::merge_read_beats(
+        r.txn, r.wide_bytes, r.narrow_bytes, nb, rs, nu, exp_data, exp_lanes, exp_resp, exp_user, ok
+    ));
+    any_lost = 1'b0;
+    foreach (t.data[k]) begin
+      logic [AXI_DATA_W-1:0] m;
+      m = dnb_ref_wconv::lane_data_mask(t, k, r.wide_bytes);
+      match = ok[k] && t.resp[k] == exp_resp[k] && ((t.data[k] ^ exp_data[k]) & m) == 0 &&
+          (t.data[k] & ~exp_lanes[k]) == 0 && t.ruser[k] === exp_user[k];
+      if (match && !any_lost) continue;
+      if (r.at_risk) begin
+        // From the first beat failed by the loss on, every beat is SLVERR.
+        if (t.resp[k] == RESP_SLVERR) begin
+          any_lost = 1'b1;
+          continue;
+        end
+        if (any_lost) begin
+          fail($sformatf(
+               "%s (at risk): R beat %0d RRESP %0d after a beat failed by the link loss",
+               r.text(),
+               k,
+               t.resp[k]
+               ));
+          return;
+        end
+      end
+      if (!ok[k]) begin
+        fail($sformatf("%s: R beat %0d returned before the partner returned its bytes", r.text(), k
+             ));
+      end else begin
+        fail($sformatf(
+             "%s: R beat %0d: RRESP %0d/%0d%s%s%s",
+             r.text(),
+             k,
+             t.resp[k],
+             exp_resp[k],
+             (((t.data[k] ^ exp_data[k]) & m) != 0) ? ", RDATA differs in the beat's byte lanes" :
+                 "",
+             ((t.data[k] & ~exp_lanes[k]) != 0) ? ", RDATA not 0 outside the beat's chunks" : "",
+             (t.ruser[k] !== exp_user[k]) ? ", RUSER not the first narrow beat's" : ""
+             ));
+      end
+      return;
+    end
+    if (any_lost) begin
+      failed_reads[r.die]++;
+      foreach (r.rd_pieces[i]) if (!r.rd_pieces[i].ar_seen) drop_expected(r.rd_pieces[i]);
+    end
+  endfunction
+
+  // A read of the narrower die: beat k carries, in its byte lanes, the bytes of the beat's address
+  // from the wide beat the wider die's memory returned, with its RRESP and RUSER; at risk, a prefix
+  // of such beats followed by SLVERR beats with RDATA and RUSER 0.
+  protected function void check_placed(dnb_ref_exp_resp r, dnb_axi_txn t);
+    dnb_ref_exp_read e;
+    bit filler;
+    e = r.rd;
+    filler = 1'b0;
+    foreach (t.data[k]) begin
+      logic [AXI_DATA_W-1:0] m;
+      logic [AXI_DATA_W-1:0] x;
+      string diff;
+      m = dnb_ref_wconv::lane_data_mask(t, k, r.narrow_bytes);
+      diff = "";
+      if (filler) begin
+        diff = "filler";
+      end else if (k >= e.obs_data.size()) begin
+        diff = " beat not returned by the partner's memory";
+      end else begin
+        x = dnb_ref_wconv::place_read_beat(t, k, r.wide_bytes, r.narrow_bytes, e.obs_data[k]);
+        if (t.resp[k] !== e.obs_resp[k])
+          diff = {diff, $sformatf(" rresp %0d/%0d", t.resp[k], e.obs_resp[k])};
+        if (t.ruser[k] !== e.obs_ruser[k]) diff = {diff, " ruser differs"};
+        if (((t.data[k] ^ x) & m) != 0) diff = {diff, " rdata differs in the beat's byte lanes"};
+      end
+      if (diff == "") continue;
+      if (!r.at_risk) begin
+        fail($sformatf("%s: R beat %0d:%s", r.text(), k, diff));
+        return;
+      end
+      filler = 1'b1;
+      if (t.resp[k] != RESP_SLVERR || t.data[k] != '0 || t.ruser[k] != '0) begin
+        fail($sformatf(
+             "%s (at risk): R beat %0d neither the partner's beat nor SLVERR with RDATA and %s",
+             r.text(),
+             k,
              "RUSER 0"
              ));
         return;
@@ -322,6 +463,15 @@ class dnb_sb_reads;
           vif.mon_cb.aruser
       );
       if (diff == "") begin
+        if (int'(vif.mon_cb.arid) >= e.tag_limit) begin
+          fail($sformatf(
+               "die %s manager port: ARID %0h of %s not below %0d",
+               dn[d],
+               vif.mon_cb.arid,
+               e.text(),
+               e.tag_limit
+               ));
+        end
         e.ar_seen = 1'b1;
         e.obs_id  = int'(vif.mon_cb.arid);
         void'(exp_ar[d].pop_front());

@@ -14,6 +14,10 @@
 //     BRESP and BUSER that the partner's memory gave its replay, never before that B handshake;
 //     or SLVERR where the model says so;
 //   - the handshake counts on the ports equal the counts that the agents reported.
+// On a mixed pair (section "Data-width conversion") a write of the wider die is expected as its
+// pieces, each checked as a write of its own and in order on the partner's manager port, and its
+// one B carries the worst BRESP of the pieces' B (check_merged_b); a write of the narrower die is
+// one write whose beats are placed by address (data compared on the strobed bytes).
 // The port checks sample the testbench interfaces (mon_cb), independently of the agents.
 // drain() waits until nothing is pending; report() fails on anything missing or extra.
 class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
@@ -71,16 +75,25 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   // From the reference model
   // -------------------------------------------------------------------------------------------
   virtual function void expect_request(dnb_ref_exp_resp r);
+    dnb_ref_exp_write q[$];
     if (r.is_read) begin
       reads.expect_read(r);
       return;
     end
     requests[r.die]++;
     pend[r.die].push_back(r);
-    if (r.wr != null) begin
-      exp_aw[r.wr.dst_die].push_back(r.wr);
-      exp_wr[r.wr.dst_die].push_back(r.wr);
+    pieces_of(r, q);
+    foreach (q[i]) begin
+      exp_aw[q[i].dst_die].push_back(q[i]);
+      exp_wr[q[i].dst_die].push_back(q[i]);
     end
+  endfunction
+
+  // The writes at the partner's manager port for request r: its pieces, or its one write.
+  static function void pieces_of(dnb_ref_exp_resp r, ref dnb_ref_exp_write q[$]);
+    q.delete();
+    if (r.conv == dnb_ref_exp_resp::CONV_SPLIT) q = r.wr_pieces;
+    else if (r.wr != null) q.push_back(r.wr);
   endfunction
 
   virtual function void expect_stream(dnb_ref_exp_stream s);
@@ -98,7 +111,9 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
   function void port_reset(int d);
     port_was_reset[d] = 1'b1;
     for (int i = 0; i < $size(pend[d]); i++) begin
-      if (pend[d][i].wr != null) drop_expected(pend[d][i].wr);
+      dnb_ref_exp_write q[$];
+      pieces_of(pend[d][i], q);
+      foreach (q[k]) drop_expected(q[k]);
     end
     pend[d].delete();
     reads.port_reset(d);
@@ -109,8 +124,10 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     stream.link_lost();
     foreach (pend[d]) begin
       for (int i = 0; i < $size(pend[d]); i++) begin
+        dnb_ref_exp_write q[$];
         pend[d][i].at_risk = 1'b1;
-        if (pend[d][i].wr != null) pend[d][i].wr.at_risk = 1'b1;
+        pieces_of(pend[d][i], q);
+        foreach (q[k]) q[k].at_risk = 1'b1;
       end
     end
   endfunction
@@ -221,6 +238,8 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
     if (resp == RESP_SLVERR) slverr[d]++;
     if (r.kind == dnb_ref_exp_resp::RSP_SLVERR) begin
       if (resp != RESP_SLVERR) fail($sformatf("%s: BRESP %0d, expected SLVERR", r.text(), resp));
+    end else if (r.conv == dnb_ref_exp_resp::CONV_SPLIT) begin
+      check_merged_b(r, resp, t.buser);
     end else if (r.wr.b_seen) begin
       if (resp != r.wr.obs_resp && !(r.at_risk && resp == RESP_SLVERR)) begin
         fail($sformatf(
@@ -245,6 +264,61 @@ class dnb_scoreboard extends dnb_component implements dnb_ref_sink;
            ));
     end
     info($sformatf("B %s BRESP %0d", r.text(), resp), 3);
+  endfunction
+
+  // The B of a write split into pieces: the worst BRESP of the pieces' B (DECERR > SLVERR > OKAY,
+  // EXOKAY only if every piece gave EXOKAY) and the first piece's BUSER (DW14), never before every
+  // piece was answered. At risk of a
+  // link loss, a piece without its B counts as SLVERR, and so may a piece whose B was lost with
+  // the link: the merged BRESP is then SLVERR, or DECERR when a piece was answered DECERR, or the
+  // merge of all pieces when every one was answered.
+  protected function void check_merged_b(dnb_ref_exp_resp r, logic [1:0] resp,
+                                         logic [AXI_USER_W-1:0] buser);
+    logic [1:0] seen[$];
+    bit all_seen;
+    bit any_decerr;
+    logic [1:0] merged;
+    all_seen   = 1'b1;
+    any_decerr = 1'b0;
+    foreach (r.wr_pieces[i]) begin
+      if (r.wr_pieces[i].b_seen) begin
+        seen.push_back(r.wr_pieces[i].obs_resp);
+        if (r.wr_pieces[i].obs_resp == dnb_ref_wconv::RESP_DECERR) any_decerr = 1'b1;
+      end else begin
+        all_seen = 1'b0;
+      end
+    end
+    merged = dnb_ref_wconv::worst_resp(seen);
+    if (!r.at_risk) begin
+      if (!all_seen) begin
+        fail($sformatf(
+             "%s: B (BRESP %0d) before the partner's memory answered every piece (%0d of %0d)",
+             r.text(),
+             resp,
+             seen.size(),
+             r.wr_pieces.size()
+             ));
+      end else if (resp != merged) begin
+        fail($sformatf(
+             "%s: BRESP %0d, the worst of the pieces' BRESP is %0d", r.text(), resp, merged));
+      end else if (buser !== r.wr_pieces[0].obs_buser) begin
+        fail($sformatf(
+             "%s: BUSER %0h, the first piece's is %0h", r.text(), buser, r.wr_pieces[0].obs_buser));
+      end
+      return;
+    end
+    if (!(resp == RESP_SLVERR || (all_seen && resp == merged) ||
+          (any_decerr && resp == dnb_ref_wconv::RESP_DECERR))) begin
+      fail($sformatf(
+           "%s (at risk): BRESP %0d, expected SLVERR%s",
+           r.text(),
+           resp,
+           all_seen ? $sformatf(
+               " or the merged %0d", merged
+           ) : ""
+           ));
+    end
+    foreach (r.wr_pieces[i]) if (!r.wr_pieces[i].b_seen) drop_expected(r.wr_pieces[i]);
   endfunction
 
   // A write at risk answered before its replay was seen need not arrive; it may, once.
