@@ -110,6 +110,11 @@ package dnb_tests_pkg;
   `include "dv/tests/top/f68_zero_word/dnb_f68_zero_word_test.svh"
   `include "dv/tests/top/sb_corrupt/dnb_sb_corrupt_test.svh"
   `include "dv/tests/top/die_reset/dnb_die_reset_test.svh"
+  `include "dv/tests/top/wconv_wr_rd/dnb_wconv_wr_rd_test.svh"
+  `include "dv/tests/top/wconv_stream/dnb_wconv_stream_test.svh"
+  `include "dv/tests/top/wconv_linkdrop/dnb_wconv_linkdrop_test.svh"
+  `include "dv/tests/top/wconv_perf/dnb_wconv_perf_test.svh"
+  `include "dv/tests/top/wconv_perf_rfctl/dnb_wconv_perf_rfctl_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -492,6 +497,26 @@ package dnb_tests_pkg;
         dnb_die_reset_test t = new();
         test = t;
       end
+      "wconv_wr_rd": begin
+        dnb_wconv_wr_rd_test t = new();
+        test = t;
+      end
+      "wconv_stream": begin
+        dnb_wconv_stream_test t = new();
+        test = t;
+      end
+      "wconv_linkdrop": begin
+        dnb_wconv_linkdrop_test t = new();
+        test = t;
+      end
+      "wconv_perf": begin
+        dnb_wconv_perf_test t = new();
+        test = t;
+      end
+      "wconv_perf_rfctl": begin
+        dnb_wconv_perf_rfctl_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -524,7 +549,8 @@ package dnb_tests_pkg;
       " train_reversal_m4x16 train_degrade_m2x16",
       " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort",
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
-      " f68_zero_word sb_corrupt die_reset"
+      " f68_zero_word sb_corrupt die_reset",
+      " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl"
     };
   endfunction
 
