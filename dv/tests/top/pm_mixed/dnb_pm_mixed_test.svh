@@ -3,15 +3,16 @@
 // pair of dv/tb/tb_mixed.f, which trains to 4 GT/s, one module, die A at quarter width, F68
 // (chapter "Link training state machine", MBINIT.PARAM; chapter "Die-to-die adapter", parameter
 // exchange). First a retrain asked by die A (the L1 exit is a retrain): both ACTIVE again with the
-// same parameters. The protocol widths differ, so every AXI4 write is answered SLVERR locally (the
-// reference model predicts it and the scoreboard checks it) and no traffic wakes the link; the
-// entries and exits are asked through LINK_CTRL.PM_REQ. Sequence: L1 asked and left by die A, L2
+// same parameters. The protocol widths differ and are converted (chapter "Protocol layer", section
+// "Data-width conversion"), so every AXI4 write is forwarded and converted (the reference model
+// predicts it and the scoreboard checks it); the entries and exits are asked through
+// LINK_CTRL.PM_REQ, between the writes. Sequence: L1 asked and left by die A, L2
 // asked and left by die B, L2 asked and left by die A, L1 asked and left by die B. Checks per
 // entry: both LSMs and LTSMs in the state with the link up, IRQ_STATUS.PM_ENTRY on both, the
 // front-end power of the active module STANDBY (L1) or OFF (L2) on both dies, a remote register
 // read over the sideband (the partner's VERSION) while in the state; per exit: both ACTIVE,
 // IRQ_STATUS.PM_EXIT on both, power ON, LINK_PARAMS (rate, format, width per die, module mask) as
-// the negotiation rules give for the pair, WIDTH_MISMATCH still 1; writes in both directions
+// the negotiation rules give for the pair, WIDTH_MISMATCH still 0; writes in both directions
 // between the steps; the link never went down.
 class dnb_pm_mixed_test extends dnb_case_test_base;
 
@@ -65,7 +66,7 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
                    what, ": LINK_PARAMS.WIDTH"});
       expect_field(die[d], REG_LINK_PARAMS, LINK_PARAMS_MODULES_LSB, 4, (1 << expect_modules()) - 1,
                    {what, ": LINK_PARAMS.MODULES"});
-      expect_field(die[d], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 1, {
+      expect_field(die[d], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 0, {
                    what, ": LINK_STATUS.WIDTH_MISMATCH"});
     end
   endtask
@@ -190,13 +191,13 @@ class dnb_pm_mixed_test extends dnb_case_test_base;
     watching = 1'b0;
     foreach (die[d]) begin
       if (model.accepted[d] != longint'(writes_sent[d]) ||
-          model.answered_locally[d] != longint'(writes_sent[d])) begin
+          model.forwarded[d] != longint'(writes_sent[d])) begin
         fail($sformatf(
-             "die %s: %0d writes sent, the model saw %0d and answered %0d locally",
+             "die %s: %0d writes sent, the model saw %0d and forwarded %0d",
              die[d].name,
              writes_sent[d],
              model.accepted[d],
-             model.answered_locally[d]
+             model.forwarded[d]
              ));
       end
     end

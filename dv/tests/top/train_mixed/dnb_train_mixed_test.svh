@@ -4,10 +4,11 @@
 // machine" (MBINIT.PARAM) and the format rule of chapter "Die-to-die adapter" give: rate 4 GT/s,
 // one module, Lb = 16 lanes, so die A runs its 64-lane module at quarter width (WIDTH 2, 16
 // active lanes) and die B at full width, the best common format F68, no reversal, no repair.
-// The protocol data widths differ, so both dies show LINK_STATUS.WIDTH_MISMATCH = 1 with the link
-// up, and every AXI4 write is answered SLVERR by the sending die (architecture: data-width
-// conversion is a later feature); the reference model predicts exactly that and the scoreboard
-// checks it for random writes in both directions.
+// The protocol data widths differ but can be converted (chapter "Protocol layer", section
+// "Data-width conversion"), so both dies show LINK_STATUS.WIDTH_MISMATCH = 0 with the link up,
+// and every AXI4 write is forwarded, converted on die A: the reference model predicts the pieces
+// and the merged responses and the scoreboard checks them for random writes in both directions;
+// the test also requires that the model answered none of them locally.
 class dnb_train_mixed_test extends dnb_train_test_base;
 
   virtual function string name();
@@ -25,10 +26,21 @@ class dnb_train_mixed_test extends dnb_train_test_base;
 
   virtual task body();
     foreach (die[i]) begin
-      expect_field(die[i], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 1,
+      expect_field(die[i], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 0,
                    "LINK_STATUS.WIDTH_MISMATCH");
     end
     super.body();
+    foreach (die[i]) begin
+      if (model.answered_locally[i] != 0 || model.forwarded[i] != model.accepted[i]) begin
+        fail($sformatf(
+             "die %s: %0d writes accepted, %0d forwarded, %0d answered locally",
+             die[i].name,
+             model.accepted[i],
+             model.forwarded[i],
+             model.answered_locally[i]
+             ));
+      end
+    end
   endtask
 
 endclass

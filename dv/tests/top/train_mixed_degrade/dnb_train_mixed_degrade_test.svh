@@ -5,8 +5,9 @@
 // failures, more than Sc, and no narrower width is eligible (rule 4: Lb / 2 = 8 is below
 // max(64, 16) / 4 = 16), so the verdict is SPEED: MBTRAIN.SPEEDDEGRADE to 2 GT/s, where the lanes
 // are clean and the failures seen only at speed are forgotten. Expected: 2 GT/s, die A quarter
-// width, die B full width, nothing repaired, two relocks per die, F68, WIDTH_MISMATCH 1 on both
-// dies and every AXI4 write answered SLVERR by the sending die.
+// width, die B full width, nothing repaired, two relocks per die, F68, WIDTH_MISMATCH 0 on both
+// dies (the widths are converted, chapter "Protocol layer", section "Data-width conversion") and
+// every AXI4 write forwarded and converted as the reference model predicts.
 class dnb_train_mixed_degrade_test extends dnb_train_test_base;
 
   virtual function string name();
@@ -31,7 +32,7 @@ class dnb_train_mixed_degrade_test extends dnb_train_test_base;
 
   virtual task body();
     foreach (die[i]) begin
-      expect_field(die[i], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 1,
+      expect_field(die[i], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 0,
                    "LINK_STATUS.WIDTH_MISMATCH");
     end
     super.body();

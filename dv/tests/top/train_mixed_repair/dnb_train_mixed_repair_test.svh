@@ -3,8 +3,9 @@
 // width on lanes [0, 18) of its 64-lane module, die B at full width, F68). Toward die A lane 5
 // stuck at 0, toward die B lane 10 stuck at 1. Each region [0, 18) holds one failure, at most Sc,
 // so each receiving die replaces its lane by a spare (LANE_REPAIR.M0 = 1, REPAIR_MAP_M0 entry 0 =
-// the lane). The protocol widths differ: LINK_STATUS.WIDTH_MISMATCH = 1 on both dies and every
-// AXI4 write is answered SLVERR by the sending die (reference model and scoreboard).
+// the lane). The protocol widths differ and are converted (chapter "Protocol layer", section
+// "Data-width conversion"): LINK_STATUS.WIDTH_MISMATCH = 0 on both dies and every AXI4 write is
+// forwarded and converted as the reference model predicts (scoreboard).
 class dnb_train_mixed_repair_test extends dnb_train_test_base;
 
   virtual function string name();
@@ -26,7 +27,7 @@ class dnb_train_mixed_repair_test extends dnb_train_test_base;
 
   virtual task body();
     foreach (die[i]) begin
-      expect_field(die[i], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 1,
+      expect_field(die[i], REG_LINK_STATUS, LINK_STATUS_WIDTH_MISMATCH, 1, 0,
                    "LINK_STATUS.WIDTH_MISMATCH");
     end
     super.body();
