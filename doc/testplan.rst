@@ -271,11 +271,12 @@ Top level
        die B (256-bit AXI), trained with lane skew; 200 random legal writes and reads (every burst
        type, 1 to 16 beats, narrow sizes, any ID) and 300 random stream transfers from each die,
        with gaps and random BREADY and RREADY. Seeds 1 2.
-     - ``LINK_STATUS.WIDTH_MISMATCH`` and ``IRQ_STATUS.WIDTH_MISMATCH`` on both dies; every
-       request answered locally once, in per-ID order (BRESP SLVERR after the last W beat; ARLEN +
-       1 beats of RRESP SLVERR, RDATA 0, RLAST on the last); nothing on either manager port or
-       ``m_axis``; per die ``CNT_LINKDOWN_SLVERR`` + number of requests, ``CNT_STREAM_DROP`` +
-       number of stream transfers, ``CNT_MSG_ERR`` unchanged; link still up.
+     - The widths are converted (section "Data-width conversion" below):
+       ``LINK_STATUS.WIDTH_MISMATCH`` and ``IRQ_STATUS.WIDTH_MISMATCH`` 0 on both dies before and
+       after the traffic, no ``ERR_WIDTH_MISMATCH`` captured; every request forwarded and
+       converted as the model predicts, every stream transfer split or packed (scoreboard); per
+       die ``CNT_LINKDOWN_SLVERR``, ``CNT_STREAM_DROP`` and ``CNT_MSG_ERR`` unchanged; link still
+       up.
    * - ``pm_l1``, ``pm_l2``
      - RF-control pair, bring-up by the C driver; random writes both ways between the steps; L1
        (L2) asked by die A, left by ``PM_REQ`` = 0; asked by die B, left by writes from B, entered
@@ -349,13 +350,13 @@ Top level
    * - ``pm_mixed``
      - Mixed pair (``dv/tb/tb_mixed.f``, RDI 256 against 32 bytes): a ``LINK_CMD.RETRAIN`` by A
        (both ACTIVE again with the same ``LINK_PARAMS``); L1 asked and left by A, L2 by B, L2 by
-       A, L1 by B, writes both ways between the steps (all answered SLVERR locally); every
+       A, L1 by B, writes both ways between the steps (forwarded and converted); every
        change of ``LINK_STATUS`` printed.
        Seeds 1 2.
      - Per entry: LSM and LTSM of both dies in the state, ``PM_ENTRY``, the active module's power
        STANDBY or OFF, a remote read of the partner's ``VERSION``; per exit: ``PM_EXIT``, power
        on, ``LINK_PARAMS`` (rate, format, width per die, module mask) as negotiated and
-       ``WIDTH_MISMATCH``; every write answered locally (model); no ``LINK_DOWN``. Fails: each
+       ``WIDTH_MISMATCH`` 0; every write forwarded (model and scoreboard); no ``LINK_DOWN``. Fails: each
        L1 entry ends in a retrain (``dv/tests/known_failing.txt``); the retrain asked first
        passes.
    * - ``regs_top``
@@ -514,7 +515,8 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
    * - ``train_mixed``
      - Baseband-DFE die A against RF-control die B (``dv/tb/tb_mixed.f``, ``DNB_TB_MIXED``)
      - 4 GT/s, one module, die A quarter width (16 lanes), die B full width, F68,
-       WIDTH_MISMATCH 1 on both dies, every write answered SLVERR (reference model)
+       WIDTH_MISMATCH 0 on both dies, every write forwarded and converted (reference model and
+       scoreboard), none answered locally
    * - ``train_half_degrade_rfctl``
      - three stuck lanes in the low half toward B, and three lanes of the high half with 30 %
        errors at 4 GT/s only
@@ -603,6 +605,82 @@ Run on this tree, one configuration at a time (``make test TESTS=m4x16``, ``TEST
 ``LATENCY retrain_repair`` 3,667 cycles on four 16-lane modules and 2,735 to 2,736 on one 64-lane
 module (target 4,000); ``LATENCY retrain_degrade`` 2,939 to 2,940 cycles on two 16-lane modules
 without spares (no target). Not run here: the whole suite with these tests in it.
+
+Data-width conversion
+~~~~~~~~~~~~~~~~~~~~~
+
+The mixed pair of ``dv/tb/tb_mixed.f`` (Baseband-DFE die A, 1024-bit AXI and stream, against
+RF-control die B, 256-bit) converts its data widths on die A (chapter "Protocol layer", section
+"Data-width conversion", rules DW1 to DW22). The reference model predicts the conversion with an
+implementation of its own written from that section (``dv/model/dnb_ref_wconv.svh``):
+
+- requests of die A: the pieces of DW10 at die B's ``m_axi`` (INCR one INCR burst of 32-byte
+  beats from AxADDR, skipping the chunks below an unaligned address; WRAP one WRAP burst when its
+  32-byte beats number 16 or fewer, else two INCR bursts in the same byte order, the second
+  omitted when AxADDR is the wrap region's start; FIXED one INCR burst per beat; AxSIZE 5, AxLOCK
+  0 for a split request; a narrow transfer unchanged), each W beat the chunk of its address in
+  compact form with its strobes and the original beat's WUSER, piece tags below the partner's
+  RSP_HDR pool (DW15); one B per original with the worst BRESP of the pieces and the first
+  piece's BUSER; ARLEN + 1 R beats packed from the pieces' beats (data in the chunks of each beat,
+  0 outside them, RRESP the worst of the narrow beats, RUSER the first one's, DW14);
+- requests of die B: the same burst at die A's ``m_axi``, W beats placed in the chunk of each
+  beat's address (strobe 0 elsewhere), R beats compacted from the chunk of each beat's address
+  with RRESP and RUSER unchanged (DW17, DW18);
+- stream: die A's transfers as their 32-byte pieces (empty pieces not sent, TLAST on the last
+  piece sent, a TLAST transfer without kept bytes as one piece with TKEEP 0, DW19); die B's
+  transfers packed four to a transfer per TID and TDEST, a partial transfer sent when another
+  TID or TDEST arrives, TUSER of the first piece (DW20).
+
+Converted W data and stream data are compared on the strobed or kept bytes; converted R data on
+the beat's byte lanes. At link loss a converted write's B is SLVERR (or the merge of every piece's
+B when all had been answered, or DECERR when a piece was), a converted read's beats a prefix of
+real beats and then SLVERR beats (data of a SLVERR beat not compared).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test (``dv/tests/top/``)
+     - Stimulus
+     - Checks
+   * - ``wconv_wr_rd``
+     - Mixed pair; per die 30 prefill writes, then 400 random writes and reads mixed: INCR, WRAP
+       and FIXED of every size up to the die's width (half narrower), partial strobes on a third
+       of the beats, IDs 0..3 on half, exclusive accesses; AW, W and AR gaps, BREADY and RREADY
+       backpressure, random AWREADY, WREADY and ARREADY, out-of-order and interleaved responses,
+       OKAY, SLVERR, DECERR per write and per read beat (EXOKAY for exclusive). Seeds 1 2.
+     - Scoreboard as above; no request answered locally; ``WIDTH_MISMATCH`` 0; every conversion
+       class of die A drawn (narrow, INCR split, WRAP kept, WRAP as two INCR, FIXED split); SLVERR
+       and DECERR reached both requesters; more pieces than requests.
+   * - ``wconv_stream``
+     - Mixed pair; 1200 transfers per direction in runs of 1 to 8 of one TID and TDEST (two TID
+       and three TDEST values), random TLAST, TUSER, sparse TKEEP (40 %) and TSTRB (30 %), whole
+       32-byte quarters or all bytes not kept, the last transfer with TLAST; stretches of
+       ``m_axis`` TREADY low. Seeds 1 2.
+     - Scoreboard as above (pieces and packed transfers in order, once); nothing discarded; no
+       partial packed transfer left in the model; pieces outnumber die A's transfers and die B's
+       transfers are packed; ``WIDTH_MISMATCH`` 0.
+   * - ``wconv_linkdrop``
+     - Mixed pair, both memories withholding B and R; die A's full-width writes and reads (INCR,
+       WRAP, FIXED) until their pieces fill its 8 tags toward B (reads half), die B's writes and
+       reads for its tags; every piece held at the partner, then ``LINK_CMD.LINK_ERROR`` on A or B
+       (by seed); after link-up 60 random requests per die. Seeds 1 2.
+     - Every original exactly one response in per-ID order, a write BRESP SLVERR, a read ARLEN +
+       1 beats all SLVERR; ``CNT_LINKDOWN_SLVERR`` counts the originals of each die; the traffic
+       after the drop as the model predicts.
+   * - ``wconv_perf``, ``wconv_perf_rfctl``
+     - 48 writes of 4 KB (full-width INCR, all strobes) per direction back to back, as many
+       outstanding as the die's tags, memories always ready; on the mixed pair and, for the
+       twin, on an RF-control pair (``dv/tb/tb_rfctl.f``). Seeds 1 2.
+     - ``THROUGHPUT dir=... bytes_per_lclk=... rfctl=... target=...``: strobed bytes of the W
+       handshakes at the receiver's ``m_axi`` per link-clock cycle, without the first and last
+       16 KB; the mixed pair fails below 95 % of the RF-control figure of its direction (DW22),
+       which ``test.cfg`` gives both tests (``+RFCTL_BPC_AB``, ``+RFCTL_BPC_BA``, measured by the
+       twin with the same seeds); the twin fails when its measurement is more than 2 % from them.
+
+The tests ``train_mixed``, ``train_mixed_repair``, ``train_mixed_degrade``, ``mixed_width`` and
+``pm_mixed`` keep their training and power-management checks and expect the converted pair
+(``WIDTH_MISMATCH`` 0, traffic forwarded and converted).
 
 Unit level
 ~~~~~~~~~~
@@ -705,7 +783,7 @@ in section "Coverage targets".
      - covered for writes and reads
    * - SLVERR when the link drops while a request is outstanding
      - ``linkdrop_wr``, ``linkdrop_rd`` (and RF-control versions), ``aclk_reset_traffic`` (the
-       partner's requests); ``mixed_width`` for requests while the link is up but not usable
+       partner's requests); ``wconv_linkdrop`` for converted requests (pieces) of a mixed pair
      - see "What was run"
    * - No credit counter negative or above its pool
      - bound checker of ``dnb_credit_counter`` in every top-level traffic test;
