@@ -64,12 +64,13 @@ class dnb_ref_wconv;
       logic [AXI_ADDR_W-1:0] stop;
       a = t.beat_addr(k);
       first = align(a, p_bytes);
-      stop = (nb <= p_bytes) ? first + AXI_ADDR_W'(p_bytes) : align(a, nb) + AXI_ADDR_W'(nb);
-      for (logic [AXI_ADDR_W-1:0] c = first; c < stop; c += AXI_ADDR_W'(p_bytes)) begin
+      stop = (nb <= p_bytes) ? first + AXI_ADDR_W'(unsigned'(p_bytes)) :
+          align(a, nb) + AXI_ADDR_W'(unsigned'(nb));
+      for (logic [AXI_ADDR_W-1:0] c = first; c < stop; c += AXI_ADDR_W'(unsigned'(p_bytes))) begin
         chunk_t ch;
         ch.addr = c;
         ch.beat = k;
-        ch.wide_lane = int'(c & AXI_ADDR_W'(w_bytes - 1));
+        ch.wide_lane = int'(c & AXI_ADDR_W'(unsigned'(w_bytes - 1)));
         q.push_back(ch);
       end
     end
@@ -120,9 +121,9 @@ class dnb_ref_wconv;
         logic [AXI_ADDR_W-1:0] total;
         logic [AXI_ADDR_W-1:0] lower;
         int first_n;
-        total   = AXI_ADDR_W'(t.bytes_per_beat() * t.beats());
+        total   = AXI_ADDR_W'(unsigned'(t.bytes_per_beat() * t.beats()));
         lower   = t.addr & ~(total - 1);
-        first_n = int'((lower + total - t.addr) / AXI_ADDR_W'(p_bytes));
+        first_n = int'((lower + total - t.addr) / AXI_ADDR_W'(unsigned'(p_bytes)));
         if (n <= MAX_WRAP_BEATS) begin
           p_addr.push_back(t.addr);
           p_chunks.push_back(n);
@@ -150,16 +151,15 @@ class dnb_ref_wconv;
 
   // Common attributes of a piece (the original's, with the size and, for a split request, the
   // lock of the specification).
-  static function void piece_attrs(dnb_axi_txn t, int p_bytes, logic [AXI_ADDR_W-1:0] addr,
-                                   int n_chunks, logic [1:0] burst, output logic [7:0] len,
+  static function void piece_attrs(dnb_axi_txn t, int p_bytes, int n_chunks, output logic [7:0] len,
                                    output logic [2:0] size, output logic lock);
     if (t.bytes_per_beat() <= p_bytes) begin
       len  = t.len;
       size = t.size;
       lock = t.lock;
     end else begin
-      len  = 8'(n_chunks - 1);
-      size = 3'(log2_int(p_bytes));
+      len  = 8'(unsigned'(n_chunks - 1));
+      size = 3'(unsigned'(log2_int(p_bytes)));
       // A split exclusive access is not exclusive at the partner (its merged response can never
       // be EXOKAY): the pieces are normal accesses.
       lock = 1'b0;
@@ -184,7 +184,7 @@ class dnb_ref_wconv;
       w = new();
       w.addr = p_addr[i];
       w.burst = p_burst[i];
-      piece_attrs(t, p_bytes, p_addr[i], p_chunks[i], p_burst[i], w.len, w.size, w.lock);
+      piece_attrs(t, p_bytes, p_chunks[i], w.len, w.size, w.lock);
       w.cache = t.cache;
       w.prot = t.prot;
       w.qos = t.qos;
@@ -220,7 +220,7 @@ class dnb_ref_wconv;
       r = new();
       r.addr = p_addr[i];
       r.burst = p_burst[i];
-      piece_attrs(t, p_bytes, p_addr[i], p_chunks[i], p_burst[i], r.len, r.size, r.lock);
+      piece_attrs(t, p_bytes, p_chunks[i], r.len, r.size, r.lock);
       r.cache = t.cache;
       r.prot = t.prot;
       r.qos = t.qos;
@@ -258,7 +258,7 @@ class dnb_ref_wconv;
   static function logic [AXI_DATA_W-1:0] place_read_beat(
       dnb_axi_txn t, int k, int w_bytes, int p_bytes, logic [AXI_DATA_W-1:0] wide_beat);
     int lane;
-    lane = int'(align(t.beat_addr(k), p_bytes) & AXI_ADDR_W'(w_bytes - 1));
+    lane = int'(align(t.beat_addr(k), p_bytes) & AXI_ADDR_W'(unsigned'(w_bytes - 1)));
     return (wide_beat >> (8 * lane)) & narrow_data_mask(p_bytes);
   endfunction
 

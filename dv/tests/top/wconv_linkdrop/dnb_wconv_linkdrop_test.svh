@@ -170,16 +170,18 @@ class dnb_wconv_linkdrop_test extends dnb_traffic_test_base;
     // Counter events cross to the register clock: let them settle.
     die[DIE_A].wait_lclk(500);
     foreach (die[d]) begin
-      foreach (q[d][i]) begin
+      for (int i = 0; i < q[d].size(); i++) begin
+        dnb_axi_txn t;
         bit ok;
-        ok = q[d][i].resp.size() == (q[d][i].is_write ? 1 : q[d][i].beats());
-        foreach (q[d][i].resp[k]) ok &= (q[d][i].resp[k] == dnb_axi_txn::RESP_SLVERR);
+        t  = q[d][i];
+        ok = t.resp.size() == (t.is_write ? 1 : t.beats());
+        foreach (t.resp[k]) ok &= (t.resp[k] == dnb_axi_txn::RESP_SLVERR);
         if (!ok) begin
           fail($sformatf(
                "outstanding request %0d of die %s not answered SLVERR on every beat: %s",
                i,
                die[d].name,
-               q[d][i].to_string()
+               t.to_string()
                ));
         end
       end

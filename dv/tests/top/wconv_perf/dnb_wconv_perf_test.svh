@@ -105,9 +105,10 @@ class dnb_wconv_perf_test extends dnb_traffic_test_base;
     t = new();
     t.is_write = 1'b1;
     t.id = TXN_ID_W'($urandom_range((1 << die[d].cfg.axi_id_w) - 1, 0));
-    t.addr = 64'h0000_0080_0000_0000 * unsigned'(64'(d + 1)) + 64'($urandom_range(15, 0)) * PAGE;
-    t.len = 8'(PAGE / bytes - 1);
-    t.size = 3'(dnb_axi_txn::log2_int(bytes));
+    t.addr = 64'h0000_0080_0000_0000 * unsigned'(64'(d + 1)) +
+        64'($urandom_range(15, 0)) * 64'(unsigned'(PAGE));
+    t.len = 8'(unsigned'(PAGE / bytes - 1));
+    t.size = 3'(unsigned'(dnb_axi_txn::log2_int(bytes)));
     t.burst = dnb_axi_txn::BURST_INCR;
     t.lock = 1'b0;
     t.cache = dnb_axi_txn::random_cache();
@@ -133,11 +134,11 @@ class dnb_wconv_perf_test extends dnb_traffic_test_base;
     int k0;
     int k1;
     total = 0;
-    foreach (m_w_bytes[o][i]) total += m_w_bytes[o][i];
+    for (int i = 0; i < m_w_bytes[o].size(); i++) total += m_w_bytes[o][i];
     k0  = -1;
     k1  = -1;
     acc = 0;
-    foreach (m_w_bytes[o][i]) begin
+    for (int i = 0; i < m_w_bytes[o].size(); i++) begin
       acc += m_w_bytes[o][i];
       if (k0 < 0 && acc >= SKIP_BYTES) k0 = i;
       if (k1 < 0 && acc >= total - SKIP_BYTES) k1 = i;
@@ -181,7 +182,7 @@ class dnb_wconv_perf_test extends dnb_traffic_test_base;
       longint total;
       o = (d == DIE_A) ? DIE_B : DIE_A;
       total = 0;
-      foreach (m_w_bytes[o][i]) total += m_w_bytes[o][i];
+      for (int i = 0; i < m_w_bytes[o].size(); i++) total += m_w_bytes[o][i];
       if (total != longint'(num_writes) * longint'(PAGE)) begin
         fail($sformatf(
              "%s->%s: %0d bytes written at %s's manager port, expected %0d",

@@ -63,8 +63,8 @@ class dnb_wconv_stream_test extends dnb_traffic_test_base;
     int quarter;
     int p;
     t = random_stream(die[d], 40, 30);
-    t.tid = AXIS_ID_W'(tid);
-    t.tdest = AXIS_DEST_W'(tdest);
+    t.tid = AXIS_ID_W'(unsigned'(tid));
+    t.tdest = AXIS_DEST_W'(unsigned'(tdest));
     t.last = ($urandom_range(9, 0) == 0);
     p = die[DIE_B].cfg.axi_data_w / 8;
     case ($urandom_range(

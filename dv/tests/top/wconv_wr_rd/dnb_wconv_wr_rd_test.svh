@@ -147,10 +147,12 @@ class dnb_wconv_wr_rd_test extends dnb_traffic_test_base;
       end
       n_slverr[d] = 0;
       n_decerr[d] = 0;
-      foreach (sent[d][i]) begin
-        foreach (sent[d][i].resp[k]) begin
-          if (sent[d][i].resp[k] == dnb_axi_txn::RESP_SLVERR) n_slverr[d]++;
-          if (sent[d][i].resp[k] == dnb_axi_txn::RESP_DECERR) n_decerr[d]++;
+      for (int i = 0; i < sent[d].size(); i++) begin
+        dnb_axi_txn t;
+        t = sent[d][i];
+        foreach (t.resp[k]) begin
+          if (t.resp[k] == dnb_axi_txn::RESP_SLVERR) n_slverr[d]++;
+          if (t.resp[k] == dnb_axi_txn::RESP_DECERR) n_decerr[d]++;
         end
       end
       info($sformatf(
