@@ -84,7 +84,11 @@ class dnb_ref_model extends dnb_component;
   function void link_lost();
     losses++;
     link_view = LINK_NOT_USABLE;
-    foreach (pack_acc[d]) pack_acc[d] = null;
+    // A partial packed transfer may be delivered as it stands (TLAST 0) or lost: at risk.
+    foreach (pack_acc[d]) begin
+      if (pack_acc[d] != null) emit_stream(d, pack_acc[d], 1'b1, 1'b1);
+      pack_acc[d] = null;
+    end
     foreach (sinks[i]) sinks[i].link_lost();
   endfunction
 
