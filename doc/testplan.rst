@@ -682,6 +682,16 @@ The tests ``train_mixed``, ``train_mixed_repair``, ``train_mixed_degrade``, ``mi
 ``pm_mixed`` keep their training and power-management checks and expect the converted pair
 (``WIDTH_MISMATCH`` 0, traffic forwarded and converted).
 
+Run on this tree, which does not hold the conversion RTL (``make test`` with the tests named, 2
+and 3 jobs, a heavily loaded machine): ``wconv_perf_rfctl`` seeds 1 and 2 passed (8.872 and
+8.932 bytes per link-clock cycle A to B, 8.871 and 8.929 B to A, the figures ``test.cfg``
+gives as their means); every ``wconv_*`` test of the mixed pair and ``train_mixed``,
+``train_mixed_repair``, ``train_mixed_degrade``, ``mixed_width`` and ``pm_mixed`` failed as
+expected (``WIDTH_MISMATCH`` 1, or the SLVERR of the width mismatch where the model expects a
+forwarded write); they are in ``dv/tests/known_failing.txt`` until the conversion is merged. The
+equal-width tests ``mixed_both_rfctl``, ``rd_random_both_rfctl``, ``strm_tdest_rfctl`` and
+``linkdrop_wr_rfctl`` (seeds 1 and 2) passed with this model and scoreboard.
+
 Unit level
 ~~~~~~~~~~
 
