@@ -689,8 +689,10 @@ gives as their means); every ``wconv_*`` test of the mixed pair and ``train_mixe
 ``train_mixed_repair``, ``train_mixed_degrade``, ``mixed_width`` and ``pm_mixed`` failed as
 expected (``WIDTH_MISMATCH`` 1, or the SLVERR of the width mismatch where the model expects a
 forwarded write); they are in ``dv/tests/known_failing.txt`` until the conversion is merged. The
-equal-width tests ``mixed_both_rfctl``, ``rd_random_both_rfctl``, ``strm_tdest_rfctl`` and
-``linkdrop_wr_rfctl`` (seeds 1 and 2) passed with this model and scoreboard.
+equal-width tests ``wr_random_both``, ``rd_random_both``, ``mixed_both``, ``strm_tdest``,
+``mixed_both_rfctl``, ``rd_random_both_rfctl``, ``strm_tdest_rfctl`` and ``linkdrop_wr_rfctl``
+(seeds 1 and 2) passed with this model and scoreboard; ``linkdrop_wr`` was not run (its build
+timed out on the loaded machine).
 
 Unit level
 ~~~~~~~~~~
