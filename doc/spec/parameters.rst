@@ -264,7 +264,11 @@ Mixed pairs
 
 Two dies of different configurations train to the lower rate, the lower module count and lane
 width, and the best common flit format (F256, then F68, then Raw), from the capability exchange in
-training (chapter "Link training state machine"). AXI and stream traffic needs equal
-``axi_data_w`` on both dies; a pair whose widths differ trains, keeps the sideband and remote
-register access, reports the mismatch in a status register and an interrupt, and answers every AXI
-request with SLVERR. Data-width conversion is a later feature.
+training (chapter "Link training state machine"). AXI and stream traffic of a pair whose
+``axi_data_w`` differ (a ratio of 2 or 4, either way) passes through the data-width converters of
+the wider die (chapter "Protocol layer", section "Data-width conversion"); the link then carries
+beats of the narrower width. A pair whose widths cannot be converted (none of the shipped widths)
+trains, keeps the sideband and remote register access, reports the mismatch in a status register
+and an interrupt, and answers every AXI request with SLVERR. Every configuration keeps
+``pool_rsp_hdr`` at most ``wr_tags`` and at most ``rd_tags``: a wider partner limits the tags it
+sends to this pool size (same section, DW15).

@@ -235,8 +235,9 @@ discarded (never sent). A request of the current epoch whose tag value is still 
 epoch waits at the head of its queue until that old response has come back; this is the only
 cross-epoch wait. The tables hold this die's tag counts (``cfg.wr_tags`` and ``cfg.rd_tags``
 entries, not the 256 values of the tag field): the two dies of a pair with equal ``axi_data_w``
-have equal tag counts (the shipped configurations tie the tag counts to the data width, and a pair
-of unequal widths sends no message, E7). A received AW or AR whose tag is not below the local tag
+have equal tag counts (the shipped configurations tie the tag counts to the data width), and a
+wider die sends a narrower partner only tags below the partner's tag counts (rule DW15 of section
+"Data-width conversion"). A received AW or AR whose tag is not below the local tag
 count of its direction is a message error: it is dropped and counted (``ERR_MSG_RSVD``). A B or R
 on ``m_axi`` whose ID is not below the tag count was never issued and is discarded like a stale
 response.
@@ -246,8 +247,10 @@ Bursts
 
 B1. INCR (1 to 256 beats), WRAP (2, 4, 8 or 16 beats) and FIXED (1 to 16 beats) bursts are carried
 whole: one AW message plus its ``AWLEN + 1`` W messages, or one AR message answered by ``ARLEN + 1``
-R messages. The bridge computes no beat addresses and never splits a burst into several link
-requests; the completer's manager port issues the same burst.
+R messages; the completer's manager port issues the same burst. The only exception is a pair of
+different widths, where the wider die splits a request wider than the partner's beat into pieces
+of the partner's width (section "Data-width conversion", DW10); between dies of equal widths the
+bridge computes no beat addresses and never splits a burst into several link requests.
 
 B2. The requirement's "burst splitting at flit boundaries" is met by the message unit stream: a
 message (W, R or stream beat, 17 units in Baseband-DFE) starts and ends anywhere in a flit and
@@ -256,7 +259,8 @@ flows through consecutive flits without being cut into link-level sub-bursts and
 flit edges.
 
 B3. Exclusive accesses (AxLOCK = 1) travel with the lock bit; the completer fabric decides EXOKAY or
-OKAY and the response is returned unchanged.
+OKAY and the response is returned unchanged. On a pair of different widths this holds for an
+exclusive access that fits the partner's beat; a wider one is split and never EXOKAY (DW13).
 
 AXI rule checks
 ---------------
@@ -303,6 +307,236 @@ same way. Every transfer that the transmitting die discards before it reaches th
 in flight, in the partner's ingress buffer or crossing queue) are not counted. ``IRQ_LINK_DOWN``
 and ``IRQ_WIDTH_MISMATCH`` tell software why. During RETRAIN, L1 and L2 (link still up) transfers
 wait, and pending transfers wake the link from L1 or L2.
+
+Data-width conversion
+---------------------
+
+A pair whose dies have different ``axi_data_w`` (256, 512 or 1024 bits, so a ratio of 1, 2 or 4
+either way) carries AXI4 and AXI4-Stream traffic through data-width converters. This section
+specifies the feature as a whole: the link format, the requests and responses of both dies, the
+stream, credits and buffers, outstanding limits and the throughput target. The units' chapters
+("Protocol TX bridge", "Protocol RX bridge", "Flit unpacker") give the microarchitecture.
+
+Principles
+~~~~~~~~~~
+
+DW1. All conversion happens on the *wider* die. The link carries beats of the *narrower* die's
+width in both directions, so the narrower die sees only bursts, beats and stream transfers of its
+own width and runs exactly as in a pair of equal widths. The ratio is a run-time property of the
+link: the same die may face a partner of equal, narrower or wider width.
+
+DW2. ``narrow_log2`` (0, 1 or 2) is ``log2(local axi_data_w / partner axi_data_w)`` when the
+partner is narrower, else 0 (``dnb_pkg::narrow_code``). The LSM publishes it on the link status
+(``dnb_link_if.narrow_log2``, lclk) when the link comes up, from the partner's ``axi_data_w`` of the
+training capability exchange; it is fixed while ``link_up`` is high. The TX bridge carries it to
+aclk with the link status word (crossing X7 of the chapter "Clocks, resets and crossings"), so it
+changes in aclk together with ``link_up`` and ``epoch``; the aclk copy drives
+``dnb_tracker_if.narrow_log2`` and the TX bridge output ``a_narrow_log2`` that the stream
+converters read. Below, ``n`` is ``narrow_log2``, ``W``
+the local beat in bytes (``axi_data_w / 8``), ``P = W >> n`` the partner's beat in bytes, and
+``p = log2(P)``.
+
+DW3. ``width_mismatch`` (link status) is 1 only for a pair whose widths cannot be converted
+(``!dnb_pkg::width_convertible``; every pair of the shipped widths can). Rules E4 and E7 apply to
+such a pair only; a convertible pair is usable as soon as the link is up.
+
+DW4. Ratio 1. With ``n = 0`` every converter is bypassed by a multiplexer on the existing
+registered path, with no added register or cycle: a pair of equal widths behaves, cycle for cycle,
+as without the feature, and every Baseband-DFE figure of the chapter "Latency and throughput
+budget" stands.
+
+Compact form and message lengths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DW5. On a link with ``n > 0``, every W, R and stream beat message carries
+``dnb_pkg::data_units_narrow(cfg, n)`` data units and, where present, that many
+``dnb_pkg::strb_units_narrow(cfg, n)`` strobe or keep units (``dnb_pkg::msg_units_narrow`` gives
+the length). The header layouts do not change. The units follow each other as in rule W6 and S1:
+header, the ``P / 8`` data units, then the strobe units of a W beat, or the keep units and then the
+strobe units of a stream beat. A W message carries strobe units when the ``P`` strobe bits of the
+beat are not all ones; a stream message carries keep (strobe) units when the ``P`` keep (strobe)
+bits are not all ones. Both dies parse by the length of the narrower width: the wider die's
+unpacker takes ``narrow_log2`` from the link status, the narrower die's is 0 and its own width is
+the link's.
+
+DW6. Inside the wider die's bridges (aclk, the crossing queues and lclk) every such beat is held in
+*compact form*: its data bytes in byte lanes ``[0, P)``, its strobe (keep) bits in bits
+``[0, P)``, every higher lane and bit 0. The crossing queue entries keep their full width; the
+message units of an entry are contiguous as on the link (rule DW5) and the lclk side takes
+``msg_units_narrow(cfg, header, link.narrow_log2)`` units of it.
+
+DW7. Placement by address. The compact form of the byte lanes of a beat at byte address ``a`` on
+the wide bus is the ``P``-byte *chunk* that holds ``a``: wide byte lanes ``[c x P, (c + 1) x P)``
+with ``c = (a mod W) >> p``, moved to lanes ``[0, P)``; strobe bits likewise. These are exactly the
+lanes that address ``a`` occupies on the narrower die's bus. *Compaction* takes the chunk of the
+beat address; *expansion* puts the compact bytes back into the chunk of the beat address and makes
+every other lane and strobe 0. Beat addresses follow AXI4: the first beat at ``AxADDR``; INCR: beat
+``i > 0`` at ``Aligned(AxADDR) + i x 2^AxSIZE`` (aligned to ``2^AxSIZE``); WRAP: the same within
+the wrap region of ``(AxLEN + 1) x 2^AxSIZE`` bytes; FIXED: every beat at ``AxADDR``.
+
+Requests sent by the wider die (requester side)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DW8. The AXI rule checks (section "AXI rule checks", rule 4 against the local width) apply to the
+original ``s_axi`` request. A request that breaks a rule, and a request accepted while the link is
+not usable, is never split: it takes one tag and is answered locally by the rules of that section
+and E4.
+
+DW9. A *narrow transfer* (``2^AxSIZE <= P``) passes unsplit: one AW or AR message with every
+attribute unchanged, one tag. Its W beats are compacted by their beat address (DW7).
+
+DW10. A request with ``2^AxSIZE > P`` is *split* into *pieces* of the partner's full width:
+AxSIZE = ``p`` in every piece; AxID, AxCACHE, AxPROT, AxQOS, AxREGION and AxUSER copied; AxLOCK as
+in DW13. With ``k = 2^AxSIZE / P`` (2 or 4) narrow beats per original beat, ``N = AxLEN + 1``
+original beats and ``s = (AxADDR mod 2^AxSIZE) >> p`` the chunks of the first beat below its
+address:
+
+* INCR: one INCR piece at AxADDR of ``N x k - s`` beats. It covers the same bytes, so it stays
+  inside the 4 KB page (a 4 KB burst is 128 beats of 32 bytes, within the 256 of AXI4 INCR); an
+  unaligned start skips the ``s`` chunks below the address.
+* WRAP (AxADDR aligned to ``2^AxSIZE``, rule 2): when ``N x k <= 16``, one WRAP piece at AxADDR of
+  ``N x k`` beats (the same wrap region). Otherwise (``N x k`` of 32 or 64) the bytes in the same
+  order as two INCR pieces: first from AxADDR up to the end of the wrap region, then from the
+  region's start up to AxADDR (the second is omitted when AxADDR is the region's start).
+* FIXED: ``N`` INCR pieces, one per original beat, each at AxADDR of ``k - s`` beats (the bytes of
+  that beat).
+
+Piece boundaries fall on original beat boundaries: every original beat belongs to exactly one
+piece. The partner's manager port issues each piece as an ordinary burst of its own width.
+
+DW11. Each piece takes its own tag and is tracked like a request (W2, R2): its tag entry records
+the original AxID, the piece's AxLEN (``trk.rd_len`` of a read piece is the piece's ARLEN), the
+epoch and the local-error flag. The pieces of one original are allocated in order, one per aclk
+cycle at most, and take consecutive places in the list of the original ID (T1), so no other
+request of that ID comes between them. A piece allocated after the link stopped being usable (the
+original straddles a link loss) is answered locally (SLVERR) like any request accepted then.
+At allocation the TX bridge writes the piece records of the tracker interface:
+
+* ``trk.wr_piece_last[tag]``: the piece is the last of its original write (1 for an unsplit write).
+* ``trk.rd_conv[tag]`` (``dnb_tx_pkg::conv_rd_t``): ``piece_last``; ``size``, ``burst`` and
+  ``addr_lo`` (address bits ``[6:0]``) of the piece as sent; ``orig_size``, the original ARSIZE
+  (equal to ``size`` for an unsplit read). With ``trk.rd_len[tag]`` it gives the address of every
+  beat of the piece and the original beat it belongs to.
+
+DW12. W beats. The W beats of the original are taken on ``s_axi`` in AW order (W4) and framed by
+the original AWLEN (W5, the WLAST check against the original count). Each original beat becomes
+the narrow beats of its piece, in address order, each in compact form: the chunks from the chunk of
+the beat's address up to the last chunk of the beat (``2^AxSIZE`` bytes from
+``Aligned(address)``), so an unaligned first beat skips the chunks below its address; WUSER
+copied to each; WLAST (the header's last bit) on the last beat of each piece. Strobes are compacted
+with the data. The W path produces at least one narrow beat per aclk cycle, so an original beat of
+``k`` chunks is taken on ``s_axi`` every ``k`` cycles; the narrow link (at most ``P`` bytes per
+lclk cycle) is never starved by it. Every narrow beat is one beat of the write-data buffer.
+
+DW13. Exclusive accesses. An exclusive access (AxLOCK = 1) that is a narrow transfer is passed
+unsplit with AxLOCK = 1, and its response is returned unchanged (B3). An exclusive access that must
+be split is sent as pieces with AxLOCK = 0: the path does not support exclusive access wider than
+the partner's beat and behaves as an AXI4 subordinate without exclusive support. Its merged
+response can never be EXOKAY: an exclusive read returns OKAY (exclusive access not supported), an
+exclusive write is performed as a normal write and returns OKAY, which tells the manager that the
+exclusive sequence failed.
+
+DW14. Responses are merged per original request by the RX bridge, so ``s_axi`` sees one response
+per original and per-ID order (T2) holds for originals:
+
+* B: one B per original AW, returned when the last piece's B is at the head (the pieces are
+  consecutive in the ID's list). BRESP is the worst of the pieces' BRESP in the order DECERR >
+  SLVERR > OKAY, EXOKAY only if every piece gave EXOKAY (only an unsplit exclusive write can);
+  BUSER is the first piece's.
+* R: the narrow beats of the pieces are packed back into the ``N`` original beats: each narrow
+  beat's bytes go to the chunk of its address (DW7) in the original beat it belongs to, every lane
+  outside the bytes of the original beat is 0; an original beat is returned when its last narrow
+  beat is packed. RRESP is the worst (order as for B) of the narrow beats packed into it, RUSER the
+  first one's; RLAST on the original's last beat (beat ARLEN). Beats of an unsplit narrow transfer
+  are expanded by their beat address.
+* A non-last piece's tag is released when its response has been merged: for a write when it is the
+  head of its ID, its B has arrived and its W beats are done (its BRESP enters the merge and the tag
+  returns to the free list without an ``s_axi`` handshake); for a read at the ``s_axi`` handshake of
+  the original beat that holds its last narrow beat. The last piece's tag is released at the
+  ``s_axi`` handshake of the original's response, as T4. So a piece never waits for a later piece
+  of its own original to be allocated.
+* Link loss: every outstanding piece fails (E3) and every piece allocated while the link is not
+  usable is answered locally (E4); a failed or locally answered piece gives SLVERR for each of its
+  narrow beats, with data 0. The merge then returns one B with SLVERR, or ``ARLEN + 1`` original
+  beats, RLAST on the last: a prefix of real beats, then beats that hold at least one SLVERR narrow
+  beat and are therefore SLVERR (their bytes from real narrow beats may be non-zero).
+  ``CNT_LINKDOWN_SLVERR`` and the events ``slverr_wr`` and ``slverr_rd`` count originals.
+
+DW15. Outstanding limits. The tracker limits (T5) count pieces: every piece holds a tag, so an INCR
+original takes one tag, a WRAP one or two, and a FIXED burst of 16 beats takes 16 tags (up to 16
+of the 64 outstanding writes of Baseband-DFE). Toward a narrower partner the wider die also uses
+only tag values that the partner's manager port accepts (M4: tags below the partner's tag count):
+it allocates only tags below ``min(wr_tags, partner RSP_HDR pool)`` for writes and
+``min(rd_tags, partner RSP_HDR pool)`` for reads, the partner's RSP_HDR pool size of the parameter
+exchange (C1). The RSP_HDR pool receives the B messages of the die's own writes and is sized to
+its write tag count (section "Pools and sizes"); every configuration keeps ``pool_rsp_hdr`` at
+most ``wr_tags`` and at most ``rd_tags`` (checked at elaboration of the TX bridge), so the limit
+never exceeds the partner's tag counts. The limit is carried to aclk with ``narrow_log2`` (X7) and
+applies to every allocation while the aclk copy of ``narrow_log2`` is not 0. A Baseband-DFE die
+facing RF-control thus keeps at most 8 pieces outstanding per direction; a FIXED burst of 16 beats then runs through those 8 tags as its earlier pieces are
+merged (DW14). The split cannot deadlock when tags run out in the middle of an original: pieces
+are allocated in order, one original at a time; the pieces already allocated need nothing from the
+later ones to complete and release their tags (DW14), and earlier originals complete as T2 and T4
+say. With ``n = 0`` the limit is the local tag count, as before.
+
+DW16. Read reorder buffer. A read piece reserves ``min(piece beats, rob_beats)`` slots at its
+acceptance (R2, R3 with the piece's beat count); a slot holds one narrow beat in compact form. Its
+slots are released as its beats are packed into original beats and those are returned on
+``s_axi``. Reservations are taken in piece order and freed in the same order, so no read waits for
+a later one (the argument of R2).
+
+Requests received by the wider die (completer side)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DW17. The partner's requests are narrow transfers of the partner's width. The RX bridge issues them
+on ``m_axi`` as they arrive (AxSIZE at most ``p`` on the wide bus, every attribute unchanged, M1).
+Its W beats are expanded from compact form into the chunk of each beat's address (DW7); WSTRB
+outside that chunk is 0.
+
+DW18. At each AR issue on ``m_axi`` the RX bridge writes ``trk.mgr_rd_conv[tag]``
+(``dnb_tx_pkg::conv_mgr_t``: ARSIZE, ARBURST, ARLEN and ARADDR bits ``[6:0]``). The TX bridge's
+``m_axi`` R intake computes each R beat's address from that record and the beat's place in its
+burst (beats of one ID arrive in order; different IDs may interleave) and compacts RDATA by it
+before the R message (``1 + data_units_narrow`` units) is built. B messages are unchanged.
+
+Stream
+~~~~~~
+
+DW19. The wider die splits each outgoing ``s_axis`` transfer into pieces of the partner's width,
+piece ``j`` being byte lanes ``[j x P, (j + 1) x P)`` in compact form with its TKEEP and TSTRB bits;
+TID, TDEST and TUSER are copied to every piece, TLAST is set on the last piece sent. A piece with no
+byte kept (TKEEP 0) is not sent, unless it is the last piece of a TLAST transfer whose earlier
+pieces were all empty: that one is sent with TKEEP 0 to carry TLAST.
+
+DW20. The wider die packs incoming narrow transfers of one TID and TDEST into full-width transfers:
+piece ``k`` into byte lanes ``[k x P, (k + 1) x P)``, until TLAST or the width is full. A piece of
+another TID or TDEST first flushes the partial transfer with TKEEP covering only the filled pieces
+(null bytes, legal AXI4-Stream); TUSER of a packed transfer is that of its first piece. S2 and S3
+hold for the transfers as converted.
+
+Credits, buffers and throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+DW21. Credits, pools and ingress buffers count beats and messages as in a pair of equal widths: a
+narrow beat is one beat of WREQ_DATA, RSP_DATA or STRM_DATA, and a piece is one AW or AR message of
+WREQ_HDR or RREQ_HDR. The pool sizes of each die are its own configuration's (C1). The write-data
+buffer and the crossing queues hold one narrow beat per entry.
+
+DW22. Throughput target. The conversion costs no link bandwidth: every unit on the link carries the
+narrower die's beats as in a pair of the narrower width. 4 KB writes in both directions on a mixed
+pair (Baseband-DFE against RF-control) move data bytes per lclk cycle within 5 % of what a pair of
+two RF-control dies moves in the same test. The wider die's converters therefore run at one narrow
+beat per aclk cycle at least, in every direction.
+
+Reference model notes (conversion)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model predicts, on the narrower die's ``m_axi``, the pieces of DW10 (addresses, lengths,
+sizes, bursts, AxLOCK of DW13) and the bytes written with their strobes; on the wider die's
+``s_axi``, one response per original with the merge of DW14; and the stream transfers of DW19 and
+DW20. It must not predict which tags pieces take, or the timing of a piece's allocation. At link
+loss it checks a converted read's prefix-then-SLVERR shape and the data of the real (OKAY or
+EXOKAY) beats only; the data of a SLVERR beat is not checked.
 
 Packing and unpacking
 ---------------------
@@ -588,8 +822,9 @@ discarded.
 
 E6. Stream transfers in flight at link down are discarded (S4).
 
-E7. ``width_mismatch = 1`` (the partner's ``axi_data_w`` differs, from the capability exchange of
-training): the link stays up for the sideband and remote register access; the protocol layer sends
+E7. ``width_mismatch = 1`` (the partner's ``axi_data_w``, from the capability exchange of training,
+cannot be converted: DW3): the link stays up for the sideband and remote register access; the
+protocol layer sends
 no message (AXI answered by E4, stream discarded by S4) and reports ``ERR_WIDTH_MISMATCH`` once per
 link up. Received messages, which a correct partner does not send, are dropped and counted as
 message errors.

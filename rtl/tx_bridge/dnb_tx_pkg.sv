@@ -72,6 +72,7 @@ package dnb_tx_pkg;
   // Manager side, per partner tag (RX bridge to TX bridge): the m_axi read issued under this tag,
   // so that its R beats can be compacted before they are sent.
   typedef struct packed {
+    logic [7:0] len;  // ARLEN issued on m_axi (the wrap region of a WRAP burst)
     logic [2:0] size;  // ARSIZE issued on m_axi
     logic [1:0] burst;  // ARBURST issued on m_axi
     logic [CONV_ADDR_W-1:0] addr_lo;  // ARADDR bits [CONV_ADDR_W-1:0]
