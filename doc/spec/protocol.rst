@@ -463,21 +463,21 @@ per original and per-ID order (T2) holds for originals:
   ``CNT_LINKDOWN_SLVERR`` and the events ``slverr_wr`` and ``slverr_rd`` count originals.
 
 DW15. Outstanding limits. The tracker limits (T5) count pieces: every piece holds a tag, so an INCR
-original takes one tag, a WRAP one or two, and a FIXED burst of 16 beats takes 16 tags (up to 16
-of the 64 outstanding writes of Baseband-DFE). Toward a narrower partner the wider die also uses
-only tag values that the partner's manager port accepts (M4: tags below the partner's tag count):
-it allocates only tags below ``min(wr_tags, partner RSP_HDR pool)`` for writes and
-``min(rd_tags, partner RSP_HDR pool)`` for reads, the partner's RSP_HDR pool size of the parameter
-exchange (C1). The RSP_HDR pool receives the B messages of the die's own writes and is sized to
-its write tag count (section "Pools and sizes"); every configuration keeps ``pool_rsp_hdr`` at
-most ``wr_tags`` and at most ``rd_tags`` (checked at elaboration of the TX bridge), so the limit
-never exceeds the partner's tag counts. The limit is carried to aclk with ``narrow_log2`` (X7) and
-applies to every allocation while the aclk copy of ``narrow_log2`` is not 0. A Baseband-DFE die
-facing RF-control thus keeps at most 8 pieces outstanding per direction; a FIXED burst of 16 beats then runs through those 8 tags as its earlier pieces are
-merged (DW14). The split cannot deadlock when tags run out in the middle of an original: pieces
-are allocated in order, one original at a time; the pieces already allocated need nothing from the
-later ones to complete and release their tags (DW14), and earlier originals complete as T2 and T4
-say. With ``n = 0`` the limit is the local tag count, as before.
+original takes one tag, a WRAP one or two, and a FIXED burst of 16 beats takes 16 tags (up to 16 of
+the 64 outstanding writes of Baseband-DFE). Toward a narrower partner the wider die also uses only
+tag values that the partner's manager port accepts (M4: tags below the partner's tag count): it
+allocates only tags below ``min(wr_tags, partner RSP_HDR pool)`` for writes and ``min(rd_tags,
+partner RSP_HDR pool)`` for reads, the partner's RSP_HDR pool size of the parameter exchange (C1).
+The RSP_HDR pool receives the B messages of the die's own writes and is sized to its write tag count
+(section "Pools and sizes"); every configuration keeps ``pool_rsp_hdr`` at most ``wr_tags`` and at
+most ``rd_tags`` (checked at elaboration of the TX bridge), so the limit never exceeds the partner's
+tag counts. The limit is carried to aclk with ``narrow_log2`` (X7) and applies to every allocation
+while the aclk copy of ``narrow_log2`` is not 0. A Baseband-DFE die facing RF-control thus keeps at
+most 8 pieces outstanding per direction; a FIXED burst of 16 beats then runs through those 8 tags as
+its earlier pieces are merged (DW14). The split cannot deadlock when tags run out in the middle of
+an original: pieces are allocated in order, one original at a time; the pieces already allocated
+need nothing from the later ones to complete and release their tags (DW14), and earlier originals
+complete as T2 and T4 say. With ``n = 0`` the limit is the local tag count, as before.
 
 DW16. Read reorder buffer. A read piece reserves ``min(piece beats, rob_beats)`` slots at its
 acceptance (R2, R3 with the piece's beat count); a slot holds one narrow beat in compact form. Its
