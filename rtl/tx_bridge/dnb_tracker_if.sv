@@ -26,7 +26,8 @@ interface dnb_tracker_if #(
   logic [EPOCH_W-1:0] epoch;
   // Data-width conversion (dnb_tx_pkg, conv_*): the aclk copy of dnb_link_if.narrow_log2, fixed
   // while link_usable is high; per write tag, the piece is the last of its original AW (its B
-  // answers the original); per read tag, the piece's record; per partner tag, the m_axi read.
+  // answers the original); per read tag, the piece's record (valid while the tag is busy; not a
+  // status vector); per partner tag, the m_axi read (written by the RX bridge at AR issue).
   logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2;
   logic [WR_TAGS-1:0] wr_piece_last;
   dnb_tx_pkg::conv_rd_t [RD_TAGS-1:0] rd_conv;

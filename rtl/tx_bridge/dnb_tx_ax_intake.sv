@@ -6,7 +6,9 @@
 //   (rob_space_ok). At the handshake the tag is allocated and, when the link is usable and the
 //   request passes the AXI rule checks, the AW/AR message (2 units) with the aclk epoch is written
 //   into the crossing queue (for a read this write is also the reservation). Otherwise the request
-//   is answered locally (tracker flags); a rule error also reports ERR_AXI_RULE.
+//   is answered locally (tracker flags); a rule error also reports ERR_AXI_RULE. A stale piece
+//   (planned by the width converter under an earlier epoch or ratio) is answered locally like a
+//   request seen while the link is not usable.
 // Latency: the message is written on the edge of the handshake.
 // Handshakes: valid/ready. ax_ready of a read depends on ARLEN through rob_space_ok and on the
 //   address, length, size and burst through the rule check, so the TX bridge feeds the read
@@ -24,6 +26,7 @@ module dnb_tx_ax_intake #(
     input  logic [                      dnb_tx_pkg::EPOCH_W-1:0] epoch,
     // AXI4 subordinate AW or AR channel
     input  logic                                                 ax_valid,
+    input  logic                                                 ax_stale,
     output logic                                                 ax_ready,
     input  logic [                             CFG.axi_id_w-1:0] ax_id,
     input  logic [                           CFG.axi_addr_w-1:0] ax_addr,
@@ -71,7 +74,7 @@ module dnb_tx_ax_intake #(
   // A forwarded read needs its reservation; a local answer or a write needs none.
   always_comb begin
     rule = dnb_tx_pkg::axi_rule_check(MAX_SIZE, ax_addr[11:0], ax_len, ax_size, ax_burst);
-    forward = send_ok && !rule.error;
+    forward = send_ok && !ax_stale && !rule.error;
     space_ok = !forward || rob_space_ok;
     id_field = '0;
     id_field[ID_W-1:0] = ax_id;
@@ -82,7 +85,7 @@ module dnb_tx_ax_intake #(
     fire         = ax_valid && ax_ready;
     alloc_valid  = fire;
     alloc_local  = !forward;
-    alloc_failed = !send_ok && !rule.error;
+    alloc_failed = (!send_ok || ax_stale) && !rule.error;
     fifo_valid   = fire && forward;
     rule_valid   = fire && rule.error;
     rule_context = dnb_tx_pkg::rule_context(rule.rule, !IS_READ, id_field);

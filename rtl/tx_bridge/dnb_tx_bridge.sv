@@ -8,10 +8,14 @@
 //   merges AW, W and AR into REQ (W only behind its AW) and B and R into RSP, and offers one
 //   message per class per cycle to the packer. The tracker (dnb_tracker_if) gives the RX bridge
 //   per-tag status and per-ID order; the link status crosses to aclk by handshake (X7), the aclk
-//   events back to lclk (X8).
-// Latency (empty buffers): s_axis or W handshake to queue write 1 aclk edge (W: 2 through the
-//   buffer bypass, AR: 2 through the register slice); crossing 3 to 4 lclk cycles to the head;
-//   1 lclk cycle to the packer input.
+//   events back to lclk (X8). Toward a narrower partner (data-width conversion, chapter "Protocol
+//   layer") AW and AR pass a converter (dnb_tx_wconv_ax) that splits wide requests into pieces of
+//   the partner's width, W beats and m_axi R beats are compacted to the partner's width, and
+//   W, R and stream messages have the narrow length; at ratio 1 every converter is bypassed by a
+//   multiplexer, with no added cycle.
+// Latency (empty buffers, ratio 1): s_axis or W handshake to queue write 1 aclk edge (W: 2
+//   through the buffer bypass, AR: 2 through the register slice); crossing 3 to 4 lclk cycles to
+//   the head; 1 lclk cycle to the packer input. Converted AW and AR: one aclk edge more.
 // Handshakes: AXI4 and AXI4-Stream valid/ready; every ready output is a function of registers
 //   (AR passes a register slice first, so the reorder reservation and the rule check of a read
 //   act on a registered request); dnb_msg_if toward the packer.
@@ -126,48 +130,93 @@ module dnb_tx_bridge #(
   if (CFG.axi_id_w > 8 || CFG.axi_user_w > dnb_pkg::MSG_USER_W) begin : g_bad_axi_widths
     $error("dnb_tx_bridge: AXI ID or user wider than the message fields");
   end
+  // A wider partner limits its tags toward this die to this pool (chapter "Protocol layer", DW15)
+  if (CFG.pool_rsp_hdr > CFG.wr_tags || CFG.pool_rsp_hdr > CFG.rd_tags) begin : g_bad_rsp_pool
+    $error("dnb_tx_bridge: pool_rsp_hdr must not exceed wr_tags or rd_tags");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // aclk signals
   // ---------------------------------------------------------------------------------------------
-  logic                                                a_run_q;
-  logic                                                a_usable;
-  logic [   dnb_tx_pkg::EPOCH_W-1:0]                   a_epoch;
-  logic                                                a_link_lost;
-  logic                                                a_send_ok;
+  logic                                                                a_run_q;
+  logic                                                                a_usable;
+  logic                 [   dnb_tx_pkg::EPOCH_W-1:0]                   a_epoch;
+  logic                                                                a_link_lost;
+  logic                                                                a_send_ok;
+  // aclk copy of the ratio toward a narrower partner (also read by the stream intake)
+  logic                 [dnb_pkg::NARROW_LOG2_W-1:0]                   a_narrow_log2;
+  logic                 [     dnb_pkg::CREDIT_W-1:0]                   a_partner_tags;
 
-  logic                                                wr_alloc_ready;
-  logic [              WR_TAG_W-1:0]                   wr_alloc_tag;
-  logic                                                wr_alloc_valid;
-  logic                                                wr_alloc_local;
-  logic                                                wr_alloc_failed;
-  logic                                                rd_alloc_ready;
-  logic [              RD_TAG_W-1:0]                   rd_alloc_tag;
-  logic                                                rd_alloc_valid;
-  logic                                                rd_alloc_local;
-  logic                                                rd_alloc_failed;
-  logic                                                rob_space_ok;
-  logic [           CFG.wr_tags-1:0]                   wr_local;
-  logic [           CFG.wr_tags-1:0]                   wr_failed;
-  logic [           CFG.wr_tags-1:0][CFG.axi_id_w-1:0] wr_id;
-  logic                                                wiq_ready;
-  logic                                                wiq_valid;
-  logic                                                data_done_valid;
-  logic [              WR_TAG_W-1:0]                   data_done_tag;
-  logic [           CFG.wr_tags-1:0]                   mgr_wr_stale;
-  logic [           CFG.rd_tags-1:0]                   mgr_rd_stale;
-  logic                                                mgr_b_done;
-  logic [ dnb_tx_pkg::MGR_TAG_W-1:0]                   mgr_b_done_tag;
-  logic                                                mgr_r_done;
-  logic [ dnb_tx_pkg::MGR_TAG_W-1:0]                   mgr_r_done_tag;
+  // AW and AR pieces from the width converters
+  logic                                                                aw_p_valid;
+  logic                                                                aw_p_ready;
+  logic                 [          CFG.axi_id_w-1:0]                   aw_p_id;
+  logic                 [        CFG.axi_addr_w-1:0]                   aw_p_addr;
+  logic                 [                       7:0]                   aw_p_len;
+  logic                 [                       2:0]                   aw_p_size;
+  logic                 [                       1:0]                   aw_p_burst;
+  logic                                                                aw_p_lock;
+  logic                 [                       3:0]                   aw_p_cache;
+  logic                 [                       2:0]                   aw_p_prot;
+  logic                 [                       3:0]                   aw_p_qos;
+  logic                 [                       3:0]                   aw_p_region;
+  logic                 [        CFG.axi_user_w-1:0]                   aw_p_user;
+  logic                                                                aw_p_last;
+  logic                                                                aw_p_stale;
+  dnb_tx_pkg::conv_w_t                                                 aw_p_wdesc;
+  // The AW converter's read record is not used.
+  dnb_tx_pkg::conv_rd_t                                                unused_aw_rd_conv;
+  logic                                                                ar_p_valid;
+  logic                                                                ar_p_ready;
+  logic                 [          CFG.axi_id_w-1:0]                   ar_p_id;
+  logic                 [        CFG.axi_addr_w-1:0]                   ar_p_addr;
+  logic                 [                       7:0]                   ar_p_len;
+  logic                 [                       2:0]                   ar_p_size;
+  logic                 [                       1:0]                   ar_p_burst;
+  logic                                                                ar_p_lock;
+  logic                 [                       3:0]                   ar_p_cache;
+  logic                 [                       2:0]                   ar_p_prot;
+  logic                 [                       3:0]                   ar_p_qos;
+  logic                 [                       3:0]                   ar_p_region;
+  logic                 [        CFG.axi_user_w-1:0]                   ar_p_user;
+  logic                                                                ar_p_stale;
+  dnb_tx_pkg::conv_rd_t                                                ar_p_rd_conv;
+  // The AR converter's W descriptor and piece-last flag (in its read record) are not used.
+  dnb_tx_pkg::conv_w_t                                                 unused_ar_wdesc;
+  logic                                                                unused_ar_last;
 
-  logic                                                aw_rule_valid;
-  logic [dnb_tx_pkg::RULE_CTX_W-1:0]                   aw_rule_context;
-  logic                                                ar_rule_valid;
-  logic [dnb_tx_pkg::RULE_CTX_W-1:0]                   ar_rule_context;
-  logic                                                w_rule_valid;
-  logic [dnb_tx_pkg::RULE_CTX_W-1:0]                   w_rule_context;
-  logic                                                a_stream_drop;
+  logic                                                                wr_alloc_ready;
+  logic                 [              WR_TAG_W-1:0]                   wr_alloc_tag;
+  logic                                                                wr_alloc_valid;
+  logic                                                                wr_alloc_local;
+  logic                                                                wr_alloc_failed;
+  logic                                                                rd_alloc_ready;
+  logic                 [              RD_TAG_W-1:0]                   rd_alloc_tag;
+  logic                                                                rd_alloc_valid;
+  logic                                                                rd_alloc_local;
+  logic                                                                rd_alloc_failed;
+  logic                                                                rob_space_ok;
+  logic                 [           CFG.wr_tags-1:0]                   wr_local;
+  logic                 [           CFG.wr_tags-1:0]                   wr_failed;
+  logic                 [           CFG.wr_tags-1:0][CFG.axi_id_w-1:0] wr_id;
+  logic                                                                wiq_ready;
+  logic                                                                wiq_valid;
+  logic                                                                data_done_valid;
+  logic                 [              WR_TAG_W-1:0]                   data_done_tag;
+  logic                 [           CFG.wr_tags-1:0]                   mgr_wr_stale;
+  logic                 [           CFG.rd_tags-1:0]                   mgr_rd_stale;
+  logic                                                                mgr_b_done;
+  logic                 [ dnb_tx_pkg::MGR_TAG_W-1:0]                   mgr_b_done_tag;
+  logic                                                                mgr_r_done;
+  logic                 [ dnb_tx_pkg::MGR_TAG_W-1:0]                   mgr_r_done_tag;
+
+  logic                                                                aw_rule_valid;
+  logic                 [dnb_tx_pkg::RULE_CTX_W-1:0]                   aw_rule_context;
+  logic                                                                ar_rule_valid;
+  logic                 [dnb_tx_pkg::RULE_CTX_W-1:0]                   ar_rule_context;
+  logic                                                                w_rule_valid;
+  logic                 [dnb_tx_pkg::RULE_CTX_W-1:0]                   w_rule_context;
+  logic                                                                a_stream_drop;
 
   // AR register slice: the AR intake sees registered requests only
   typedef struct packed {
@@ -252,50 +301,99 @@ module dnb_tx_bridge #(
       .l_link_up       (link.link_up),
       .l_width_mismatch(link.width_mismatch),
       .l_epoch         (link.epoch),
+      .l_narrow_log2   (link.narrow_log2),
+      .l_partner_tags  (link.partner_pools.rsp_hdr),
       .aclk            (aclk),
       .a_rst_n         (a_rst_n),
       .ax_rst_n        (ax_rst_n),
       .usable          (a_usable),
       .epoch           (a_epoch),
       .link_lost       (a_link_lost),
-      .send_ok         (a_send_ok)
+      .send_ok         (a_send_ok),
+      .narrow_log2     (a_narrow_log2),
+      .partner_tags    (a_partner_tags)
   );
 
   dnb_tx_tracker #(
       .CFG(CFG)
   ) u_tracker (
-      .clk               (aclk),
-      .rst_n             (a_rst_n),
-      .usable            (a_usable),
-      .epoch             (a_epoch),
-      .link_lost         (a_link_lost),
-      .wr_alloc_ready    (wr_alloc_ready),
-      .wr_alloc_tag      (wr_alloc_tag),
-      .wr_alloc_valid    (wr_alloc_valid),
-      .wr_alloc_id       (s_axi_awid),
-      .wr_alloc_local    (wr_alloc_local),
-      .wr_alloc_failed   (wr_alloc_failed),
-      .wr_data_done_valid(data_done_valid),
-      .wr_data_done_tag  (data_done_tag),
-      .rd_alloc_ready    (rd_alloc_ready),
-      .rd_alloc_tag      (rd_alloc_tag),
-      .rd_alloc_valid    (rd_alloc_valid),
-      .rd_alloc_id       (ar_q.id),
-      .rd_alloc_len      (ar_q.len),
-      .rd_alloc_local    (rd_alloc_local),
-      .rd_alloc_failed   (rd_alloc_failed),
-      .rd_forward        (ar_wr_valid),
-      .rob_space_ok      (rob_space_ok),
-      .wr_local          (wr_local),
-      .wr_failed         (wr_failed),
-      .wr_id             (wr_id),
-      .mgr_wr_stale      (mgr_wr_stale),
-      .mgr_rd_stale      (mgr_rd_stale),
-      .mgr_b_done        (mgr_b_done),
-      .mgr_b_done_tag    (mgr_b_done_tag),
-      .mgr_r_done        (mgr_r_done),
-      .mgr_r_done_tag    (mgr_r_done_tag),
-      .trk               (trk)
+      .clk                (aclk),
+      .rst_n              (a_rst_n),
+      .usable             (a_usable),
+      .epoch              (a_epoch),
+      .link_lost          (a_link_lost),
+      .narrow_log2        (a_narrow_log2),
+      .partner_tags       (a_partner_tags),
+      .wr_alloc_ready     (wr_alloc_ready),
+      .wr_alloc_tag       (wr_alloc_tag),
+      .wr_alloc_valid     (wr_alloc_valid),
+      .wr_alloc_id        (aw_p_id),
+      .wr_alloc_local     (wr_alloc_local),
+      .wr_alloc_failed    (wr_alloc_failed),
+      .wr_alloc_piece_last(aw_p_last),
+      .wr_data_done_valid (data_done_valid),
+      .wr_data_done_tag   (data_done_tag),
+      .rd_alloc_ready     (rd_alloc_ready),
+      .rd_alloc_tag       (rd_alloc_tag),
+      .rd_alloc_valid     (rd_alloc_valid),
+      .rd_alloc_id        (ar_p_id),
+      .rd_alloc_len       (ar_p_len),
+      .rd_alloc_local     (rd_alloc_local),
+      .rd_alloc_failed    (rd_alloc_failed),
+      .rd_alloc_conv      (ar_p_rd_conv),
+      .rd_forward         (ar_wr_valid),
+      .rob_space_ok       (rob_space_ok),
+      .wr_local           (wr_local),
+      .wr_failed          (wr_failed),
+      .wr_id              (wr_id),
+      .mgr_wr_stale       (mgr_wr_stale),
+      .mgr_rd_stale       (mgr_rd_stale),
+      .mgr_b_done         (mgr_b_done),
+      .mgr_b_done_tag     (mgr_b_done_tag),
+      .mgr_r_done         (mgr_r_done),
+      .mgr_r_done_tag     (mgr_r_done_tag),
+      .trk                (trk)
+  );
+
+  // AW width converter: bypass at ratio 1 (s_axi AW straight to the intake)
+  dnb_tx_wconv_ax #(
+      .CFG(CFG)
+  ) u_aw_conv (
+      .clk           (aclk),
+      .rst_n         (a_rst_n),
+      .run           (a_run_q),
+      .narrow_log2   (a_narrow_log2),
+      .epoch         (a_epoch),
+      .in_valid      (s_axi_awvalid),
+      .in_ready      (s_axi_awready),
+      .in_id         (s_axi_awid),
+      .in_addr       (s_axi_awaddr),
+      .in_len        (s_axi_awlen),
+      .in_size       (s_axi_awsize),
+      .in_burst      (s_axi_awburst),
+      .in_lock       (s_axi_awlock),
+      .in_cache      (s_axi_awcache),
+      .in_prot       (s_axi_awprot),
+      .in_qos        (s_axi_awqos),
+      .in_region     (s_axi_awregion),
+      .in_user       (s_axi_awuser),
+      .out_valid     (aw_p_valid),
+      .out_ready     (aw_p_ready),
+      .out_id        (aw_p_id),
+      .out_addr      (aw_p_addr),
+      .out_len       (aw_p_len),
+      .out_size      (aw_p_size),
+      .out_burst     (aw_p_burst),
+      .out_lock      (aw_p_lock),
+      .out_cache     (aw_p_cache),
+      .out_prot      (aw_p_prot),
+      .out_qos       (aw_p_qos),
+      .out_region    (aw_p_region),
+      .out_user      (aw_p_user),
+      .out_piece_last(aw_p_last),
+      .out_stale     (aw_p_stale),
+      .out_wdesc     (aw_p_wdesc),
+      .out_rd_conv   (unused_aw_rd_conv)
   );
 
   dnb_tx_ax_intake #(
@@ -305,19 +403,20 @@ module dnb_tx_bridge #(
       .run         (a_run_q),
       .send_ok     (a_send_ok),
       .epoch       (a_epoch),
-      .ax_valid    (s_axi_awvalid),
-      .ax_ready    (s_axi_awready),
-      .ax_id       (s_axi_awid),
-      .ax_addr     (s_axi_awaddr),
-      .ax_len      (s_axi_awlen),
-      .ax_size     (s_axi_awsize),
-      .ax_burst    (s_axi_awburst),
-      .ax_lock     (s_axi_awlock),
-      .ax_cache    (s_axi_awcache),
-      .ax_prot     (s_axi_awprot),
-      .ax_qos      (s_axi_awqos),
-      .ax_region   (s_axi_awregion),
-      .ax_user     (s_axi_awuser),
+      .ax_valid    (aw_p_valid),
+      .ax_stale    (aw_p_stale),
+      .ax_ready    (aw_p_ready),
+      .ax_id       (aw_p_id),
+      .ax_addr     (aw_p_addr),
+      .ax_len      (aw_p_len),
+      .ax_size     (aw_p_size),
+      .ax_burst    (aw_p_burst),
+      .ax_lock     (aw_p_lock),
+      .ax_cache    (aw_p_cache),
+      .ax_prot     (aw_p_prot),
+      .ax_qos      (aw_p_qos),
+      .ax_region   (aw_p_region),
+      .ax_user     (aw_p_user),
       .tag_ready   (wr_alloc_ready),
       .tag         (dnb_pkg::TAG_FIELD_W'(wr_alloc_tag)),
       .alloc_valid (wr_alloc_valid),
@@ -366,6 +465,47 @@ module dnb_tx_bridge #(
       .out_data (ar_q)
   );
 
+  // AR width converter: bypass at ratio 1 (the slice head straight to the intake)
+  dnb_tx_wconv_ax #(
+      .CFG(CFG)
+  ) u_ar_conv (
+      .clk           (aclk),
+      .rst_n         (a_rst_n),
+      .run           (a_run_q),
+      .narrow_log2   (a_narrow_log2),
+      .epoch         (a_epoch),
+      .in_valid      (ar_q_valid),
+      .in_ready      (ar_q_ready),
+      .in_id         (ar_q.id),
+      .in_addr       (ar_q.addr),
+      .in_len        (ar_q.len),
+      .in_size       (ar_q.size),
+      .in_burst      (ar_q.burst),
+      .in_lock       (ar_q.lock),
+      .in_cache      (ar_q.cache),
+      .in_prot       (ar_q.prot),
+      .in_qos        (ar_q.qos),
+      .in_region     (ar_q.region),
+      .in_user       (ar_q.user),
+      .out_valid     (ar_p_valid),
+      .out_ready     (ar_p_ready),
+      .out_id        (ar_p_id),
+      .out_addr      (ar_p_addr),
+      .out_len       (ar_p_len),
+      .out_size      (ar_p_size),
+      .out_burst     (ar_p_burst),
+      .out_lock      (ar_p_lock),
+      .out_cache     (ar_p_cache),
+      .out_prot      (ar_p_prot),
+      .out_qos       (ar_p_qos),
+      .out_region    (ar_p_region),
+      .out_user      (ar_p_user),
+      .out_piece_last(unused_ar_last),
+      .out_stale     (ar_p_stale),
+      .out_wdesc     (unused_ar_wdesc),
+      .out_rd_conv   (ar_p_rd_conv)
+  );
+
   dnb_tx_ax_intake #(
       .CFG    (CFG),
       .IS_READ(1'b1)
@@ -373,19 +513,20 @@ module dnb_tx_bridge #(
       .run         (a_run_q),
       .send_ok     (a_send_ok),
       .epoch       (a_epoch),
-      .ax_valid    (ar_q_valid),
-      .ax_ready    (ar_q_ready),
-      .ax_id       (ar_q.id),
-      .ax_addr     (ar_q.addr),
-      .ax_len      (ar_q.len),
-      .ax_size     (ar_q.size),
-      .ax_burst    (ar_q.burst),
-      .ax_lock     (ar_q.lock),
-      .ax_cache    (ar_q.cache),
-      .ax_prot     (ar_q.prot),
-      .ax_qos      (ar_q.qos),
-      .ax_region   (ar_q.region),
-      .ax_user     (ar_q.user),
+      .ax_valid    (ar_p_valid),
+      .ax_stale    (ar_p_stale),
+      .ax_ready    (ar_p_ready),
+      .ax_id       (ar_p_id),
+      .ax_addr     (ar_p_addr),
+      .ax_len      (ar_p_len),
+      .ax_size     (ar_p_size),
+      .ax_burst    (ar_p_burst),
+      .ax_lock     (ar_p_lock),
+      .ax_cache    (ar_p_cache),
+      .ax_prot     (ar_p_prot),
+      .ax_qos      (ar_p_qos),
+      .ax_region   (ar_p_region),
+      .ax_user     (ar_p_user),
       .tag_ready   (rd_alloc_ready),
       .tag         (dnb_pkg::TAG_FIELD_W'(rd_alloc_tag)),
       .alloc_valid (rd_alloc_valid),
@@ -411,7 +552,7 @@ module dnb_tx_bridge #(
       .wiq_ready      (wiq_ready),
       .wiq_valid      (wiq_valid),
       .wiq_tag        (wr_alloc_tag),
-      .wiq_len        (s_axi_awlen),
+      .wiq_desc       (aw_p_wdesc),
       .s_axi_wvalid   (s_axi_wvalid),
       .s_axi_wready   (s_axi_wready),
       .s_axi_wdata    (s_axi_wdata),
@@ -438,6 +579,7 @@ module dnb_tx_bridge #(
       .run           (a_run_q),
       .send_ok       (a_send_ok),
       .epoch         (a_epoch),
+      .narrow_log2   (a_narrow_log2),
       .m_axi_bvalid  (m_axi_bvalid),
       .m_axi_bready  (m_axi_bready),
       .m_axi_bid     (m_axi_bid),
@@ -452,6 +594,7 @@ module dnb_tx_bridge #(
       .m_axi_ruser   (m_axi_ruser),
       .mgr_wr_stale  (mgr_wr_stale),
       .mgr_rd_stale  (mgr_rd_stale),
+      .mgr_rd_conv   (trk.mgr_rd_conv),
       .mgr_b_done    (mgr_b_done),
       .mgr_b_done_tag(mgr_b_done_tag),
       .mgr_r_done    (mgr_r_done),
@@ -658,11 +801,5 @@ module dnb_tx_bridge #(
   end
 
   assign link_down.proto_down_req = proto_down_q;
-
-  // Data-width conversion records toward the RX bridge: no conversion yet (every piece is its own
-  // original request); a pair of different widths is refused by width_mismatch.
-  assign trk.narrow_log2          = '0;
-  assign trk.wr_piece_last        = '1;
-  assign trk.rd_conv              = '0;
 
 endmodule

@@ -8,7 +8,10 @@
 //   RSP merges B, R round robin; each class has an output register toward the packer, and a
 //   message consumes its pool's credit when it is loaded there. Stream transfers dropped here are
 //   counted. Credit errors (Raw format) and the AXI rule reports from aclk leave as one error
-//   report, the credit error first when both coincide.
+//   report, the credit error first when both coincide. Toward a narrower partner
+//   (link.narrow_log2 > 0) W, R and stream entries hold messages of the narrow length (chapter
+//   "Protocol layer", DW5 and DW6): their unit counts follow dnb_pkg::data_units_narrow and
+//   strb_units_narrow; the units are already contiguous in the entry.
 // Latency: a queue head is offered to the packer one cycle after it is read.
 // Handshakes: queue reads are enables of cycles with the head valid; dnb_msg_if toward the packer.
 // Reset: synchronous (lclk domain reset).
@@ -65,8 +68,6 @@ module dnb_tx_lclk #(
   localparam int B_W = UW * dnb_tx_pkg::B_UNITS;
   localparam int R_W = UW * dnb_tx_pkg::r_units(CFG.axi_data_w);
   localparam int S_W = UW * dnb_tx_pkg::s_units(CFG.axi_data_w);
-  localparam int D_UNITS = dnb_tx_pkg::beat_units(CFG.axi_data_w);
-  localparam int M_UNITS = dnb_tx_pkg::mask_units(CFG.axi_data_w);
   localparam int AHEAD_W = $clog2(CFG.wr_tags + 1);
   localparam int P_AW = int'(dnb_pkg::POOL_WREQ_HDR);
   localparam int P_W = int'(dnb_pkg::POOL_WREQ_DATA);
@@ -97,7 +98,13 @@ module dnb_tx_lclk #(
   localparam logic [UW-1:0] S_STRB_FLAG = S_STRB_HDR;
   localparam logic [COUNT_W-1:0] AX_COUNT = COUNT_W'(dnb_tx_pkg::AX_UNITS);
   localparam logic [COUNT_W-1:0] B_COUNT = COUNT_W'(dnb_tx_pkg::B_UNITS);
-  localparam logic [COUNT_W-1:0] R_COUNT = COUNT_W'(dnb_tx_pkg::r_units(CFG.axi_data_w));
+  // Data and mask units of a beat message per ratio code (0: the local width)
+  localparam logic [COUNT_W-1:0] D_COUNT0 = COUNT_W'(dnb_pkg::data_units_narrow(CFG, 0));
+  localparam logic [COUNT_W-1:0] D_COUNT1 = COUNT_W'(dnb_pkg::data_units_narrow(CFG, 1));
+  localparam logic [COUNT_W-1:0] D_COUNT2 = COUNT_W'(dnb_pkg::data_units_narrow(CFG, 2));
+  localparam logic [COUNT_W-1:0] M_COUNT0 = COUNT_W'(dnb_pkg::strb_units_narrow(CFG, 0));
+  localparam logic [COUNT_W-1:0] M_COUNT1 = COUNT_W'(dnb_pkg::strb_units_narrow(CFG, 1));
+  localparam logic [COUNT_W-1:0] M_COUNT2 = COUNT_W'(dnb_pkg::strb_units_narrow(CFG, 2));
 
   if (dnb_pkg::cfg_error(CFG) != 0) begin : g_bad_cfg
     $error("dnb_tx_lclk: illegal configuration record");
@@ -122,6 +129,9 @@ module dnb_tx_lclk #(
   logic                     [  MSG_W-1:0]         s_units;
   logic                     [COUNT_W-1:0]         w_count;
   logic                     [COUNT_W-1:0]         s_count;
+  logic                     [COUNT_W-1:0]         r_count;
+  logic                     [COUNT_W-1:0]         d_count;
+  logic                     [COUNT_W-1:0]         m_count;
   logic                                           w_head_last;
   logic                                           w_strb;
   logic                                           s_keep;
@@ -181,9 +191,24 @@ module dnb_tx_lclk #(
     w_strb = (w_data[UW-1:0] & W_STRB_FLAG) != '0;
     s_keep = (s_data[UW-1:0] & S_KEEP_FLAG) != '0;
     s_strb = (s_data[UW-1:0] & S_STRB_FLAG) != '0;
-    w_count = COUNT_W'(1 + D_UNITS) + (w_strb ? COUNT_W'(M_UNITS) : '0);
-    s_count = COUNT_W'(1 + D_UNITS) + (s_keep ? COUNT_W'(M_UNITS) : '0) +
-        (s_strb ? COUNT_W'(M_UNITS) : '0);
+    // narrow_log2 is fixed while the link is up, so these counts are quasi-static selects.
+    case (link.narrow_log2)
+      2'd1: begin
+        d_count = D_COUNT1;
+        m_count = M_COUNT1;
+      end
+      2'd2: begin
+        d_count = D_COUNT2;
+        m_count = M_COUNT2;
+      end
+      default: begin
+        d_count = D_COUNT0;
+        m_count = M_COUNT0;
+      end
+    endcase
+    r_count = COUNT_W'(1'b1) + d_count;
+    w_count = COUNT_W'(1'b1) + d_count + (w_strb ? m_count : '0);
+    s_count = COUNT_W'(1'b1) + d_count + (s_keep ? m_count : '0) + (s_strb ? m_count : '0);
     w_head_last = (w_data[UW-1:0] & W_LAST_FLAG) != '0;
   end
 
@@ -248,7 +273,7 @@ module dnb_tx_lclk #(
       .flush        (flush),
       .src_elig     ({elig[P_R], elig[P_B]}),
       .src_units    ({r_units, b_units}),
-      .src_num_units({R_COUNT, B_COUNT}),
+      .src_num_units({r_count, B_COUNT}),
       .src_take     (rsp_take),
       .out_valid    (rsp_msg.valid),
       .out_ready    (rsp_msg.ready),

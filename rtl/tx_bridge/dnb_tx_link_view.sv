@@ -1,31 +1,37 @@
 // dnb_tx_link_view: aclk copy of the link status (crossing X7) and the link-loss decision.
 //
-// Function: the lclk side holds the last status word {link_up, width_mismatch, epoch} sent and,
+// Function: the lclk side holds the last status word {link_up, width_mismatch, epoch,
+//   narrow_log2, partner_tags} sent (the last two 0 while the link is down) and,
 //   whenever the current word differs and no word is in flight, captures the current word and
 //   sends it through dnb_cdc_handshake, so aclk always ends at the latest value and sees every
 //   epoch change. The aclk copy reads link_up = 0 while the crossing reset is asserted.
 //   link_lost is high in the first aclk cycle that sees the link not usable or a new epoch after a
 //   usable one (also when the crossing reset clears the copy); send_ok = usable and not link_lost:
-//   only then does the TX bridge forward a request or a response.
+//   only then does the TX bridge forward a request or a response. narrow_log2 and partner_tags
+//   (the partner's RSP_HDR pool) are the aclk copies for the data-width converters.
 // Latency: about 2 lclk + 3 aclk cycles from a status change to the aclk copy.
 // Handshakes: none at the ports; the copy and link_lost are registers or functions of registers.
 // Reset: lclk side and aclk copy on the crossing resets; link_lost state on a_rst_n.
 module dnb_tx_link_view (
     // lclk: status source
-    input  logic                           lclk,
-    input  logic                           lx_rst_n,
-    input  logic                           l_link_up,
-    input  logic                           l_width_mismatch,
-    input  logic [dnb_tx_pkg::EPOCH_W-1:0] l_epoch,
+    input  logic                              lclk,
+    input  logic                              lx_rst_n,
+    input  logic                              l_link_up,
+    input  logic                              l_width_mismatch,
+    input  logic [   dnb_tx_pkg::EPOCH_W-1:0] l_epoch,
+    input  logic [dnb_pkg::NARROW_LOG2_W-1:0] l_narrow_log2,
+    input  logic [     dnb_pkg::CREDIT_W-1:0] l_partner_tags,
     // aclk: clock, domain reset and crossing reset
-    input  logic                           aclk,
-    input  logic                           a_rst_n,
-    input  logic                           ax_rst_n,
+    input  logic                              aclk,
+    input  logic                              a_rst_n,
+    input  logic                              ax_rst_n,
     // aclk: link view
-    output logic                           usable,
-    output logic [dnb_tx_pkg::EPOCH_W-1:0] epoch,
-    output logic                           link_lost,
-    output logic                           send_ok
+    output logic                              usable,
+    output logic [   dnb_tx_pkg::EPOCH_W-1:0] epoch,
+    output logic                              link_lost,
+    output logic                              send_ok,
+    output logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2,
+    output logic [     dnb_pkg::CREDIT_W-1:0] partner_tags
 );
 
   localparam int WORD_W = $bits(dnb_tx_pkg::link_word_t);
@@ -53,6 +59,8 @@ module dnb_tx_link_view (
     l_current.link_up        = l_link_up;
     l_current.width_mismatch = l_width_mismatch;
     l_current.epoch          = l_epoch;
+    l_current.narrow_log2    = l_link_up ? l_narrow_log2 : '0;
+    l_current.partner_tags   = l_link_up ? l_partner_tags : '0;
     l_start                  = !l_pend_valid_q && (l_current != l_sent_q);
     l_done                   = l_pend_valid_q && l_src_ready;
   end
@@ -106,10 +114,12 @@ module dnb_tx_link_view (
   end
 
   always_comb begin
-    usable    = a_word_q.link_up && !a_word_q.width_mismatch;
-    epoch     = a_word_q.epoch;
-    link_lost = prev_usable_q && (!usable || (epoch != prev_epoch_q));
-    send_ok   = usable && !link_lost;
+    usable       = a_word_q.link_up && !a_word_q.width_mismatch;
+    epoch        = a_word_q.epoch;
+    link_lost    = prev_usable_q && (!usable || (epoch != prev_epoch_q));
+    send_ok      = usable && !link_lost;
+    narrow_log2  = a_word_q.narrow_log2;
+    partner_tags = a_word_q.partner_tags;
   end
 
   always_ff @(posedge aclk) begin

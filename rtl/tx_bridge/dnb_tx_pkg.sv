@@ -46,10 +46,14 @@ package dnb_tx_pkg;
   endfunction
 
   // Link status word, lclk to aclk (crossing X7 of the chapter "Clocks, resets and crossings").
+  // narrow_log2 and partner_tags (the partner's RSP_HDR pool: the tag limit toward a narrower
+  // partner) are fixed while link_up is high and change in the same word as link_up.
   typedef struct packed {
     logic link_up;
     logic width_mismatch;
     logic [EPOCH_W-1:0] epoch;
+    logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2;
+    logic [dnb_pkg::CREDIT_W-1:0] partner_tags;
   } link_word_t;
 
   // Data-width conversion of a mixed pair (chapter "Protocol layer", section "Data-width
@@ -68,6 +72,20 @@ package dnb_tx_pkg;
     logic [1:0] burst;  // ARBURST of the piece
     logic [CONV_ADDR_W-1:0] addr_lo;  // start address of the piece, bits [CONV_ADDR_W-1:0]
   } conv_rd_t;
+
+  // Requester side, per write piece (AW split to W path): how the original W beats that the piece
+  // covers become narrow beats. Beat addresses are kept modulo the widest beat (CONV_ADDR_W bits);
+  // chunk_log2 is log2 of the partner's beat bytes (the local beat's at ratio 1, so that every
+  // beat is one chunk and passes unchanged).
+  typedef struct packed {
+    logic [7:0] wide_len;  // original beats of the piece, minus 1
+    logic [CONV_ADDR_W-1:0] addr_lo;  // address of the piece's first original beat
+    logic [2:0] size;  // AWSIZE of the original, at most chunk_log2 for an unsplit write
+    logic fixed;  // FIXED original: every beat at addr_lo
+    logic [CONV_ADDR_W-1:0] wrap_mask;  // wrap region bytes minus 1 (all ones: no wrap)
+    logic [2:0] chunk_log2;  // log2 of the narrow beat bytes
+    logic piece_last;  // last piece of its original (the WLAST check ends with it)
+  } conv_w_t;
 
   // Manager side, per partner tag (RX bridge to TX bridge): the m_axi read issued under this tag,
   // so that its R beats can be compacted before they are sent.

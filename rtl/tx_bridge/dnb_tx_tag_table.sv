@@ -6,7 +6,10 @@
 //   a head flag and a pointer to its successor. A new tag is appended behind the tail of its ID
 //   (the busy tag of that ID without successor, found by comparing the ID with every entry) or
 //   becomes head when the ID has none. Releasing a head hands the head flag to its successor. At
-//   link_lost every busy forwarded tag becomes failed.
+//   link_lost every busy forwarded tag becomes failed. While limit_on is high only tags below
+//   limit are allocated (the partner's tag count toward a narrower partner, chapter "Protocol
+//   layer", DW15): a fresh tag at the limit waits, and a released tag at or above it that reaches
+//   the FIFO head is moved to the tail in a cycle without a release (one per cycle).
 // Latency: every status output is a register, updated on the edge after the event; promote_* of
 //   cycle n + 1 names the successor that became head through a release in cycle n.
 // Handshakes: alloc_valid only with alloc_ready; alloc_tag is the tag taken by that allocation.
@@ -26,6 +29,9 @@ module dnb_tx_tag_table #(
     input logic [ID_W-1:0] alloc_id,
     input logic alloc_local,  // answered locally, not forwarded
     input logic alloc_failed,  // SLVERR is due to the link
+    // Tag limit: allocate only tags below limit while limit_on
+    input logic limit_on,
+    input logic [$clog2(TAGS+1)-1:0] limit,
     // Link loss: every busy forwarded tag fails
     input logic link_lost,
     // Release of a head tag
@@ -56,11 +62,16 @@ module dnb_tx_tag_table #(
   logic [       FRESH_W-1:0]            fresh_q;
   logic [       FRESH_W-1:0]            fresh_d;
   logic                                 fresh_avail;
+  logic                                 fresh_in_limit;
+  logic                                 head_in_limit;
+  logic                                 recycle;
+  logic                                 free_wr_valid;
+  logic [         TAG_W-1:0]            free_wr_data;
   logic                                 free_rd_valid;
   logic [         TAG_W-1:0]            free_rd_data;
   logic                                 free_wr_ready;
   logic                                 free_pop;
-  logic [$clog2(TAGS+1)-1:0]            free_count;
+  logic [$clog2(TAGS+2)-1:0]            free_count;
 
   // Per-tag state
   logic [          TAGS-1:0]            busy_q;
@@ -91,11 +102,17 @@ module dnb_tx_tag_table #(
   // Free list: never-used tags first, then released tags in release order
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    fresh_avail = (fresh_q != FRESH_END);
-    alloc_ready = fresh_avail || free_rd_valid;
-    alloc_tag   = fresh_avail ? fresh_q[TAG_W-1:0] : free_rd_data;
-    free_pop    = alloc_valid && !fresh_avail;
-    fresh_d     = fresh_q + FRESH_W'(alloc_valid && fresh_avail);
+    fresh_in_limit = !limit_on || (fresh_q < limit);
+    head_in_limit  = !limit_on || (FRESH_W'(free_rd_data) < limit);
+    fresh_avail    = (fresh_q != FRESH_END) && fresh_in_limit;
+    alloc_ready    = fresh_avail || (free_rd_valid && head_in_limit);
+    alloc_tag      = fresh_avail ? fresh_q[TAG_W-1:0] : free_rd_data;
+    // A head outside the limit goes to the tail when the write port is free.
+    recycle        = free_rd_valid && !head_in_limit && !release_valid;
+    free_pop       = (alloc_valid && !fresh_avail) || recycle;
+    free_wr_valid  = release_valid || recycle;
+    free_wr_data   = release_valid ? release_tag : free_rd_data;
+    fresh_d        = fresh_q + FRESH_W'(alloc_valid && fresh_avail);
   end
 
   always_ff @(posedge clk) begin
@@ -106,16 +123,17 @@ module dnb_tx_tag_table #(
     end
   end
 
-  // Holds every released tag: at most TAGS tags exist, so it never refuses a release.
+  // Holds every released tag: at most TAGS tags exist, and one entry more keeps it from ever being
+  // full, so it never refuses a release or a head moved to the tail.
   dnb_fifo_sync #(
       .WIDTH(TAG_W),
-      .DEPTH(TAGS)
+      .DEPTH(TAGS + 1)
   ) u_free_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(release_valid),
+      .wr_valid(free_wr_valid),
       .wr_ready(free_wr_ready),
-      .wr_data (release_tag),
+      .wr_data (free_wr_data),
       .rd_valid(free_rd_valid),
       .rd_ready(free_pop),
       .rd_data (free_rd_data),
@@ -232,7 +250,7 @@ module dnb_tx_tag_table #(
     end
   end
 
-  // The free FIFO never refuses a release (at most TAGS tags exist); its count is not needed.
+  // The free FIFO never refuses a write (at most TAGS tags exist); its count is not needed.
   (* maybe_unused *) logic unused_free_status;
   assign unused_free_status = free_wr_ready ^ (^free_count);
 

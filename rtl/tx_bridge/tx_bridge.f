@@ -3,6 +3,7 @@ rtl/tx_bridge/dnb_tracker_if.sv
 rtl/tx_bridge/dnb_tx_link_view.sv
 rtl/tx_bridge/dnb_tx_tag_table.sv
 rtl/tx_bridge/dnb_tx_tracker.sv
+rtl/tx_bridge/dnb_tx_wconv_ax.sv
 rtl/tx_bridge/dnb_tx_ax_intake.sv
 rtl/tx_bridge/dnb_tx_wdb.sv
 rtl/tx_bridge/dnb_tx_w_path.sv
