@@ -8,20 +8,25 @@
 // available-credit counter stays within 0 .. pool and a credit is consumed only when available;
 // class outputs hold while waiting (link usable) and carry the unit count of their header; W
 // beats never reach the packer before the AW of their write; credits_load comes only with
-// link_up.
+// link_up. Data-width conversion: the AW and AR converters hold a piece while it waits, count
+// at least one piece while they hold a request and at most 16; W chunks stay within their beat
+// and WREADY rises only with a beat's last chunk; a narrow W or R beat has no byte above the
+// partner's width; toward a narrower partner only tags below the limit are allocated; class
+// outputs carry the narrow unit count of their header.
 // Measurement: the credit round trip per pool, from the cycle a credit is consumed to the cycle
 // the partner's credit return that gives it back reaches the counters (credits of a pool come
 // back in the order they were spent: one ingress FIFO per pool, messages in order); printed at
 // the end of the simulation as LATENCY lines for each pool that had credits returned.
 // Attached with the bind at the end of this file.
 module dnb_tx_bridge_sva #(
-    parameter dnb_pkg::cfg_t CFG  = dnb_pkg::CFG_BASEBAND_DFE,
-    parameter int unsigned   AW_W = 1,
-    parameter int unsigned   W_W  = 1,
-    parameter int unsigned   AR_W = 1,
-    parameter int unsigned   S_W  = 1,
-    parameter int unsigned   B_W  = 1,
-    parameter int unsigned   R_W  = 1
+    parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
+    parameter int unsigned AW_W = 1,
+    parameter int unsigned W_W = 1,
+    parameter int unsigned AR_W = 1,
+    parameter int unsigned S_W = 1,
+    parameter int unsigned B_W = 1,
+    parameter int unsigned R_W = 1,
+    parameter int unsigned CONV_W = 1
 ) (
     // aclk
     input logic aclk,
@@ -44,6 +49,7 @@ module dnb_tx_bridge_sva #(
     input logic rvalid,
     input logic rready,
     input logic [R_W-1:0] r_payload,
+    input logic wr_alloc_valid,
     input logic [dnb_pkg::clog2_min1(CFG.wr_tags)-1:0] wr_alloc_tag,
     input logic rd_alloc_valid,
     input logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0] rd_alloc_tag,
@@ -61,11 +67,32 @@ module dnb_tx_bridge_sva #(
     input logic rsv_valid,
     input logic [$clog2(CFG.rob_beats+1)-1:0] rsv_slots,
     input logic [$clog2(CFG.rob_beats+1)-1:0] rob_free,
+    // aclk: data-width converters
+    input logic [1:0] conv_hold,  // [0] AW, [1] AR converter holds a request
+    input logic [1:0][4:0] conv_left,  // pieces left
+    input logic [1:0] conv_valid,
+    input logic [1:0] conv_ready,
+    input logic [1:0][CONV_W-1:0] conv_piece,
+    input logic limit_on,
+    input logic [$clog2(CFG.wr_tags+1)-1:0] wr_limit,
+    input logic [$clog2(CFG.rd_tags+1)-1:0] rd_limit,
+    input logic w_mid_beat,
+    input logic w_chunk_last,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0] w_chunk,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0] w_chunk_final,
+    input logic w_out_valid,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0] w_out_narrow,
+    input logic [CFG.axi_data_w-1:0] w_out_data,
+    input logic [CFG.axi_data_w/8-1:0] w_out_strb,
+    input logic r_out_valid,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0] a_narrow_log2,
+    input logic [CFG.axi_data_w-1:0] r_out_data,
     // lclk
     input logic lclk,
     input logic l_rst_n,
     input logic link_up,
     input logic link_usable,
+    input logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2,
     input logic credits_load,
     input dnb_pkg::credits_t partner_pools,
     input logic credit_rx_valid,
@@ -118,7 +145,8 @@ module dnb_tx_bridge_sva #(
   logic             aw_fire;
   logic             ar_fire;
 
-  assign aw_fire = awvalid && awready;
+  // A write is allocated per piece (one per request at ratio 1) by the AW intake.
+  assign aw_fire = wr_alloc_valid;
   // A read is allocated when the AR intake takes it from the register slice behind s_axi AR.
   assign ar_fire = rd_alloc_valid;
 
@@ -286,8 +314,9 @@ module dnb_tx_bridge_sva #(
 
   always_comb begin
     for (int unsigned c = 0; c < 3; c++) begin
-      exp_num_units[c] = COUNT_W'(unsigned'(dnb_pkg::msg_units(CFG, cls_data[c][63:0])));
-      cls_msg[c]       = {cls_num_units[c], cls_data[c]};
+      exp_num_units[c] =
+          COUNT_W'(unsigned'(dnb_pkg::msg_units_narrow(CFG, cls_data[c][63:0], int'(narrow_log2))));
+      cls_msg[c] = {cls_num_units[c], cls_data[c]};
     end
   end
 
@@ -341,6 +370,46 @@ module dnb_tx_bridge_sva #(
   assert property (@(posedge lclk) disable iff (!l_rst_n) req_fire &&
                    (req_type == dnb_pkg::MSG_AW) |-> !aw_sent_q[req_tag]);
 
+  // ---------------------------------------------------------------------------------------------
+  // Data-width conversion
+  // ---------------------------------------------------------------------------------------------
+  localparam int DW = CFG.axi_data_w;
+  localparam int SW = CFG.axi_data_w / 8;
+
+  for (genvar k = 0; k < 2; k++) begin : g_conv
+    a_piece_hold :
+    assert property (@(posedge aclk) disable iff (!a_rst_n) conv_hold[k] && conv_valid[k] &&
+                     !conv_ready[k] |=> conv_valid[k] && $stable(
+        conv_piece[k]
+    ));
+    a_pieces_left :
+    assert property (@(posedge aclk) disable iff (!a_rst_n)
+                     conv_hold[k] |-> (conv_left[k] != '0) && (conv_left[k] <= 5'd16));
+    a_piece_valid_held :
+    assert property (@(posedge aclk) disable iff (!a_rst_n) conv_hold[k] |-> conv_valid[k]);
+  end
+
+  a_wr_tag_limit :
+  assert property (@(posedge aclk) disable iff (!a_rst_n) wr_alloc_valid && limit_on |-> ($bits(
+      wr_limit
+  )'(wr_alloc_tag) < wr_limit));
+  a_rd_tag_limit :
+  assert property (@(posedge aclk) disable iff (!a_rst_n) rd_alloc_valid && limit_on |-> ($bits(
+      rd_limit
+  )'(rd_alloc_tag) < rd_limit));
+  a_w_chunk_range :
+  assert
+      property (@(posedge aclk) disable iff (!a_rst_n) w_mid_beat |-> (w_chunk <= w_chunk_final));
+  a_w_ready_last_chunk :
+  assert property (@(posedge aclk) disable iff (!a_rst_n) wready |-> w_chunk_last);
+  a_w_compact :
+  assert property (@(posedge aclk) disable iff (!a_rst_n) w_out_valid &&
+                   (w_out_narrow != '0) |-> ((w_out_data >> (DW >> w_out_narrow)) == '0) &&
+                   ((w_out_strb >> (SW >> w_out_narrow)) == '0));
+  a_r_compact :
+  assert property (@(posedge aclk) disable iff (!a_rst_n) r_out_valid &&
+                   (a_narrow_log2 != '0) |-> ((r_out_data >> (DW >> a_narrow_log2)) == '0));
+
 endmodule
 
 bind dnb_tx_bridge dnb_tx_bridge_sva #(
@@ -388,7 +457,10 @@ bind dnb_tx_bridge dnb_tx_bridge_sva #(
         }
     )),
     .B_W($bits({m_axi_bid, m_axi_bresp, m_axi_buser})),
-    .R_W($bits({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_ruser}))
+    .R_W($bits({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_ruser})),
+    .CONV_W($bits(
+        {aw_p_id, aw_p_addr, aw_p_len, aw_p_size, aw_p_burst, aw_p_lock, aw_p_user, aw_p_wdesc}
+    ))
 ) u_dnb_tx_bridge_sva (
     .aclk(aclk),
     .a_rst_n(a_rst_n),
@@ -436,6 +508,7 @@ bind dnb_tx_bridge dnb_tx_bridge_sva #(
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready),
     .r_payload({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_ruser}),
+    .wr_alloc_valid(wr_alloc_valid),
     .wr_alloc_tag(wr_alloc_tag),
     .rd_alloc_valid(rd_alloc_valid),
     .rd_alloc_tag(rd_alloc_tag),
@@ -453,10 +526,47 @@ bind dnb_tx_bridge dnb_tx_bridge_sva #(
     .rsv_valid(trk.rsv_valid),
     .rsv_slots(trk.rsv_slots),
     .rob_free(trk.rob_free),
+    .conv_hold({u_ar_conv.hold_q, u_aw_conv.hold_q}),
+    .conv_left({u_ar_conv.left_q, u_aw_conv.left_q}),
+    .conv_valid({ar_p_valid, aw_p_valid}),
+    .conv_ready({ar_p_ready, aw_p_ready}),
+    .conv_piece({
+      $bits(aw_p_wdesc)'(0),
+      ar_p_id,
+      ar_p_addr,
+      ar_p_len,
+      ar_p_size,
+      ar_p_burst,
+      ar_p_lock,
+      ar_p_user,
+      aw_p_id,
+      aw_p_addr,
+      aw_p_len,
+      aw_p_size,
+      aw_p_burst,
+      aw_p_lock,
+      aw_p_user,
+      aw_p_wdesc
+    }),
+    .limit_on(u_tracker.limit_on),
+    .wr_limit(u_tracker.wr_limit),
+    .rd_limit(u_tracker.rd_limit),
+    .w_mid_beat(u_w_path.mid_beat_q),
+    .w_chunk_last(u_w_path.chunk_last),
+    .w_chunk(u_w_path.chunk),
+    .w_chunk_final(u_w_path.chunk_final),
+    .w_out_valid(u_w_path.fifo_valid),
+    .w_out_narrow(u_w_path.out_beat.narrow),
+    .w_out_data(u_w_path.out_beat.data),
+    .w_out_strb(u_w_path.out_beat.strb),
+    .r_out_valid(u_rsp_intake.r_fifo_valid),
+    .a_narrow_log2(a_narrow_log2),
+    .r_out_data(u_rsp_intake.r_data),
     .lclk(lclk),
     .l_rst_n(l_rst_n),
     .link_up(link.link_up),
     .link_usable(link.link_up && !link.width_mismatch && lx_rst_n),
+    .narrow_log2(link.narrow_log2),
     .credits_load(link.credits_load),
     .partner_pools(link.partner_pools),
     .credit_rx_valid(credit_rx.valid),
