@@ -378,9 +378,12 @@ Requests sent by the wider die (requester side)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 DW8. The AXI rule checks (section "AXI rule checks", rule 4 against the local width) apply to the
-original ``s_axi`` request. A request that breaks a rule, and a request accepted while the link is
-not usable, is never split: it takes one tag and is answered locally by the rules of that section
-and E4.
+original ``s_axi`` request. A request that breaks a rule is never split: it takes one tag and is
+answered locally by the rules of that section. A request accepted while the link is down is not
+split either (``narrow_log2`` is 0 then) and is answered locally by E4. A request split while the
+link was usable keeps its pieces if the link is lost meanwhile; every piece allocated after the
+loss, or in another epoch or at another ratio than the one it was planned for, is answered
+locally, so a piece planned for one partner never reaches another.
 
 DW9. A *narrow transfer* (``2^AxSIZE <= P``) passes unsplit: one AW or AR message with every
 attribute unchanged, one tag. Its W beats are compacted by their beat address (DW7).

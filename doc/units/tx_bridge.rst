@@ -52,6 +52,9 @@ Structure
      - both tag tables, write data-done flags, read lengths, reorder reservation check
    * - ``dnb_tx_tag_table``
      - free list and per-ID order of one direction
+   * - ``dnb_tx_wconv_ax``
+     - AW or AR width converter: bypass at ratio 1, else split into pieces of the partner's width
+       (section "Data-width conversion")
    * - ``dnb_tx_ax_intake``
      - AW or AR acceptance, AXI rule check, AW/AR message
    * - ``dnb_tx_w_path``
@@ -408,7 +411,23 @@ signals are in aclk.
      - as for writes
    * - ``rd_len[t]``
      - TX
-     - ARLEN of read tag t
+     - ARLEN of read tag t (of the piece as sent, for a split read)
+   * - ``narrow_log2``
+     - TX
+     - aclk copy of the ratio code (X7), fixed while ``link_usable`` is high
+   * - ``wr_piece_last[t]``
+     - TX
+     - write tag t is the last piece of its original AW (1 for an unsplit write; 0 for a free tag)
+   * - ``rd_conv[t]``
+     - TX
+     - ``conv_rd_t`` of read tag t: ``piece_last``, the piece's ``size``, ``burst`` and
+       ``addr_lo`` (address bits [6:0]), the original's ``orig_size``; written at allocation,
+       valid while the tag is busy
+   * - ``mgr_rd_conv[v]``
+     - RX
+     - ``conv_mgr_t`` of the ``m_axi`` read issued with ID v: ARLEN, ARSIZE, ARBURST and ARADDR
+       bits [6:0], written at the AR issue; the TX bridge's R intake compacts the read's beats by
+       it
    * - ``rd_alloc_valid``, ``rd_alloc_tag``, ``rd_promote_valid``, ``rd_promote_tag``
      - TX
      - as for writes
@@ -475,6 +494,114 @@ in the shipped configurations), masking a picked tag until its release shows in 
 Manager port. The RX bridge keeps its issue table per tag value (rule M4), sets ``mgr_*_stale[v]``
 for every entry issued in an older epoch, and clears an entry on ``mgr_b_done``/``mgr_r_done``. It
 must not issue a new request with a tag value still marked stale.
+
+Data-width conversion
+---------------------
+
+This section is the TX bridge's part of the chapter "Protocol layer", section "Data-width
+conversion" (rules DW1 to DW22). The ratio code reaches aclk in the link status word (X7):
+``link_word_t`` carries ``narrow_log2`` and ``partner_tags`` (the partner's RSP_HDR pool) besides
+``link_up``, ``width_mismatch`` and ``epoch``; both are sent as 0 while the link is down, so they
+change in the same word as ``link_up``. The aclk copies are ``a_narrow_log2`` (read by the AW and
+AR converters, the W path through its descriptors, the R intake, the tracker and the stream
+intake) and ``a_partner_tags``. At ratio 1 every converter below is a multiplexer on the existing
+path: no register, no cycle, the same beats and messages as before.
+
+AW and AR converters (``dnb_tx_wconv_ax``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One instance sits between ``s_axi`` AW and the AW intake, one between the AR register slice and
+the AR intake. With ``a_narrow_log2 = 0`` and nothing held, the request goes straight to the
+intake (``in_ready`` = the intake's ready). Otherwise the converter takes the request into a plan
+register (``in_ready`` = nothing held, or the last piece leaving this cycle) and offers its
+pieces from registers, one per cycle:
+
+* the plan is made on the input cycle: the AXI rule check of the original (the intake repeats it
+  on what it receives, so a rule breaker, passed unsplit, is still answered locally with its rule
+  number), the split decision ``AxSIZE > log2(P)``, and the one or two piece descriptors (address
+  bits [11:0], AxLEN, AxBURST, original beats covered, wrap mask) with the piece count (1; 2 for
+  a WRAP of more than 16 narrow beats that does not start at its region's start; AxLEN + 1 for
+  FIXED). Arithmetic is on the 12-bit page offset; the upper address bits are the original's;
+* a piece handshake decrements the count; the last piece can take the next request on the same
+  edge, so INCR originals (one piece each) pass at one per cycle;
+* ``out_piece_last``, the W path descriptor ``conv_w_t`` (original beats of the piece minus 1,
+  first beat address bits [6:0], original AWSIZE, FIXED flag, wrap mask, ``chunk_log2`` =
+  log2 of the partner's beat bytes) and the read record ``conv_rd_t`` go with each piece;
+* ``out_stale``: the plan was made in another epoch or at another ratio than the current one
+  (the link went down and came back while a request was being split). The intake then answers
+  the piece locally as if the link were not usable (failed, SLVERR), so a piece planned for one
+  partner never reaches another, and the merge answers the original SLVERR.
+
+The AW intake allocates a write tag per piece and pushes ``{tag, conv_w_t}`` into the W intake
+queue; the tracker records ``wr_piece_last`` and, for reads, ``rd_len`` (the piece's ARLEN),
+``rd_conv`` and the reservation ``min(piece beats, rob_beats)``. Both converters add one aclk
+cycle of request latency when the ratio is not 1.
+
+Tag limit toward a narrower partner. The tag tables take ``limit_on`` (``a_narrow_log2 != 0``)
+and a limit, ``min(wr_tags, partner_tags)`` for writes and ``min(rd_tags, partner_tags)`` for
+reads (rule DW15): the fresh-tag counter stops at the limit, and a released tag at or above it
+that reaches the head of the free FIFO is moved to its tail in a cycle without a release (the
+FIFO has ``TAGS + 1`` entries, so it is never full). Tags taken before the link came up narrow
+(answered locally) may be above the limit; they are passed over while the limit holds. The
+elaboration check of ``dnb_tx_bridge`` keeps ``pool_rsp_hdr`` at most ``wr_tags`` and
+``rd_tags``, which makes the partner's pool a lower bound of its tag counts.
+
+W path
+~~~~~~
+
+Each ``s_axi`` W beat belongs to the piece at the W intake queue head. The beat's address is the
+descriptor's first address for the piece's first beat, else the address kept from the previous
+beat (INCR: aligned address plus ``2^AWSIZE``; WRAP: the same within the wrap mask; FIXED: the
+same address); it is kept modulo 128 bytes. The beat covers the chunks from
+``(address mod W) >> chunk_log2`` to that of its last byte; a chunk counter walks them, one per
+cycle, and pushes each chunk into the write-data buffer in compact form: the chunk's offset is a
+whole number of quarter beats, so the data and strobes pass one 4-to-1 multiplexer and a mask of
+the lanes above the narrow width. ``WREADY`` is high only in the cycle of the beat's last chunk
+(a function of registers: the chunk counter, the beat address and the queue head); AXI4 keeps the
+beat stable while it waits. A narrow beat per cycle is the W path's rate, so a 4 KB write at
+ratio 4 takes 128 cycles, while the narrow link moves at most 32 bytes per lclk cycle (the
+RF-control link at 4 GT/s: 16). The strobe-present flag is computed on the compact strobes (the
+partner-width bits), and each buffer entry keeps its ratio code, so the W message is built with
+its strobe units right after the ``P / 8`` data units. The framing counts the piece's original
+beats; the WLAST check runs over the original (its count ends with the last piece), so a split
+write reports a wrong WLAST once, as before. Every narrow beat is one entry of the write-data
+buffer and of the W crossing queue, and ``data_done`` names a piece's tag when its last narrow
+beat leaves the buffer.
+
+Manager-port R intake
+~~~~~~~~~~~~~~~~~~~~~
+
+Toward a narrower partner the R intake compacts ``RDATA`` by each beat's address before the R
+message (``1 + data_units_narrow`` units, the data already in the low units) is written: per
+partner read tag a burst-started flag (reset, set by a beat without RLAST, cleared by RLAST) and
+the next beat's address (datapath). The first beat takes ``mgr_rd_conv[RID].addr_lo``; every beat
+computes the next address from ARSIZE, ARBURST and, for WRAP, ``(ARLEN + 1) << ARSIZE``. Bursts of
+different IDs may interleave on ``m_axi`` R, beats of one ID arrive in order (AXI4), so one
+register per tag suffices. The path from ``m_axi_rid`` through the record and the chunk select to
+the crossing queue is one aclk cycle of logic; at ratio 1 the multiplexer passes ``RDATA``.
+
+lclk side
+~~~~~~~~~
+
+The unit count of a W, R or stream entry follows ``link.narrow_log2``: ``1 + d`` data units plus
+``m`` mask units per flag, with ``d`` and ``m`` of ``data_units_narrow`` and ``strb_units_narrow``
+(a three-way select of constants, fixed while the link is up). An entry written at one ratio and
+read at another belongs to an ended epoch and is dropped by the epoch check.
+
+Decisions beyond the contract
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* WRAP stays one WRAP piece when its *narrow beat count* ``(AxLEN + 1) x 2^AxSIZE / P`` is at most
+  16 (the contract's "len x ratio" with the ratio of the request's size to the partner's beat; a
+  WRAP narrower than the local beat is split less).
+* Tag limit toward a narrower partner (DW15): the contract kept the local tag count, but the
+  partner's manager port drops any tag at or above its own count (M4), so the wider die would
+  hang requests on tags 8 and above when facing RF-control.
+* A split exclusive access is sent with AxLOCK = 0 (DW13), the behaviour of a subordinate without
+  exclusive support, so that it can never be EXOKAY and the write is not half performed as an
+  exclusive.
+* Non-last pieces release their tags when merged (DW14), which the RX bridge implements; without
+  it a FIXED burst of 16 beats could not run through the 8 tags left toward RF-control.
 
 Link loss and local answers
 ---------------------------
