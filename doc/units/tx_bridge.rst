@@ -682,6 +682,29 @@ macros, ``check`` 0 problems, Yosys 17 min 51 s, 1.4 GB; worst setup slack at WC
 (``s_axi_awlen[3]`` to ``u_tx_bridge.u_evt_cdc.rule_acc_q``, aclk; +458.8 ps at depth 8). The
 throughput of RF-control at depth 4 was not measured (no RF-control throughput test).
 
+Data-width conversion runs. ``make lint BUILD=build JOBS=2`` passed (56 checks, both shipped
+configurations, the three test configurations, every testbench target and the new
+``tests_wconv`` target, Verible's format check). The unit test ``tx_wconv_w`` (``make test
+BUILD=build JOBS=1 TESTS=tx_wconv_w``, seeds 1 to 3) passed: 400 random writes per ratio code 0,
+1 and 2 (867 and 1,419 pieces at ratio codes 1 and 2), and 2,048 narrow beats of 4 KB writes at
+ratio 4 in 2,048 cycles (1.000 narrow beats per cycle); two planted faults (the first chunk of a
+beat taken as 0; a WRAP of 16 narrow beats split) were caught, the RTL then restored. Top-level
+runs at ratio 1 of this branch: see the report of this change (the runner's Baseband-DFE build
+timed out at its 30-minute compile limit on the loaded machine; the build was finished with the
+same make command and the simulation binary run by hand with the runner's arguments). On a
+scratch integration of this branch with the RX-bridge, stream and verification branches of the
+conversion (not part of this branch), the mixed-pair tests ``wconv_wr_rd``, ``wconv_linkdrop``
+and ``wconv_stream`` (seed 1, Verilator error limit raised) printed TEST PASSED with the
+scoreboard's checks of every byte, response and stream transfer (``wconv_wr_rd``: 239 writes of
+die A became 555 pieces at die B, 191 reads 382 pieces); the only assertions that failed were the
+flit packer checker's ``a_input_len``, ``a_flit_rules`` and ``a_flit_full``, which compute
+message lengths at the local width (``dnb_pkg::msg_units``) and so reject every narrow message;
+``wconv_perf`` missed its target: 5.78 (A to B) and 6.08 (B to A) bytes per lclk cycle against
+8.46 (95 % of the RF-control pair's 8.90), with credit round trips of 186 to 221 lclk cycles on
+the mixed pair against about 100 to 112 on the RF-control pair (``axi_rule_rfctl``, same
+checker), so the cause lies in the link's round trip of the mixed pair, not in the converters,
+whose rate is one narrow beat per aclk cycle; not found within this change.
+
 Known limitations
 -----------------
 
@@ -709,3 +732,13 @@ Known limitations
 * Unused common-cell outputs (two ``dnb_fifo_sync`` counts and a ``wr_ready`` that cannot be low)
   sink into signals named ``unused_*`` with the attribute ``(* maybe_unused *)``, which Verilator
   and slang both honour.
+* Data-width conversion: the AW and AR converters plan a request on its input cycle (the AXI
+  rule check, 13-bit shifts and subtractions, the piece muxes) from the ``s_axi`` AW inputs or
+  the AR slice; the ``m_axi`` R compaction looks up the read record and the next-beat address by
+  RID on the handshake cycle. Neither was timed. At ratio 1 they are multiplexers on the former
+  paths.
+* Data-width conversion: each write-data buffer entry and W crossing entry holds one narrow beat
+  at the local width (the buffer's depth counts narrow beats, DW21); a narrower RAM per ratio was
+  not built.
+* Data-width conversion: the tag limit toward a narrower partner takes the partner's RSP_HDR pool
+  as its tag count (DW15); the parameter exchange carries no tag count.
