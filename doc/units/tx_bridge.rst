@@ -694,8 +694,8 @@ pieces at ratio codes 1 and 2), and 2,048 narrow beats of 4 KB writes at ratio 4
 command and its binary run by hand with each test's arguments; the RF-control seeds after
 ``axi_rule_rfctl`` were also run by hand on the runner's build): RF-control ``axi_rule_rfctl``
 (seeds 1 to 3), ``linkdrop_rd_rfctl``, ``linkdrop_wr_rfctl``, ``mixed_both_rfctl`` and
-``rd_random_both_rfctl`` (seeds 1, 2) passed; Baseband-DFE ``wr_random_both``, ``wr_4k_throughput``
-and ``perf_stream`` (seeds 1, 2), ``rd_random_both``, ``mixed_both``, ``linkdrop_wr`` and
+``rd_random_both_rfctl`` (seeds 1, 2) passed; Baseband-DFE ``wr_random_both``, ``wr_4k_throughput``,
+``perf_stream``, ``rd_random_both``, ``mixed_both`` and ``linkdrop_wr`` (seeds 1, 2) and
 ``linkdrop_rd`` (seed 1) passed with the figures of before: ``wr_4k_throughput`` 0.958 (A to B) and
 0.994 (B to A) W beats per cycle on both seeds; ``perf_stream`` payload 89.6 to 89.7 % per direction
 at 0.934 to 0.936 W and 0.856 to 0.857 stream beats per cycle, stream FDI to FDI 14 and AXI to AXI
