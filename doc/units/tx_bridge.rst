@@ -695,17 +695,17 @@ command and its binary run by hand with each test's arguments; the RF-control se
 ``axi_rule_rfctl`` were also run by hand on the runner's build): RF-control ``axi_rule_rfctl``
 (seeds 1 to 3), ``linkdrop_rd_rfctl``, ``linkdrop_wr_rfctl``, ``mixed_both_rfctl`` and
 ``rd_random_both_rfctl`` (seeds 1, 2) passed; Baseband-DFE ``wr_random_both``, ``wr_4k_throughput``,
-``perf_stream``, ``rd_random_both``, ``mixed_both`` and ``linkdrop_wr`` (seeds 1, 2) and
-``linkdrop_rd`` (seed 1) passed with the figures of before: ``wr_4k_throughput`` 0.958 (A to B) and
-0.994 (B to A) W beats per cycle on both seeds; ``perf_stream`` payload 89.6 to 89.7 % per direction
-at 0.934 to 0.936 W and 0.856 to 0.857 stream beats per cycle, stream FDI to FDI 14 and AXI to AXI
-25.06 and 25.54 lclk cycles. The test configurations (``mixed_both_m1x64``, ``_m2x16``, ``_m4x16``)
-were not run (their builds were stopped). On a scratch integration of this branch with the
-RX-bridge, stream and verification branches of the conversion (not part of this branch), the
-mixed-pair tests ``wconv_wr_rd``, ``wconv_linkdrop`` and ``wconv_stream`` (seed 1, Verilator error
-limit raised) printed TEST PASSED with the scoreboard's checks of every byte, response and stream
-transfer (``wconv_wr_rd``: 239 writes of die A became 555 pieces at die B, 191 reads 382 pieces);
-the only assertions that failed were the flit packer checker's ``a_input_len``, ``a_flit_rules`` and
+``perf_stream``, ``rd_random_both``, ``mixed_both``, ``linkdrop_wr`` and ``linkdrop_rd`` (seeds 1,
+2) passed with the figures of before: ``wr_4k_throughput`` 0.958 (A to B) and 0.994 (B to A) W beats
+per cycle on both seeds; ``perf_stream`` payload 89.6 to 89.7 % per direction at 0.934 to 0.936 W
+and 0.856 to 0.857 stream beats per cycle, stream FDI to FDI 14 and AXI to AXI 25.06 and 25.54 lclk
+cycles. The test configurations (``mixed_both_m1x64``, ``_m2x16``, ``_m4x16``) were not run (their
+builds were stopped). On a scratch integration of this branch with the RX-bridge, stream and
+verification branches of the conversion (not part of this branch), the mixed-pair tests
+``wconv_wr_rd``, ``wconv_linkdrop`` and ``wconv_stream`` (seed 1, Verilator error limit raised)
+printed TEST PASSED with the scoreboard's checks of every byte, response and stream transfer
+(``wconv_wr_rd``: 239 writes of die A became 555 pieces at die B, 191 reads 382 pieces); the only
+assertions that failed were the flit packer checker's ``a_input_len``, ``a_flit_rules`` and
 ``a_flit_full``, which compute message lengths at the local width (``dnb_pkg::msg_units``) and so
 reject every narrow message; ``wconv_perf`` missed its target: 5.78 (A to B) and 6.08 (B to A) bytes
 per lclk cycle against 8.46 (95 % of the RF-control pair's 8.90), with credit round trips of 186 to
