@@ -52,6 +52,9 @@ Structure
      - both tag tables, write data-done flags, read lengths, reorder reservation check
    * - ``dnb_tx_tag_table``
      - free list and per-ID order of one direction
+   * - ``dnb_tx_wconv_ax``
+     - AW or AR width converter: bypass at ratio 1, else split into pieces of the partner's width
+       (section "Data-width conversion")
    * - ``dnb_tx_ax_intake``
      - AW or AR acceptance, AXI rule check, AW/AR message
    * - ``dnb_tx_w_path``
@@ -479,7 +482,23 @@ signals are in aclk.
      - as for writes
    * - ``rd_len[t]``
      - TX
-     - ARLEN of read tag t
+     - ARLEN of read tag t (of the piece as sent, for a split read)
+   * - ``narrow_log2``
+     - TX
+     - aclk copy of the ratio code (X7), fixed while ``link_usable`` is high
+   * - ``wr_piece_last[t]``
+     - TX
+     - write tag t is the last piece of its original AW (1 for an unsplit write; 0 for a free tag)
+   * - ``rd_conv[t]``
+     - TX
+     - ``conv_rd_t`` of read tag t: ``piece_last``, the piece's ``size``, ``burst`` and
+       ``addr_lo`` (address bits [6:0]), the original's ``orig_size``; written at allocation,
+       valid while the tag is busy
+   * - ``mgr_rd_conv[v]``
+     - RX
+     - ``conv_mgr_t`` of the ``m_axi`` read issued with ID v: ARLEN, ARSIZE, ARBURST and ARADDR
+       bits [6:0], written at the AR issue; the TX bridge's R intake compacts the read's beats by
+       it
    * - ``rd_alloc_valid``, ``rd_alloc_tag``, ``rd_promote_valid``, ``rd_promote_tag``
      - TX
      - as for writes
@@ -546,6 +565,114 @@ in the shipped configurations), masking a picked tag until its release shows in 
 Manager port. The RX bridge keeps its issue table per tag value (rule M4), sets ``mgr_*_stale[v]``
 for every entry issued in an older epoch, and clears an entry on ``mgr_b_done``/``mgr_r_done``. It
 must not issue a new request with a tag value still marked stale.
+
+Data-width conversion
+---------------------
+
+This section is the TX bridge's part of the chapter "Protocol layer", section "Data-width
+conversion" (rules DW1 to DW22). The ratio code reaches aclk in the link status word (X7):
+``link_word_t`` carries ``narrow_log2`` and ``partner_tags`` (the partner's RSP_HDR pool) besides
+``link_up``, ``width_mismatch`` and ``epoch``; both are sent as 0 while the link is down, so they
+change in the same word as ``link_up``. The aclk copies are ``a_narrow_log2`` (read by the AW and
+AR converters, the W path through its descriptors, the R intake, the tracker and the stream
+intake) and ``a_partner_tags``. At ratio 1 every converter below is a multiplexer on the existing
+path: no register, no cycle, the same beats and messages as before.
+
+AW and AR converters (``dnb_tx_wconv_ax``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One instance sits between ``s_axi`` AW and the AW intake, one between the AR register slice and
+the AR intake. With ``a_narrow_log2 = 0`` and nothing held, the request goes straight to the
+intake (``in_ready`` = the intake's ready). Otherwise the converter takes the request into a plan
+register (``in_ready`` = nothing held, or the last piece leaving this cycle) and offers its
+pieces from registers, one per cycle:
+
+* the plan is made on the input cycle: the AXI rule check of the original (the intake repeats it
+  on what it receives, so a rule breaker, passed unsplit, is still answered locally with its rule
+  number), the split decision ``AxSIZE > log2(P)``, and the one or two piece descriptors (address
+  bits [11:0], AxLEN, AxBURST, original beats covered, wrap mask) with the piece count (1; 2 for
+  a WRAP of more than 16 narrow beats that does not start at its region's start; AxLEN + 1 for
+  FIXED). Arithmetic is on the 12-bit page offset; the upper address bits are the original's;
+* a piece handshake decrements the count; the last piece can take the next request on the same
+  edge, so INCR originals (one piece each) pass at one per cycle;
+* ``out_piece_last``, the W path descriptor ``conv_w_t`` (original beats of the piece minus 1,
+  first beat address bits [6:0], original AWSIZE, FIXED flag, wrap mask, ``chunk_log2`` =
+  log2 of the partner's beat bytes) and the read record ``conv_rd_t`` go with each piece;
+* ``out_stale``: the plan was made in another epoch or at another ratio than the current one
+  (the link went down and came back while a request was being split). The intake then answers
+  the piece locally as if the link were not usable (failed, SLVERR), so a piece planned for one
+  partner never reaches another, and the merge answers the original SLVERR.
+
+The AW intake allocates a write tag per piece and pushes ``{tag, conv_w_t}`` into the W intake
+queue; the tracker records ``wr_piece_last`` and, for reads, ``rd_len`` (the piece's ARLEN),
+``rd_conv`` and the reservation ``min(piece beats, rob_beats)``. Both converters add one aclk
+cycle of request latency when the ratio is not 1.
+
+Tag limit toward a narrower partner. The tag tables take ``limit_on`` (``a_narrow_log2 != 0``)
+and a limit, ``min(wr_tags, partner_tags)`` for writes and ``min(rd_tags, partner_tags)`` for
+reads (rule DW15): the fresh-tag counter stops at the limit, and a released tag at or above it
+that reaches the head of the free FIFO is moved to its tail in a cycle without a release (the
+FIFO has ``TAGS + 1`` entries, so it is never full). Tags taken before the link came up narrow
+(answered locally) may be above the limit; they are passed over while the limit holds. The
+elaboration check of ``dnb_tx_bridge`` keeps ``pool_rsp_hdr`` at most ``wr_tags`` and
+``rd_tags``, which makes the partner's pool a lower bound of its tag counts.
+
+W path
+~~~~~~
+
+Each ``s_axi`` W beat belongs to the piece at the W intake queue head. The beat's address is the
+descriptor's first address for the piece's first beat, else the address kept from the previous
+beat (INCR: aligned address plus ``2^AWSIZE``; WRAP: the same within the wrap mask; FIXED: the
+same address); it is kept modulo 128 bytes. The beat covers the chunks from
+``(address mod W) >> chunk_log2`` to that of its last byte; a chunk counter walks them, one per
+cycle, and pushes each chunk into the write-data buffer in compact form: the chunk's offset is a
+whole number of quarter beats, so the data and strobes pass one 4-to-1 multiplexer and a mask of
+the lanes above the narrow width. ``WREADY`` is high only in the cycle of the beat's last chunk
+(a function of registers: the chunk counter, the beat address and the queue head); AXI4 keeps the
+beat stable while it waits. A narrow beat per cycle is the W path's rate, so a 4 KB write at
+ratio 4 takes 128 cycles, while the narrow link moves at most 32 bytes per lclk cycle (the
+RF-control link at 4 GT/s: 16). The strobe-present flag is computed on the compact strobes (the
+partner-width bits), and each buffer entry keeps its ratio code, so the W message is built with
+its strobe units right after the ``P / 8`` data units. The framing counts the piece's original
+beats; the WLAST check runs over the original (its count ends with the last piece), so a split
+write reports a wrong WLAST once, as before. Every narrow beat is one entry of the write-data
+buffer and of the W crossing queue, and ``data_done`` names a piece's tag when its last narrow
+beat leaves the buffer.
+
+Manager-port R intake
+~~~~~~~~~~~~~~~~~~~~~
+
+Toward a narrower partner the R intake compacts ``RDATA`` by each beat's address before the R
+message (``1 + data_units_narrow`` units, the data already in the low units) is written: per
+partner read tag a burst-started flag (reset, set by a beat without RLAST, cleared by RLAST) and
+the next beat's address (datapath). The first beat takes ``mgr_rd_conv[RID].addr_lo``; every beat
+computes the next address from ARSIZE, ARBURST and, for WRAP, ``(ARLEN + 1) << ARSIZE``. Bursts of
+different IDs may interleave on ``m_axi`` R, beats of one ID arrive in order (AXI4), so one
+register per tag suffices. The path from ``m_axi_rid`` through the record and the chunk select to
+the crossing queue is one aclk cycle of logic; at ratio 1 the multiplexer passes ``RDATA``.
+
+lclk side
+~~~~~~~~~
+
+The unit count of a W, R or stream entry follows ``link.narrow_log2``: ``1 + d`` data units plus
+``m`` mask units per flag, with ``d`` and ``m`` of ``data_units_narrow`` and ``strb_units_narrow``
+(a three-way select of constants, fixed while the link is up). An entry written at one ratio and
+read at another belongs to an ended epoch and is dropped by the epoch check.
+
+Decisions beyond the contract
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* WRAP stays one WRAP piece when its *narrow beat count* ``(AxLEN + 1) x 2^AxSIZE / P`` is at most
+  16 (the contract's "len x ratio" with the ratio of the request's size to the partner's beat; a
+  WRAP narrower than the local beat is split less).
+* Tag limit toward a narrower partner (DW15): the contract kept the local tag count, but the
+  partner's manager port drops any tag at or above its own count (M4), so the wider die would
+  hang requests on tags 8 and above when facing RF-control.
+* A split exclusive access is sent with AxLOCK = 0 (DW13), the behaviour of a subordinate without
+  exclusive support, so that it can never be EXOKAY and the write is not half performed as an
+  exclusive.
+* Non-last pieces release their tags when merged (DW14), which the RX bridge implements; without
+  it a FIXED burst of 16 beats could not run through the 8 tags left toward RF-control.
 
 Link loss and local answers
 ---------------------------
@@ -626,6 +753,37 @@ macros, ``check`` 0 problems, Yosys 17 min 51 s, 1.4 GB; worst setup slack at WC
 (``s_axi_awlen[3]`` to ``u_tx_bridge.u_evt_cdc.rule_acc_q``, aclk; +458.8 ps at depth 8). The
 throughput of RF-control at depth 4 was not measured (no RF-control throughput test).
 
+Data-width conversion runs. ``make lint BUILD=build JOBS=2`` passed (56 checks, both shipped
+configurations, the three test configurations, every testbench target and the new ``tests_wconv``
+target, Verible's format check). The unit test ``tx_wconv_w`` (``make test BUILD=build JOBS=1
+TESTS=tx_wconv_w``, seeds 1 to 3) passed: 400 random writes per ratio code 0, 1 and 2 (867 and 1,419
+pieces at ratio codes 1 and 2), and 2,048 narrow beats of 4 KB writes at ratio 4 in 2,048 cycles
+(1.000 narrow beats per cycle); two planted faults (the first chunk of a beat taken as 0; a WRAP of
+16 narrow beats split) were caught, the RTL then restored. Top-level runs at ratio 1 of this branch
+(``make test BUILD=build JOBS=3 TESTS=...``; the runner's Baseband-DFE build timed out at its
+30-minute compile limit on the loaded machine, so that build was finished with the runner's make
+command and its binary run by hand with each test's arguments; the RF-control seeds after
+``axi_rule_rfctl`` were also run by hand on the runner's build): RF-control ``axi_rule_rfctl``
+(seeds 1 to 3), ``linkdrop_rd_rfctl``, ``linkdrop_wr_rfctl``, ``mixed_both_rfctl`` and
+``rd_random_both_rfctl`` (seeds 1, 2) passed; Baseband-DFE ``wr_random_both``, ``wr_4k_throughput``,
+``perf_stream``, ``rd_random_both``, ``mixed_both``, ``linkdrop_wr`` and ``linkdrop_rd`` (seeds 1,
+2) passed with the figures of before: ``wr_4k_throughput`` 0.958 (A to B) and 0.994 (B to A) W beats
+per cycle on both seeds; ``perf_stream`` payload 89.6 to 89.7 % per direction at 0.934 to 0.936 W
+and 0.856 to 0.857 stream beats per cycle, stream FDI to FDI 14 and AXI to AXI 25.06 and 25.54 lclk
+cycles. The test configurations (``mixed_both_m1x64``, ``_m2x16``, ``_m4x16``) were not run (their
+builds were stopped). On a scratch integration of this branch with the RX-bridge, stream and
+verification branches of the conversion (not part of this branch), the mixed-pair tests
+``wconv_wr_rd``, ``wconv_linkdrop`` and ``wconv_stream`` (seed 1, Verilator error limit raised)
+printed TEST PASSED with the scoreboard's checks of every byte, response and stream transfer
+(``wconv_wr_rd``: 239 writes of die A became 555 pieces at die B, 191 reads 382 pieces); the only
+assertions that failed were the flit packer checker's ``a_input_len``, ``a_flit_rules`` and
+``a_flit_full``, which compute message lengths at the local width (``dnb_pkg::msg_units``) and so
+reject every narrow message; ``wconv_perf`` missed its target: 5.78 (A to B) and 6.08 (B to A) bytes
+per lclk cycle against 8.46 (95 % of the RF-control pair's 8.90), with credit round trips of 186 to
+221 lclk cycles on the mixed pair against about 100 to 112 on the RF-control pair
+(``axi_rule_rfctl``, same checker), so the cause lies in the link's round trip of the mixed pair,
+not in the converters, whose rate is one narrow beat per aclk cycle; not found within this change.
+
 Known limitations
 -----------------
 
@@ -653,3 +811,13 @@ Known limitations
 * Unused common-cell outputs (two ``dnb_fifo_sync`` counts and a ``wr_ready`` that cannot be low)
   sink into signals named ``unused_*`` with the attribute ``(* maybe_unused *)``, which Verilator
   and slang both honour.
+* Data-width conversion: the AW and AR converters plan a request on its input cycle (the AXI
+  rule check, 13-bit shifts and subtractions, the piece muxes) from the ``s_axi`` AW inputs or
+  the AR slice; the ``m_axi`` R compaction looks up the read record and the next-beat address by
+  RID on the handshake cycle. Neither was timed. At ratio 1 they are multiplexers on the former
+  paths.
+* Data-width conversion: each write-data buffer entry and W crossing entry holds one narrow beat
+  at the local width (the buffer's depth counts narrow beats, DW21); a narrower RAM per ratio was
+  not built.
+* Data-width conversion: the tag limit toward a narrower partner takes the partner's RSP_HDR pool
+  as its tag count (DW15); the parameter exchange carries no tag count.
