@@ -21,13 +21,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_pkg.sv" -match "*Bits of functio
 // the AFE's word strobes pace both PHY units at every rate, so neither reads it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_phy_ctrl_if.sv" -match "*Signal is not used: 'rate'*"
 
-// dnb_link_if.narrow_log2: the LSM publishes the data-width ratio of a mixed pair for the bridges'
-// data-width converters; until they read it, a pair of different widths answers SLVERR
-// (width_mismatch) and the signal has no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_link_if.sv" -match "*Signal is not used: 'narrow_log2'*"
-// dnb_tracker_if conversion records (narrow_log2, wr_piece_last, rd_conv, mgr_rd_conv): driven
-// with their no-conversion values until the bridges' data-width converters read them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_bridge/dnb_tracker_if.sv" -match "*Signal is not used: 'narrow_log2'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_bridge/dnb_tracker_if.sv" -match "*Signal is not used: 'wr_piece_last'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_bridge/dnb_tracker_if.sv" -match "*Signal is not used: 'rd_conv'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_bridge/dnb_tracker_if.sv" -match "*Signal is not used: 'mgr_rd_conv'*"

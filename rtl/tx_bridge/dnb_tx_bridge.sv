@@ -615,7 +615,7 @@ module dnb_tx_bridge #(
       .run          (a_run_q),
       .send_ok      (a_send_ok),
       .epoch        (a_epoch),
-      .narrow_log2  (trk.narrow_log2),
+      .narrow_log2  (a_narrow_log2),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
