@@ -25,8 +25,8 @@ Structure
                                                                 |    resend timer, transmit
    lp_state_req, lp_stall_ack,                                  |    register) --> sb_train tx
    sideband status, PLL and clock lock (dnb_cdc_sync),          v
-   tx_pattern_cur, align_done, rx_scr_sync ---------------->  fsm: state, attempt, timers,
-                                                              ACTIVE and SPEEDCHANGE phases
+   tx_pattern_cur, align_done, rx_scr_sync ---------------->  fsm: core (state, attempt,
+                                                              timers), init, train, link, error
                                      |          |           |          |
                                      v          v           v          v
                               negotiate     results      map        drive (registered) --> phy.*,
@@ -48,15 +48,33 @@ Structure
        ``module_active``, ``blk_words_log2``, ``scr_en``, receive map)
    * - ``dnb_ltsm_pkg``
      - ACTIVE and SPEEDCHANGE phases, causes of leaving ACTIVE, RETRAIN_REQ reasons, message
-       field positions, per-state pattern, compare mode, ``scr_init`` and power functions,
+       field positions, the local exit of a state (``exit_t``) and the state groups of the
+       state machine's units, per-state pattern, compare mode, ``scr_init`` and power functions,
        ``attempt_newer``
    * - ``dnb_ltsm_msg_rx``
      - message acceptance of the TRAIN queue head (combinational)
    * - ``dnb_ltsm_handshake``
      - handshake flags of the current state, resend timer and count, transmit register
    * - ``dnb_ltsm_fsm``
-     - state register, transitions, attempt number, state, wait and relock timers, requests to
-       the handshake engine, map, result and negotiation controls
+     - the state machine: instances of the five units below and their interface
+       ``dnb_ltsm_fsm_if`` (no logic of its own)
+   * - ``dnb_ltsm_fsm_core``
+     - state register and next state (exit of the current state's unit, TRAINERROR causes,
+       ``hold``), attempt number, retrain path, the partner's REQ fields, state and wait timers,
+       the effects of a transition on map, results and negotiation, the messages acted on, the
+       requests to the handshake engine, the fields of the main REQ
+   * - ``dnb_ltsm_fsm_init``
+     - RESET, SBINIT and MBINIT.PARAM .. REPAIRMB: their exits, failures and requests, SB_SETTLE,
+       the relock of MBINIT.CAL, the sideband module state, the TRAIN queue flush
+   * - ``dnb_ltsm_fsm_train``
+     - MBTRAIN.SPEEDCHANGE .. SPEEDDEGRADE: phases of SPEEDCHANGE, the ALIGN count of DATATRAIN,
+       rate target, AFE rate, relock request and relock timer (also for MBINIT.CAL)
+   * - ``dnb_ltsm_fsm_link``
+     - RETRAIN, LINKINIT, ACTIVE (causes of leaving, stall and PM handshakes), L1, L2; the
+       RETRAIN_REQ reason
+   * - ``dnb_ltsm_fsm_error``
+     - the ranked causes of TRAINERROR, its exit after the hold, the state left, the code of the
+       TRAINERROR_NOTIFY and the first-error report
    * - ``dnb_ltsm_timer``
      - one down-counting timer (value 0 never expires)
    * - ``dnb_ltsm_negotiate``
@@ -72,6 +90,16 @@ Structure
      - repaired lanes inside the active region for ``status.phy``
    * - ``dnb_ltsm_drive``
      - registered outputs to the PHY, RDI, AFE, sideband and register block; events, error report
+
+The state machine is split by state group. Each group unit forms the local exit of its own states
+(``exit_t``: go and the next state, or a failure with its code, module and lane, or a quiet end)
+and its requests to the handshake engine, all 0 outside its states; the core takes the exit of
+the unit that owns the current state, ranks it below the TRAINERROR causes of the error unit and
+drives the transition (``change``, ``state_d``) back to every unit, whose per-state registers it
+clears. No unit's exit depends on the transition of its cycle, so the interface has no
+combinational loop. The split keeps the behaviour of the single module it replaced cycle for
+cycle: an ``eqy`` run (gold: the single module, gate: the five units, registers matched by name)
+proved every partition equivalent in both shipped configurations.
 
 Ports
 -----

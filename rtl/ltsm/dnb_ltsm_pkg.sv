@@ -1,7 +1,8 @@
 // dnb_ltsm_pkg: internal definitions of the link training state machine (LTSM): the phases of
 // ACTIVE and MBTRAIN.SPEEDCHANGE, the ordered causes of leaving ACTIVE, the RETRAIN_REQ reasons,
-// the positions of the message fields inside the header info bits [63:24], and the per-state
-// pattern, compare mode and classification functions of chapter "Link training state machine".
+// the positions of the message fields inside the header info bits [63:24], the local exit of a
+// state and the state groups of the units of dnb_ltsm_fsm, and the per-state pattern, compare
+// mode and classification functions of chapter "Link training state machine".
 // Message codes, layouts and the state encoding itself are in dnb_phy_pkg.
 package dnb_ltsm_pkg;
 
@@ -49,6 +50,34 @@ package dnb_ltsm_pkg;
     SPC_CLK_LOCK = 2'd2,
     SPC_DONE     = 2'd3
   } spc_phase_e;
+
+  // Local exit of the current state, formed by the unit of dnb_ltsm_fsm that owns the state:
+  // go_state when go; fail: TRAINERROR with an error report of fail_code (context module and
+  // lane); quiet: TRAINERROR without a report. All 0 outside the unit's states.
+  typedef struct packed {
+    logic                   go;
+    ltsm_state_e            go_state;
+    logic                   fail;
+    dnb_reg_pkg::err_code_e fail_code;
+    logic [MOD_W-1:0]       fail_module;
+    logic [7:0]             fail_lane;
+    logic                   quiet;
+  } exit_t;
+
+  // State groups of the units of dnb_ltsm_fsm: sideband and mainband init (RESET to REPAIRMB),
+  // mainband training (SPEEDCHANGE to SPEEDDEGRADE), link (RETRAIN, LINKINIT to L2); TRAINERROR
+  // and the unused encodings belong to the train error unit.
+  function automatic logic is_init_state(ltsm_state_e s);
+    return s <= LTSM_MBINIT_REPAIRMB;
+  endfunction
+
+  function automatic logic is_train_state(ltsm_state_e s);
+    return (s >= LTSM_MBTRAIN_SPEEDCHANGE) && (s <= LTSM_MBTRAIN_SPEEDDEGRADE);
+  endfunction
+
+  function automatic logic is_link_state(ltsm_state_e s);
+    return (s == LTSM_RETRAIN) || ((s >= LTSM_LINKINIT) && (s <= LTSM_L2));
+  endfunction
 
   // Pattern substates: REPAIRCLK, REPAIRVAL, REVERSAL, REPAIRMB, DATATRAIN.
   function automatic logic is_pattern_state(ltsm_state_e s);
