@@ -52,6 +52,9 @@ always sends a byte; the receiver takes one every cycle.
    * - ``SB_SOP0``, ``SB_SOP1``
      - ``8'h5A``, ``8'hC3``
      - start of packet, in this order
+   * - ``SB_NOTICE0``, ``SB_NOTICE1``
+     - ``8'hAA``, ``8'h55``
+     - the reset notice: ``AA 55 AA 55 ...``, ``SB_NOTICE_BYTES`` (32) bytes
 
 **Receive lock (bit alignment).** The deserializer's word boundary is arbitrary. While hunting, the
 receiver tries the 8 bit offsets ``o``: the byte at offset ``o`` is bits ``[o+7:o]`` of
@@ -70,8 +73,18 @@ corrupted idle byte) loses at most the packet that overlaps it.
 
 **Partner restart.** While hunting for a start of packet, ``SB_RESYNC_BYTES`` (16) consecutive
 bytes that are each the complement of the previous one mean that the partner is sending
-``SB_ALIGN`` (at any bit offset): the partner restarted its sideband. On the message module this
-is reported to the LTSM (TRAINERROR, then a new SBINIT); the receiver returns to hunting for lock.
+``SB_ALIGN`` or its reset notice (at any bit offset): the partner restarted its sideband or was
+reset. On the message module this is reported to the LTSM (TRAINERROR, then a new SBINIT;
+chapter "Link training state machine", "Partner reset"); the receiver returns to hunting for lock.
+
+**Reset notice.** From the release of its lclk reset until its first SBINIT, the controller sends
+the reset notice once on every module, outside packets: ``SB_NOTICE_BYTES`` bytes alternating
+``SB_NOTICE0`` and ``SB_NOTICE1``, starting when the notice request (an lclk level, set by the
+reset and cleared by the first SBINIT) reaches ``sbclk``. An SBINIT ends it early. Each notice byte
+is the complement of the previous one at every bit offset (so the partner sees a partner restart),
+and no bit offset shows ``SB_ALIGN0`` or ``SB_ALIGN1`` (so a receiver hunting for lock never
+locks on it). ``sb_rst_n`` alone restarts no notice unless the lclk logic has not been through
+SBINIT since its own reset.
 
 Packet format
 -------------

@@ -306,6 +306,12 @@ package dnb_phy_pkg;
   localparam int SB_LOCK_BYTES = 16;  // alternating bytes at one offset for receive lock
   localparam int SB_ALIGN_TAIL_BYTES = 32;  // SB_ALIGN bytes sent after the local receive lock
   localparam int SB_RESYNC_BYTES = 16;  // complementary byte pairs that mean "partner in SBINIT"
+  // Reset notice: SB_NOTICE0, SB_NOTICE1, repeated, SB_NOTICE_BYTES bytes after sb_rst_n. Each
+  // byte is the complement of the previous one at every bit offset (a partner restart to the
+  // receiver), and no bit offset shows SB_ALIGN0 or SB_ALIGN1 (a hunting receiver never locks).
+  localparam logic [7:0] SB_NOTICE0 = 8'hAA;
+  localparam logic [7:0] SB_NOTICE1 = 8'h55;
+  localparam int SB_NOTICE_BYTES = 32;
   localparam int SB_IPG_BYTES = 2;  // idle bytes at least between two packets
   localparam int SB_HDR_BYTES = 8;
   localparam int SB_DATA_BYTES = 8;

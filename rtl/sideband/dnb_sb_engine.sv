@@ -12,7 +12,8 @@
 //   loopback each module's transmit word feeds its own receiver. The SBINIT entry (rising edge
 //   of the synchronized sbinit) clears receive lock, alignment tail and packet-seen state in the
 //   same cycle as sbinit_seen rises, so lclk can tell fresh status from old. A partner restart
-//   on the message module (lowest up module) outside SBINIT gives partner_restart.
+//   on the message module (lowest up module) outside SBINIT gives partner_restart. The rising
+//   edge of reset_notice starts the reset notice on every module's transmitter.
 // Latency: see the transmitter, receiver and merge; status outputs are registers.
 // Handshakes: txq_valid/txq_pop on the transmit queue heads (first-word-fall-through);
 //   rxq_valid/rxq_ready and ev_valid/ev_ready as dnb_sb_rx_merge.
@@ -29,6 +30,7 @@ module dnb_sb_engine #(
     input  logic                                                sbinit,
     input  logic                  [                     NM-1:0] module_up,
     input  logic                                                loopback,
+    input  logic                                                reset_notice,
     // Transmit queue heads (read sides of the class queues)
     input  logic                  [dnb_sb_pkg::NUM_CLASSES-1:0] txq_valid,
     input  dnb_sb_pkg::tx_entry_t [dnb_sb_pkg::NUM_CLASSES-1:0] txq_head,
@@ -95,6 +97,20 @@ module dnb_sb_engine #(
 
   assign sbinit_seen = sbinit_q;
 
+  // Reset notice on every module at the rising edge of the synchronized request.
+  logic notice_req_q;
+  logic notice_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_req_q <= 1'b0;
+    end else begin
+      notice_req_q <= reset_notice;
+    end
+  end
+
+  assign notice_start = reset_notice && !notice_req_q;
+
   // ---------------------------------------------------------------------------------------------
   // Transmit queue routing
   // ---------------------------------------------------------------------------------------------
@@ -143,17 +159,18 @@ module dnb_sb_engine #(
     dnb_sb_tx_engine #(
         .MODULE_IDX(m)
     ) u_tx (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .sbinit     (sbinit),
-        .sbinit_rise(sbinit_rise),
-        .rx_locked  (rx_locked[m]),
-        .enabled    (module_up[m]),
-        .req        (mod_req[m]),
-        .head       (txq_head),
-        .pop        (mod_pop[m]),
-        .tx_word    (tx_word[m]),
-        .align_done (tx_align_done[m])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .sbinit      (sbinit),
+        .sbinit_rise (sbinit_rise),
+        .rx_locked   (rx_locked[m]),
+        .notice_start(notice_start),
+        .enabled     (module_up[m]),
+        .req         (mod_req[m]),
+        .head        (txq_head),
+        .pop         (mod_pop[m]),
+        .tx_word     (tx_word[m]),
+        .align_done  (tx_align_done[m])
     );
 
     assign afe_sb_tx_data[8*m+:8] = tx_word[m];

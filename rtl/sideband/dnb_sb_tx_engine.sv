@@ -1,7 +1,9 @@
 // dnb_sb_tx_engine: sideband transmitter of one module (sbclk).
 //
-// Function: one byte per cycle on tx_word. In SBINIT, until the tail is done, it sends SB_ALIGN
-//   (SB_ALIGN0, SB_ALIGN1, repeated); once this module's receiver has locked it counts
+// Function: one byte per cycle on tx_word. On notice_start it sends the reset notice (SB_NOTICE0,
+//   SB_NOTICE1, repeated, SB_NOTICE_BYTES bytes; an SBINIT ends it). In SBINIT, until the tail
+//   is done, it sends SB_ALIGN (SB_ALIGN0, SB_ALIGN1, repeated); once this module's receiver has
+//   locked it counts
 //   SB_ALIGN_TAIL_BYTES more alignment bytes and then sets align_done (cleared at the next SBINIT
 //   entry). Otherwise it sends SB_IDLE and, when allowed (SBINIT: align_done; outside SBINIT:
 //   the module is enabled), packets: from the class queue heads that name this module it takes
@@ -24,6 +26,8 @@ module dnb_sb_tx_engine #(
     input  logic                                                sbinit,
     input  logic                                                sbinit_rise,
     input  logic                                                rx_locked,
+    // Start of the reset notice (a pulse)
+    input  logic                                                notice_start,
     // Outside SBINIT: this module may send packets
     input  logic                                                enabled,
     // Class queue heads that name this module
@@ -38,6 +42,8 @@ module dnb_sb_tx_engine #(
   import dnb_sb_pkg::*;
 
   localparam int TAIL_W = $clog2(dnb_phy_pkg::SB_ALIGN_TAIL_BYTES + 1);
+  localparam int NOTICE_W = $clog2(dnb_phy_pkg::SB_NOTICE_BYTES + 1);
+  localparam logic [NOTICE_W-1:0] NOTICE_ALL = NOTICE_W'(dnb_phy_pkg::SB_NOTICE_BYTES);
   localparam logic [TAIL_W-1:0] TAIL_LAST = TAIL_W'(dnb_phy_pkg::SB_ALIGN_TAIL_BYTES - 1);
   localparam int GAP_W = $clog2(dnb_phy_pkg::SB_IPG_BYTES + 1);
   // TX_GAP runs SB_IPG_BYTES cycles, one idle byte each; the next packet's SB_SOP0 goes out in
@@ -66,12 +72,15 @@ module dnb_sb_tx_engine #(
   logic                                   align_done_d;
   logic                                   align_phase_q;
   logic                                   align_phase_d;
+  logic                 [   NOTICE_W-1:0] notice_q;  // reset notice bytes still to send
+  logic                 [   NOTICE_W-1:0] notice_d;
   logic                 [            7:0] word_q;
   logic                 [            7:0] word_d;
 
   // Packet selection and datapath
   logic                                   send_ok;
   logic                                   send_align;
+  logic                                   send_notice;
   logic                                   load;
   logic                 [NUM_CLASSES-1:0] pick;
   tx_entry_t                              picked;
@@ -102,10 +111,11 @@ module dnb_sb_tx_engine #(
   // The module field routed the entry here; sb_module is set from MODULE_IDX.
   assign unused_picked_module = ^picked.tx_module;
 
-  assign send_align           = sbinit && !align_done_q;
-  assign send_ok              = sbinit ? align_done_q : enabled;
-  assign load                 = (state_q == TX_IDLE) && !send_align && send_ok && (req != '0);
-  assign pop                  = load ? pick : '0;
+  assign send_align = sbinit && !align_done_q;
+  assign send_notice = !sbinit && (notice_q != '0);
+  assign send_ok = sbinit ? align_done_q : enabled;
+  assign load = (state_q == TX_IDLE) && !send_align && !send_notice && send_ok && (req != '0);
+  assign pop = load ? pick : '0;
 
   // Header as sent: the controller's fields replace the client's
   always_comb begin
@@ -129,6 +139,9 @@ module dnb_sb_tx_engine #(
       TX_IDLE: begin
         if (send_align) begin
           word_d = align_phase_q ? dnb_phy_pkg::SB_ALIGN1 : dnb_phy_pkg::SB_ALIGN0;
+        end
+        if (send_notice) begin
+          word_d = notice_q[0] ? dnb_phy_pkg::SB_NOTICE1 : dnb_phy_pkg::SB_NOTICE0;
         end
         if (load) begin
           word_d  = dnb_phy_pkg::SB_SOP0;
@@ -184,6 +197,23 @@ module dnb_sb_tx_engine #(
       tail_d        = '0;
       align_done_d  = 1'b0;
       align_phase_d = 1'b0;
+    end
+  end
+
+  // Reset notice: counted down from notice_start, one byte a cycle in TX_IDLE; an SBINIT ends it
+  // (its SB_ALIGN tells the partner the same).
+  always_comb begin
+    notice_d = notice_q;
+    if (sbinit) notice_d = '0;
+    else if (notice_start) notice_d = NOTICE_ALL;
+    else if ((state_q == TX_IDLE) && send_notice) notice_d = notice_q - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_q <= '0;
+    end else begin
+      notice_q <= notice_d;
     end
   end
 

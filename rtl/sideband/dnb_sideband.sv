@@ -4,7 +4,8 @@
 //   receive checks, SBINIT alignment and tail). Crossings: per class a transmit queue (lclk to
 //   sbclk, X13, depth SB_TXQ_DEPTH) and a receive queue (sbclk to lclk, X14, depth SB_RXQ_DEPTH),
 //   one receive event queue (X14: drops with their report context), dnb_cdc_sync per status and
-//   control bit (X15) and dnb_cdc_pulse for the partner restart. lclk: the TRAIN and LINKMGMT
+//   control bit (X15, among them the reset notice request, from the lclk reset until the first
+//   SBINIT) and dnb_cdc_pulse for the partner restart. lclk: the TRAIN and LINKMGMT
 //   clients on dnb_sb_msg_if (a received message waits at its queue head until the client pops
 //   it), the remote register access (dnb_sb_requester for the mailbox, dnb_sb_responder for the
 //   partner's requests on reg_host), the choice of the transmit module (SBINIT_DONE_* on the
@@ -93,6 +94,10 @@ module dnb_sideband #(
   logic                                                    sbinit_sb;
   logic                   [                        NM-1:0] module_up_sb;
   logic                                                    loopback_sb;
+  // Reset notice request: from the lclk reset until the first SBINIT, so that a reset of the
+  // lclk logic (alone or with sb_rst_n) is announced to the partner and sb_rst_n alone is not.
+  logic                                                    notice_q;
+  logic                                                    notice_sb;
   // sbclk status and its lclk copies
   logic                   [                        NM-1:0] rx_locked_sb;
   logic                   [                        NM-1:0] tx_align_done_sb;
@@ -159,20 +164,22 @@ module dnb_sideband #(
       sbinit_q    <= 1'b0;
       module_up_q <= '0;
       loopback_q  <= 1'b0;
+      notice_q    <= 1'b1;
     end else begin
       sbinit_q    <= sbinit_active;
       module_up_q <= sb_module_up;
       loopback_q  <= loopback;
+      if (sbinit_active) notice_q <= 1'b0;
     end
   end
 
   dnb_cdc_sync #(
-      .WIDTH(NM + 2)
+      .WIDTH(NM + 3)
   ) u_ctrl_sync (
       .clk  (sbclk),
       .rst_n(sbx_rst_n),
-      .d    ({loopback_q, sbinit_q, module_up_q}),
-      .q    ({loopback_sb, sbinit_sb, module_up_sb})
+      .d    ({notice_q, loopback_q, sbinit_q, module_up_q}),
+      .q    ({notice_sb, loopback_sb, sbinit_sb, module_up_sb})
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -188,6 +195,7 @@ module dnb_sideband #(
       .sbinit         (sbinit_sb),
       .module_up      (module_up_sb),
       .loopback       (loopback_sb),
+      .reset_notice   (notice_sb),
       .txq_valid      (txq_rd_valid),
       .txq_head       (txq_rd_data),
       .txq_pop        (txq_rd_ready),
