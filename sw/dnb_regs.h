@@ -387,7 +387,8 @@
 #define DNB_CNT_AXI_RULE_ERR      15u
 #define DNB_CNT_STREAM_DROP       16u
 #define DNB_CNT_PM_ABORT          17u
-#define DNB_NUM_COUNTERS          18u
+#define DNB_CNT_PARTNER_RESET     20u
+#define DNB_NUM_COUNTERS          21u
 #define DNB_CNT_MAX               0xFFFFFFFFu
 
 /* ---------------------------------------------------------------------------------------------

@@ -297,6 +297,78 @@ settings): ``MAP_SETTLE_CYCLES`` 8, ``CAL_WAIT_CYCLES`` 128, ``PLL_LOCK_BLANK_CY
 ``TRAINERROR_HOLD_CYCLES`` 256, ``SB_SETTLE_CYCLES`` 256, and the pattern count
 ``ALIGN_TX_PERIODS`` 4.
 
+Partner reset
+~~~~~~~~~~~~~
+
+A die whose lclk logic is reset (``l_rst_n``, alone or with its other resets) loses the link state
+without telling its partner in any training message: after the reset ``LINK_EN`` is 0 and the LTSM
+stays in RESET until software enables it again. Without a rule of its own the partner would only
+notice through its replay escalation and a retrain that times out (about 6,000 cycles with the
+test-length timers). Instead:
+
+PR1. **Reset notice.** From the release of its lclk reset until its first SBINIT, the sideband
+controller of a die sends the reset notice once on every module: ``SB_NOTICE_BYTES`` (32) bytes
+``SB_NOTICE0``, ``SB_NOTICE1`` repeated (chapter "Sideband controller", "Framing on the
+deserializer words"). An SBINIT that starts first ends it (its ``SB_ALIGN`` serves the same
+purpose). ``sb_rst_n`` alone sends no notice: the link keeps running (chapter "Clocks, resets and
+crossings", "Reset of one domain alone").
+
+PR2. **Detection.** A die whose receiver on the message module sees ``SB_RESYNC_BYTES``
+complementary bytes outside SBINIT (the reset notice, or the ``SB_ALIGN`` of a partner that entered
+SBINIT) reports a partner restart to the LTSM. In ACTIVE, L1 or L2 this is a *partner reset*: it is
+counted (``phy.partner_reset``, ``CNT_PARTNER_RESET``) and the LTSM goes to TRAINERROR at once,
+without a report: from L1 and L2 in the next cycle, from ACTIVE at the end of its stall handshake
+(the stall cause is link error, which no later cause replaces). In the other states after SBINIT a
+partner restart is the same abort to TRAINERROR (not counted). TRAINERROR drives
+``pl_state_sts = RDI_STS_LINKERROR``: the adapter takes the link down, the protocol layer answers
+SLVERR for every outstanding request (chapter "Protocol layer", "Link loss and epochs"), and the
+link trains again through RESET and SBINIT when the adapter requests it.
+
+PR3. **What is not a partner reset.** A retrain sends only TRAIN messages (packets); messages of an
+earlier training attempt are packets and follow the acceptance rules above; the partner's
+``SB_ALIGN`` while this die is itself in SBINIT is expected and ignored. None of them is a run of
+complementary bytes outside SBINIT, and no training message is taken as a notice. The notice bytes
+never form ``SB_ALIGN0`` or ``SB_ALIGN1`` at any bit offset, so a receiver hunting for lock in SBINIT
+never locks on them.
+
+PR4. **Bound.** From the release of the partner's resets to ``pl_state_sts = RDI_STS_LINKERROR``
+and the ``IRQ_STATUS.LINK_DOWN`` interrupt output of this die: ``PARTNER_RESET_BOUND`` = 300
+``lclk`` cycles (500 MHz ``lclk``, 100 MHz ``sbclk``: 5 ``lclk`` cycles a sideband byte). The
+parts, each rounded up:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - ``lclk`` cycles
+   * - from the release to the first notice byte on the wire: the crossing reset of the released
+       die (3 ``sbclk`` cycles), the crossing of the notice request into ``sbclk``
+       (``dnb_cdc_sync``, 2), the notice counter and the transmit word register (2): 7 ``sbclk``
+       cycles
+     - 35
+   * - sideband channel, two words (back to back)
+     - 10
+   * - notice bytes until the restart is seen: ``SB_RESYNC_BYTES`` + 1 (the first notice byte is
+       not the complement of the idle byte before it) + 1 (a receive word boundary inside a byte)
+     - 90
+   * - receive registers and the crossing of the restart pulse into ``lclk``: the header-only
+       sideband message latency was measured as 88 to 93 ``lclk`` cycles in ``regs_loopback``, of
+       which 60 are the 12 bytes on the wire, so about 33 for the registers and crossings
+     - 35
+   * - LTSM: cause, stall request, the adapter's stall acknowledge at a flit boundary, transition
+       and the registered ``pl_state_sts``
+     - 25
+   * - adapter link down, ``IRQ_STATUS`` and the interrupt crossing into ``pclk`` (100 MHz,
+       ``dnb_cdc_sync``: 3 ``pclk`` cycles)
+     - 35
+   * - sum
+     - 230
+
+The bound leaves 70 cycles of margin, most of it for the adapter's stall acknowledge, which waits
+for a flit boundary and is the least certain part. ``die_reset`` (RF-control) and ``die_reset_bbdfe``
+(Baseband-DFE) measure the figure at the interrupt output and fail above the bound.
+
 Pattern substates
 ~~~~~~~~~~~~~~~~~
 
@@ -536,7 +608,8 @@ ACTIVE
   ``lp_stall_ack`` (the adapter stopped at a flit boundary), ``tx_data_en = 0``, then the
   transmitter finishes its block and sends idle. Causes, first applicable:
 
-  - ``lp_state_req = RDI_REQ_LINKERROR``: TRAINERROR (no error report; the adapter reports).
+  - ``lp_state_req = RDI_REQ_LINKERROR`` or a partner restart (section "Partner reset"):
+    TRAINERROR (no error report; the adapter reports).
   - the partner's ``RETRAIN_REQ`` (``d = 1``) at the queue head, ``lp_state_req =
     RDI_REQ_RETRAIN``, ``LINK_CMD.RETRAIN`` written by software, or ``align_done`` falling (a
     deskew FIFO over- or underflow, ``ERR_DESKEW``: the lanes no longer line up and only a
@@ -554,7 +627,7 @@ L1
 * **Entry:** ``MB_STANDBY``, ``tx_pattern = PAT_QUIET``, framing off, ``pl_state_sts =
   RDI_STS_L1``; lane map, rate and alignment state kept (alignment is redone on exit).
 * **Exit** to RETRAIN on ``lp_state_req = RDI_REQ_ACTIVE`` or the partner's ``RETRAIN_REQ``
-  (``d = 1``). No timeout.
+  (``d = 1``); to TRAINERROR on a partner restart (section "Partner reset"). No timeout.
 
 L2
 ~~
@@ -562,15 +635,15 @@ L2
 * **Entry:** ``MB_OFF`` (PLL off), ``pl_state_sts = RDI_STS_L2``.
 * **Exit** to MBINIT.PARAM (A2) on ``lp_state_req = RDI_REQ_ACTIVE`` or the partner's
   ``PARAM_REQ`` (``d = 1``): full mainband training from 2 GT/s; ``pl_state_sts = RDI_STS_RETRAIN``
-  until ACTIVE. No timeout.
+  until ACTIVE; to TRAINERROR on a partner restart (section "Partner reset"). No timeout.
 
 TRAINERROR
 ~~~~~~~~~~
 
 * **Entry** from any state on a failure or timeout (error reported as ``ERR_SRC_PHY`` with its
   code), on the partner's ``SB_TRAINERROR_NOTIFY``, on ``RDI_REQ_LINKERROR``, or when the sideband
-  controller reports that the partner restarted its sideband (``SB_ALIGN`` seen on the message
-  module outside SBINIT). Flush the TRAIN queue; send ``SB_TRAINERROR_NOTIFY`` (bits [31:24] the
+  controller reports that the partner restarted its sideband (its reset notice or ``SB_ALIGN`` seen
+  on the message module outside SBINIT; section "Partner reset"). Flush the TRAIN queue; send ``SB_TRAINERROR_NOTIFY`` (bits [31:24] the
   error code, 0 when none) unless the cause was the partner's notify; mainband off;
   ``pl_state_sts = RDI_STS_LINKERROR``; ``phy.train_error`` event; ``TRAIN_STATUS.TRAINERROR_STATE``
   = the state left.
@@ -661,7 +734,8 @@ two implementations first met. Each is closed here by a rule that does not depen
      - A message waits at the head of its queue until the LTSM reaches its state; earlier-state
        and older-attempt messages are discarded; the attempt number changes at every backward
        transition; a lost final response is covered by the implied response (H3); a partner
-       restart is seen as ``SB_ALIGN`` and answered by TRAINERROR and a common SBINIT.
+       restart is seen as ``SB_ALIGN`` or its reset notice and answered by TRAINERROR and a
+       common SBINIT (section "Partner reset").
    * - Lane check order
      - Fixed order: clock and track lane, valid lane and alignment, reversal, lanes. Repair masks
        are in receiver numbering and the mirror is applied only by the transmitter, so a lane

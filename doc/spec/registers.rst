@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x444``
+   * - ``0x400`` - ``0x450``
      - ``CNT_*``
      - RO
-     - 18 saturating 32-bit link counters
+     - 21 saturating 32-bit link counters (18 and 19 reserved)
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -1015,9 +1015,9 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Eighteen 32-bit counters at ``0x400 + 4*i``. Each counts the events of one kind in ``lclk``,
-saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is cleared by
-``CNT_CTRL.CLEAR``. All counters are RO.
+Twenty-one 32-bit counters at ``0x400 + 4*i`` (indices 18 and 19 reserved, read 0). Each counts the
+events of one kind in ``lclk``, saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0
+and is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
 
 .. list-table::
    :header-rows: 1
@@ -1128,6 +1128,18 @@ saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is clea
      - PM entries this die ended because traffic waited at its FDI before its part of the PM
        handshake was complete: a PM_DRAIN left, or an ``LM_PM_NAK`` sent with ABORT set (chapter
        "Die-to-die adapter", "PM entry abort"; ``adapter.pm_abort``)
+     - implemented
+   * - ``0x448``, ``0x44C``
+     - 18, 19
+     - reserved
+     - read 0
+     - reserved
+   * - ``0x450``
+     - 20
+     - ``CNT_PARTNER_RESET``
+     - partner resets seen in ACTIVE, L1 or L2: the partner's reset notice or SBINIT reported by
+       the sideband controller as a partner restart (chapter "Link training state machine",
+       "Partner reset"; ``phy.partner_reset``)
      - implemented
 
 Per-lane error counters

@@ -137,7 +137,8 @@ except ``afe_pll_lock`` and ``afe_rx_clk_lock``.
      - ``link_ctrl`` (``ctrl_link_t``), ``ltsm_ctrl`` (``ctrl_ltsm_t``: timeouts, resend timer and
        limit, PLL relock, compare length, lane error limit), ``eq_ctrl`` in; ``phy_status``
        (``status_phy_t``; ``lane_err_count`` is 0 here, the top level takes it from the receive
-       unit), ``phy_events`` (``ev_phy_t``; ``framing_error`` 0 here, added at the top level),
+       unit), ``phy_events`` (``ev_phy_t``; ``framing_error`` 0 here, added at the top level;
+       ``partner_reset``: ``sb_partner_restart`` in ACTIVE, L1 or L2, for ``CNT_PARTNER_RESET``),
        ``err_report`` (``ERR_SRC_PHY``)
 
 Latency: a transition decided in cycle t is in the state register in t+1; the PHY and RDI
@@ -483,6 +484,17 @@ Differences from the specification
 * ``tx_data_en`` stays 1 during the stall handshake until ``lp_stall_ack``; the state table says
   "1 only in ACTIVE with the stall handshake idle", the ACTIVE section drops it after the
   acknowledge.
+
+Partner reset
+-------------
+
+The reset notice itself is sent by the sideband controller (chapter "Sideband controller", "Reset
+notice"); the LTSM takes the partner restart it reports as before: in ACTIVE the link-error cause
+of the stall handshake, elsewhere after SBINIT the abort to TRAINERROR (``dnb_ltsm_fsm_link``,
+``dnb_ltsm_fsm_error``). ``dnb_ltsm_drive`` turns a partner restart in ACTIVE, L1 or L2 into the
+``partner_reset`` event. The bound checker ``dnb_ltsm_sva`` asserts TRAINERROR in the next cycle
+after a partner restart in L1 or L2, and within 25 cycles (the LTSM part of the bound of chapter
+"Link training state machine", "Partner reset") in ACTIVE.
 
 Verification
 ------------

@@ -243,17 +243,17 @@ write executed. The same host cannot issue its next access sooner (an APB access
 takes far longer); an access of the other host can, and may see the previous lane.
 
 Counters (``dnb_regs_counters``). The event record is registered once in the top (with reset, so
-nothing from before a reset is counted). Each of the 18 counters adds its count of the cycle with
-one 33-bit add: ``flit_tx``, ``flit_rx`` and ``crc_error`` are 0..7 per cycle; ``CNT_SB_STALE`` adds
-``phy.stale_msg + adapter.stale_msg`` and ``CNT_LINKDOWN_SLVERR`` ``proto.slverr_wr +
-proto.slverr_rd``; a carry out saturates the counter at ``0xFFFFFFFF``. ``CNT_CTRL.CLEAR`` is
-delayed by one cycle so that it coincides with the registered events of the cycle of the write:
-those events are not counted. ``TIME`` is two 32-bit halves: the low half increments every cycle,
-the high half when a flag registered one cycle earlier says the low half is about to wrap, so no
-carry crosses 64 bits in one cycle. The CRC-threshold event compares, in parallel, the previous and
-the current ``CNT_CRC_ERR`` value with the current ``CRC_ERR_THRESHOLD`` (``prev < threshold <=
-current``, threshold not 0) and is registered: it fires only on a step of the counter, never when
-the threshold is written.
+nothing from before a reset is counted). Each of the 21 counters (18 and 19 count no event yet) adds
+its count of the cycle with one 33-bit add: ``flit_tx``, ``flit_rx`` and ``crc_error`` are 0..7 per
+cycle; ``CNT_SB_STALE`` adds ``phy.stale_msg + adapter.stale_msg`` and ``CNT_LINKDOWN_SLVERR``
+``proto.slverr_wr + proto.slverr_rd``; a carry out saturates the counter at ``0xFFFFFFFF``.
+``CNT_CTRL.CLEAR`` is delayed by one cycle so that it coincides with the registered events of the
+cycle of the write: those events are not counted. ``TIME`` is two 32-bit halves: the low half
+increments every cycle, the high half when a flag registered one cycle earlier says the low half is
+about to wrap, so no carry crosses 64 bits in one cycle. The CRC-threshold event compares, in
+parallel, the previous and the current ``CNT_CRC_ERR`` value with the current ``CRC_ERR_THRESHOLD``
+(``prev < threshold <= current``, threshold not 0) and is registered: it fires only on a step of the
+counter, never when the threshold is written.
 
 First-error capture (``dnb_regs_ferr``). The four reports are registered. The lowest valid source
 is picked; while ``VALID`` is 0 it is captured with its code, source, context, the ``TIME`` value

@@ -7,8 +7,9 @@
 //   pl_state_sts (RETRAIN from a retrain or an L2 exit until ACTIVE), the mainband power of the
 //   active modules, and the equalization presets (RATE_GT2 at MBINIT.CAL entry, the current rate at
 //   MBTRAIN.DATATRAIN entry). At ACTIVE entry it captures pl_rate, pl_width, pl_modules and the
-//   link and repair status. It forms the events and the error report (a train error of the state
-//   machine first, else a stale-message report).
+//   link and repair status. It forms the events (a partner restart counts as partner_reset in
+//   ACTIVE, L1 and L2) and the error report (a train error of the state machine first, else a
+//   stale-message report).
 // Latency: PHY and RDI controls are registered from the next state, so they change with the
 //   state register; AFE controls follow the state register by one cycle.
 // Handshakes: none.
@@ -30,6 +31,8 @@ module dnb_ltsm_drive #(
     input logic train_error,
     input dnb_phy_pkg::ltsm_state_e trainerror_state,
     input dnb_reg_pkg::err_report_t fail_report,
+    // Sideband controller: the partner restarted (its reset notice or SBINIT), a pulse
+    input logic sb_partner_restart,
     // Stale message discarded
     input logic stale,
     input logic [dnb_phy_pkg::ATTEMPT_W-1:0] stale_attempt,
@@ -233,9 +236,11 @@ module dnb_ltsm_drive #(
       err_q <= '0;
     end else begin
       ev_q.framing_error <= 1'b0;  // the logical PHY receiver's event; the top level adds it
-      ev_q.retrain       <= state_change && (state_next == LTSM_RETRAIN);
-      ev_q.train_error   <= train_error;
-      ev_q.stale_msg     <= stale;
+      ev_q.retrain <= state_change && (state_next == LTSM_RETRAIN);
+      ev_q.train_error <= train_error;
+      ev_q.stale_msg <= stale;
+      ev_q.partner_reset <= sb_partner_restart &&
+          ((state == LTSM_ACTIVE) || (state == LTSM_L1) || (state == LTSM_L2));
       if (fail_report.valid) begin
         err_q <= fail_report;
       end else if (stale) begin

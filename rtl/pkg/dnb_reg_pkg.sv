@@ -410,10 +410,11 @@ package dnb_reg_pkg;
     CNT_LINKDOWN_SLVERR = 5'd14,
     CNT_AXI_RULE_ERR = 5'd15,
     CNT_STREAM_DROP = 5'd16,
-    CNT_PM_ABORT = 5'd17
+    CNT_PM_ABORT = 5'd17,
+    CNT_PARTNER_RESET = 5'd20
   } cnt_idx_e;
 
-  localparam int NUM_COUNTERS = 18;
+  localparam int NUM_COUNTERS = 21;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // LANE_SEL (RW) and LANE_ERR (RO)
@@ -719,6 +720,7 @@ package dnb_reg_pkg;
     logic retrain;  // the LTSM entered RETRAIN
     logic train_error;  // the LTSM entered TRAINERROR
     logic stale_msg;  // the LTSM discarded a training message of an earlier attempt
+    logic partner_reset;  // the partner's reset notice or SBINIT seen in ACTIVE, L1 or L2
   } ev_phy_t;
 
   typedef struct packed {

@@ -63,6 +63,7 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_AXI_RULE_ERR] = inc_t'(ev.proto.axi_rule_error);
     inc[dnb_reg_pkg::CNT_STREAM_DROP] = inc_t'(ev.proto.stream_drop);
     inc[dnb_reg_pkg::CNT_PM_ABORT] = inc_t'(ev.adapter.pm_abort);
+    inc[dnb_reg_pkg::CNT_PARTNER_RESET] = inc_t'(ev.phy.partner_reset);
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -203,7 +203,10 @@ class dnb_regs_model;
         "CNT_LINKDOWN_SLVERR",
         "CNT_AXI_RULE_ERR",
         "CNT_STREAM_DROP",
-        "CNT_PM_ABORT"
+        "CNT_PM_ABORT",
+        "CNT_18",
+        "CNT_19",
+        "CNT_PARTNER_RESET"
     };
     return n[i];
   endfunction
@@ -390,6 +393,7 @@ class dnb_regs_model;
     cnt_add(15, int'(e.proto.axi_rule_error));
     cnt_add(16, int'(e.proto.stream_drop));
     cnt_add(17, int'(e.adapter.pm_abort));
+    cnt_add(20, int'(e.phy.partner_reset));
     // Interrupt causes (table "Interrupt causes")
     if (thr != 0 && prev < 64'(thr) && cnt[2] >= 64'(thr)) irq_status[4] = 1;
     if (e.phy.train_error) irq_status[2] = 1;

@@ -139,6 +139,7 @@ class dnb_regs_unit_agent;
     e.phy.retrain = ($urandom_range(0, 7) == 0);
     e.phy.train_error = ($urandom_range(0, 7) == 0);
     e.phy.stale_msg = 1'($urandom);
+    e.phy.partner_reset = ($urandom_range(0, 7) == 0);
     e.sb.crc_drop = 1'($urandom);
     e.proto.id_drop = 1'($urandom);
     e.proto.msg_error = 1'($urandom);
@@ -170,6 +171,9 @@ class dnb_regs_unit_agent;
     inc[15] = int'(e.proto.axi_rule_error);
     inc[16] = int'(e.proto.stream_drop);
     inc[17] = int'(e.adapter.pm_abort);
+    inc[18] = 0;  // indices 18 and 19 count no event in this release
+    inc[19] = 0;
+    inc[20] = int'(e.phy.partner_reset);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
