@@ -244,11 +244,18 @@ Top level
        a random die (``l_rst_n``, ``a_rst_n``, ``p_rst_n``, ``sb_rst_n``) held 400 ns and released
        together; the die programmed again (``LINK_EN``); 100 requests and transfers per direction
        after the link is up again. Seeds 1 2 3.
-     - The reset die's ``LINK_CTRL`` reads 0 and its link down; the partner reports
-       ``LINK_DOWN``, answers each of its outstanding requests once (SLVERR or the real
+     - The partner's interrupt output (``IRQ_ENABLE`` = ``LINK_DOWN`` only) rises within
+       ``PARTNER_RESET_BOUND`` (300) link-clock cycles of the release (chapter "Link training
+       state machine", "Partner reset"; the figure is printed) and its ``CNT_PARTNER_RESET``
+       rises by exactly 1; the reset die's ``LINK_CTRL`` reads 0 and its link down; the partner
+       reports ``LINK_DOWN``, answers each of its outstanding requests once (SLVERR or the real
        response, per-ID order; at least one SLVERR) and its ``CNT_LINKDOWN_SLVERR`` rises by
        exactly the writes and read bursts it answered SLVERR (the memories answer none); both dies
        train again; the traffic after it as the model predicts.
+   * - ``die_reset_bbdfe``
+     - As ``die_reset`` on a Baseband-DFE pair (two modules of 64 + 4 lanes, 8 GT/s, F256), 150
+       requests per direction before the reset and 60 after it. Seeds 1 2.
+     - As ``die_reset``.
    * - ``perf_stream``
      - Baseband-DFE pair, F256, 6-cycle channel without lane skew (skew would add the latest
        lane's delay to every flit). Idle link, one direction at a time: 32 single

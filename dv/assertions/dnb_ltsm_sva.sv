@@ -11,6 +11,9 @@
 //   least PLL_LOCK_BLANK_CYCLES, 32) cycles after its relock request;
 // - the RDI stall handshake: pl_stall_req stays up until lp_stall_ack or the end of ACTIVE, and
 //   ACTIVE is left for RETRAIN, L1 or L2 only after lp_stall_ack;
+// - partner reset: a partner restart (reset notice or SBINIT seen by the sideband controller)
+//   in L1 or L2 is TRAINERROR in the next cycle, in ACTIVE after the stall handshake, within
+//   PARTNER_RESET_STALL_CYCLES;
 // - equalization: from MBINIT.REPAIRCLK to MBINIT.REPAIRMB every active module drives the 2 GT/s
 //   presets of EQ_PRESET_M<m>, and in LINKINIT and ACTIVE the presets of the current rate.
 // Covergroups (sampled at every state change): every state, every transition the chapter lists;
@@ -42,6 +45,7 @@ module dnb_ltsm_sva #(
     input dnb_reg_pkg::ctrl_eq_t eq_ctrl,
     input logic [CFG.num_modules-1:0] module_active,
     // RDI stall handshake
+    input logic sb_partner_restart,
     input logic pl_stall_req,
     input logic lp_stall_ack,
     // Link outcome for coverage
@@ -77,6 +81,9 @@ module dnb_ltsm_sva #(
   localparam logic [1:0] RATE_RSVD = 2'd3;
   localparam logic [1:0] RATE_GT2 = 2'd0;
   localparam logic [31:0] LOCK_BLANK = 32'd32;
+  // Chapter "Link training state machine", "Partner reset": the stall handshake part of the
+  // bound (cause, stall request, the adapter's acknowledge at a flit boundary, transition).
+  localparam int PARTNER_RESET_STALL_CYCLES = 25;
 
   // Transitions of chapter "Link training state machine" (state details), TRAINERROR from every
   // state but RESET.
@@ -251,6 +258,16 @@ module dnb_ltsm_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) state_q == S_ACTIVE &&
                    state inside {S_RETRAIN, S_L1, S_L2} |-> stalled_q)
   else $error("dnb_ltsm_sva: ACTIVE left for state %0d without the stall handshake", state);
+
+  a_partner_reset_pm :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_partner_restart &&
+                   state inside {S_L1, S_L2} |=> state == S_TRAINERROR)
+  else $error("dnb_ltsm_sva: partner reset in L1 or L2 not followed by TRAINERROR");
+
+  a_partner_reset_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_partner_restart &&
+                   state == S_ACTIVE |-> ##[1:PARTNER_RESET_STALL_CYCLES] state == S_TRAINERROR)
+  else $error("dnb_ltsm_sva: partner reset in ACTIVE not followed by TRAINERROR in time");
 
   a_eq_presets :
   assert property (@(posedge clk) disable iff (!rst_n) eq_good)

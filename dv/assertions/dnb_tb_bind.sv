@@ -225,6 +225,7 @@ bind dnb_d2d_top dnb_ltsm_sva #(
     .afe_rx_eq_preset(afe_rx_eq_preset),
     .eq_ctrl(ctrl.eq),
     .module_active(u_ltsm.module_active),
+    .sb_partner_restart(sb_partner_restart),
     .pl_stall_req(u_rdi.pl_stall_req),
     .lp_stall_ack(u_rdi.lp_stall_ack),
     .width(u_ltsm.width),

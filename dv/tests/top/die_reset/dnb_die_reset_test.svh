@@ -2,12 +2,16 @@
 // "Clocks, resets and crossings", "Reset of one domain alone": with l_rst_n the link goes down,
 // the registers return to their reset values with LINK_EN = 0, and the partner sees its PHY leave
 // ACTIVE and goes to LINKERROR, answering its own outstanding requests; chapter "Protocol layer",
-// "Link loss and epochs"). Both dies run random writes, reads and stream transfers; at a random
+// "Link loss and epochs"; chapter "Link training state machine", "Partner reset": the reset die
+// sends the reset notice and the partner takes the link down within PARTNER_RESET_BOUND
+// link-clock cycles). Both dies run random writes, reads and stream transfers; at a random
 // time the test asserts all four resets of a random die R (l_rst_n, a_rst_n, p_rst_n and
 // sb_rst_n) for RESET_HOLD_NS and releases them together. R's own outstanding requests are
 // forgotten with its ports (its agents drop them); every outstanding request of the partner P is
 // at risk and must get exactly one response (the real one or SLVERR) in per-ID order
-// (scoreboard). Checks: P reports LINK_DOWN; P answered at least one request with SLVERR, and
+// (scoreboard). Checks: P's interrupt output rises within PARTNER_RESET_BOUND link-clock cycles
+// of the release (the figure is printed) with IRQ_STATUS.LINK_DOWN set; CNT_PARTNER_RESET of P
+// rose by exactly 1; P answered at least one request with SLVERR, and
 // CNT_LINKDOWN_SLVERR of P rose by exactly the number of P's writes answered SLVERR plus its read
 // bursts with SLVERR beats (the memories answer no SLVERR here, so every one is the link's);
 // R reads its registers' reset values (LINK_CTRL 0, link down) and is programmed again (VERSION,
@@ -16,6 +20,10 @@
 class dnb_die_reset_test extends dnb_traffic_test_base;
 
   localparam int RESET_HOLD_NS = 400;  // at least 4 cycles of the slowest clock (pclk, 10 ns)
+  // Chapter "Link training state machine", "Partner reset": from the release of the partner's
+  // resets to the interrupt of the link going down, in link-clock cycles.
+  localparam int PARTNER_RESET_BOUND = 300;
+  localparam int CNT_PARTNER_RESET_INDEX = 20;
   int num_txns  = 300;  // AXI4 requests per direction before the reset, plusarg +NUM_TXNS
   int num_after = 100;  // AXI4 requests and stream transfers after it, plusarg +NUM_AFTER
 
@@ -74,6 +82,10 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
     reg_data_t v;
     reg_data_t slverr0;
     reg_data_t slverr1;
+    reg_data_t preset0;
+    reg_data_t preset1;
+    longint released;
+    longint seen;
     longint wr_slverr0;
     longint rd_failed0;
     longint answered;
@@ -84,8 +96,13 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
     r = int'($urandom_range(1, 0));
     p = 1 - r;
     if (mst[r].pending() == 0 || mst[p].pending() == 0) fail("traffic ended before the reset");
-    die[p].apb.write(REG_IRQ_STATUS, 32'(1'b1) << IRQ_LINK_DOWN);
+    // P's interrupt output shows LINK_DOWN alone until the measurement is done.
+    die[p].apb.write(REG_IRQ_ENABLE, 32'd1 << IRQ_LINK_DOWN);
+    die[p].apb.write(REG_IRQ_STATUS, (32'd1 << IRQ_CAUSES) - 1);
     read_counter(die[p], CNT_LINKDOWN_SLVERR_INDEX, slverr0);
+    read_counter(die[p], CNT_PARTNER_RESET_INDEX, preset0);
+    if (die[p].apb_vif.irq !== 1'b0)
+      fail($sformatf("die %s: interrupt pending before the reset", die[p].name));
     wr_slverr0 = sb.slverr[p];
     rd_failed0 = sb.reads.slverr_reads[p];
     model.set_link_view(dnb_ref_model::LINK_CHANGING);
@@ -104,6 +121,32 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
          die[p].name
          ), 0);
     reset_die(r);
+    // The partner's interrupt (LINK_DOWN) within the bound of the partner reset rule.
+    released = die[p].cycles();
+    while (die[p].apb_vif.irq !== 1'b1 && die[p].cycles() < released + 40_000) die[p].wait_lclk(1);
+    seen = die[p].cycles();
+    info($sformatf(
+         "die %s: interrupt %0d link-clock cycles after the release of die %s (bound %0d)",
+         die[p].name,
+         seen - released,
+         die[r].name,
+         PARTNER_RESET_BOUND
+         ), 0);
+    if (die[p].apb_vif.irq !== 1'b1) begin
+      dump_status(die[p]);
+      fail($sformatf("die %s: no interrupt after the partner's reset", die[p].name));
+    end
+    if (seen - released > PARTNER_RESET_BOUND) begin
+      fail($sformatf(
+           "die %s: link down %0d cycles after the partner's reset, bound %0d",
+           die[p].name,
+           seen - released,
+           PARTNER_RESET_BOUND
+           ));
+    end
+    die[p].apb.write(
+        REG_IRQ_ENABLE,
+        (32'd1 << IRQ_LINK_UP) | (32'd1 << IRQ_LINK_DOWN) | (32'd1 << IRQ_TRAIN_ERROR));
     // The registers of die r are at their reset values: LINK_EN = 0, link down.
     die[r].wait_lclk(100);
     die[r].apb.read(REG_LINK_CTRL, v);
@@ -123,6 +166,11 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
       die[DIE_A].wait_lclk(50);
     end
     info($sformatf("die %s: LINK_DOWN at cycle %0d", die[p].name, die[DIE_A].cycles()), 0);
+    read_counter(die[p], CNT_PARTNER_RESET_INDEX, preset1);
+    if (preset1 - preset0 != 1) begin
+      fail($sformatf(
+           "die %s: CNT_PARTNER_RESET rose by %0d, expected 1", die[p].name, preset1 - preset0));
+    end
     program_die(die[r]);
     enable_link(die[r]);
     // The partner's requests all complete (SLVERR at the latest when it sees the link down).
