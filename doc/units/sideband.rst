@@ -137,7 +137,8 @@ Transmitter (``tx_state_e``):
      - Byte sent
      - Next
    * - ``TX_IDLE``
-     - in SBINIT until the tail is done: ``SB_ALIGN0``/``SB_ALIGN1`` alternating; else
+     - in SBINIT until the tail is done: ``SB_ALIGN0``/``SB_ALIGN1`` alternating; outside
+       SBINIT while the reset notice runs: ``SB_NOTICE0``/``SB_NOTICE1`` alternating; else
        ``SB_IDLE``; when a packet is loaded: ``SB_SOP0``
      - SOP1 when a head that names this module is loaded (SBINIT: tail done; else module up)
    * - ``TX_SOP1``
@@ -158,7 +159,10 @@ heads that name this module. The transmitter sets the header fields that are the
 ``msg_class``, ``has_data`` (the entry's), ``sb_module`` (this module), the reserved bits 0. The
 alignment tail: once this module's receiver has locked, ``SB_ALIGN_TAIL_BYTES`` (32) more
 alignment bytes, then ``tx_align_done`` (cleared at the next SBINIT entry). A packet in progress at
-an SBINIT entry is finished first.
+an SBINIT entry is finished first. The reset notice: at the rising edge of the synchronized notice
+request (an lclk register set by the lclk reset and cleared by the first SBINIT) the engine starts a
+down-counter of ``SB_NOTICE_BYTES`` (32) on every transmitter, one notice byte a cycle in
+``TX_IDLE``; no packet is loaded while it runs (no module is up then anyway), and SBINIT clears it.
 
 Routing (``dnb_sb_engine``): each transmit queue head names its module. It goes to that module's
 transmitter, or is popped and discarded when the module does not exist or may not send (in
@@ -251,7 +255,7 @@ Crossings and resets
      - event kind and 16-bit context
    * - control, lclk to sbclk (X15)
      - ``dnb_cdc_sync``
-     - SBINIT, module-up mask, loopback, from lclk registers
+     - SBINIT, module-up mask, loopback, reset notice request, from lclk registers
    * - status, sbclk to lclk (X15)
      - ``dnb_cdc_sync``
      - per module: lock, tail done, packet seen; the engine's SBINIT acknowledge
