@@ -510,7 +510,10 @@ responses); ``ltsm_timeout`` (resend spacing and limit, state timeout, PLL reloc
 partner's MBINIT.REPAIRMB record of module 1 with verdict SPEED ending in ``ERR_LANE_REPAIR``
 with module 1 and the lane count in its context, TRAINERROR report, notify, hold and restart). The headers of these tests name no scenario with
 RETRAIN, L1, L2, MBTRAIN.REPAIR, SPEEDDEGRADE, a width degrade or reversed wiring. The unit runs
-inside the top-level tests (``dv/tests/top/*``), two dies training over a channel model.
+inside the top-level tests (``dv/tests/top/*``), two dies training over a channel model. The
+partner reset rule is measured and enforced by ``die_reset`` (RF-control) and ``die_reset_bbdfe``
+(Baseband-DFE): the partner's interrupt within ``PARTNER_RESET_BOUND`` cycles of the reset
+release, ``CNT_PARTNER_RESET`` + 1, SLVERR for its outstanding requests, training again.
 
 What was run
 ------------
