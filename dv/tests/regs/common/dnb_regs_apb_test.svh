@@ -327,7 +327,7 @@ class dnb_regs_apb_test;
         16'h2FC,
         16'h338,
         16'h3FC,
-        16'h448,
+        16'h454,
         16'h47C,
         16'h488,
         16'h4FC,
@@ -948,7 +948,7 @@ class dnb_regs_apb_test;
     for (int unsigned a = 'h300; a <= 'h32C; a += 4) begin
       if (model.is_mapped(16'(a))) consts.push_back(16'(a));
     end
-    for (int unsigned a = 'h400; a <= 'h444; a += 4) consts.push_back(16'(a));
+    for (int unsigned a = 'h400; a < 'h400 + 4 * NUM_CNT; a += 4) consts.push_back(16'(a));
     // Every register read by the remote host; the mailbox range is refused
     check_all(1);
     for (int unsigned a = 'h700; a <= 'h7FC; a += 4) begin
