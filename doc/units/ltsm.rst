@@ -528,3 +528,24 @@ returned to ACTIVE in 3,143 cycles against the 4,000 of the requirement. In the 
 run the Baseband-DFE training tests (``train_*_bbdfe``, seed 1) and the mixed-pair tests
 (``train_mixed``, ``train_mixed_repair``, ``train_mixed_degrade``, seed 1) passed as well; the
 Baseband-DFE retrain that repairs one lane returned to ACTIVE in 3,026 cycles.
+
+For the split of the state machine into its five units and the partner reset rule (the tree of this
+chapter; ``eqy``, Verilator 5.052, assertions on, random initial values; a loaded machine):
+``eqy`` with the single-module state machine of the previous tree as gold and the five units as
+gate, registers matched by name, proved all 170 partitions equivalent in both shipped
+configurations. ``make lint`` passed (55 checks). With the RF-control two-die build of this tree:
+``die_reset`` seeds 1, 2 and 3 passed with the partner's interrupt 159, 158 and 163 cycles after
+the reset release (bound 300; the previous tree, same seeds 1 and 2: ``LINK_DOWN`` polled about
+6,080 cycles after the reset was asserted, 200 cycles before its release);
+``train_sb_stale_rfctl``, ``train_sb_delay_rfctl``, ``train_late_reset_rfctl``, ``pm_l1`` and
+``pm_l2`` passed with seeds 1 and 2; ``bringup_rfctl``, ``train_pll_slow_rfctl``,
+``train_pll_timeout_rfctl``, ``train_half_degrade_rfctl``, ``train_clock_lane_rfctl``,
+``train_valid_lane_rfctl``, ``train_track_lane_rfctl``, ``regs_top`` and ``regs_sw`` with seed 1;
+the unit tests ``ltsm_bringup``, ``ltsm_early_msg``, ``ltsm_timeout``, ``regs_apb`` (seeds 1 to
+3) and ``regs_apb_rfctl`` passed. Not run on this tree, because their builds did not finish on the
+loaded machine before this chapter was written: ``die_reset_bbdfe`` and the other Baseband-DFE
+tests (``bringup_bbdfe``, ``train_repair_bbdfe``, ``train_reversal_bbdfe``,
+``train_speed_degrade_bbdfe``, ``train_retrain_repair_bbdfe``), ``bringup_m4x16`` (its C++ compile
+passed the runner's 1,800 s limit) and the mixed pair (``train_mixed``, ``train_mixed_degrade``).
+The mutants of ``rtl/ltsm`` m23 and m25 were killed by their tests; m20 (``dnb_ltsm_results.sv``,
+unchanged) was located at its recorded line but not run.
