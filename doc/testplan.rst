@@ -253,7 +253,7 @@ Top level
        exactly the writes and read bursts it answered SLVERR (the memories answer none); both dies
        train again; the traffic after it as the model predicts.
    * - ``die_reset_bbdfe``
-     - As ``die_reset`` on a Baseband-DFE pair (two modules of 64 + 4 lanes, 8 GT/s, F256), 150
+     - As ``die_reset`` on a Baseband-DFE pair (two modules of 64 + 4 lanes, 8 GT/s, F256), 1,200
        requests per direction before the reset and 60 after it. Seeds 1 2.
      - As ``die_reset``.
    * - ``perf_stream``

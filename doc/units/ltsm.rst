@@ -542,10 +542,12 @@ the reset release (bound 300; the previous tree, same seeds 1 and 2: ``LINK_DOWN
 ``train_pll_timeout_rfctl``, ``train_half_degrade_rfctl``, ``train_clock_lane_rfctl``,
 ``train_valid_lane_rfctl``, ``train_track_lane_rfctl``, ``regs_top`` and ``regs_sw`` with seed 1;
 the unit tests ``ltsm_bringup``, ``ltsm_early_msg``, ``ltsm_timeout``, ``regs_apb`` (seeds 1 to
-3) and ``regs_apb_rfctl`` passed. Not run on this tree, because their builds did not finish on the
-loaded machine before this chapter was written: ``die_reset_bbdfe`` and the other Baseband-DFE
-tests (``bringup_bbdfe``, ``train_repair_bbdfe``, ``train_reversal_bbdfe``,
-``train_speed_degrade_bbdfe``, ``train_retrain_repair_bbdfe``), ``bringup_m4x16`` (its C++ compile
-passed the runner's 1,800 s limit) and the mixed pair (``train_mixed``, ``train_mixed_degrade``).
+3) and ``regs_apb_rfctl`` passed. With the Baseband-DFE two-die build: ``die_reset_bbdfe`` seeds 1
+and 2 passed with the partner's interrupt 163 and 163 cycles after the release, and
+``bringup_bbdfe`` seed 1 passed. Not run on this tree, because their builds or their turn did not
+come on the loaded machine before this chapter was written: the other Baseband-DFE tests
+(``train_repair_bbdfe``, ``train_reversal_bbdfe``, ``train_speed_degrade_bbdfe``,
+``train_retrain_repair_bbdfe``), ``bringup_m4x16`` (its C++ compile passed the runner's 1,800 s
+limit) and the mixed pair (``train_mixed``, ``train_mixed_degrade``).
 The mutants of ``rtl/ltsm`` m23 and m25 were killed by their tests; m20 (``dnb_ltsm_results.sv``,
 unchanged) was located at its recorded line but not run.
