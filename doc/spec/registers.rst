@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x448``
+   * - ``0x400`` - ``0x450``
      - ``CNT_*``
      - RO
-     - 19 saturating 32-bit link counters
+     - 21 saturating 32-bit link counters (19 reserved)
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -1015,9 +1015,9 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Nineteen 32-bit counters at ``0x400 + 4*i``. Each counts the events of one kind in ``lclk``,
-saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is cleared by
-``CNT_CTRL.CLEAR``. All counters are RO.
+Twenty-one 32-bit counters at ``0x400 + 4*i`` (index 19 reserved, reads 0). Each counts the events
+of one kind in ``lclk``, saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and
+is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
 
 .. list-table::
    :header-rows: 1
@@ -1136,6 +1136,18 @@ saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and is clea
        ``TMR_RESEND_TIMEOUT`` after its part of the PM handshake was complete (its first
        ``LM_PM_ACK`` presumed lost; chapter "Die-to-die adapter", "Lost PM acknowledge";
        ``adapter.pm_resend``)
+     - implemented
+   * - ``0x44C``
+     - 19
+     - reserved
+     - read 0
+     - reserved
+   * - ``0x450``
+     - 20
+     - ``CNT_PARTNER_RESET``
+     - partner resets seen in ACTIVE, L1 or L2: the partner's reset notice or SBINIT reported by
+       the sideband controller as a partner restart (chapter "Link training state machine",
+       "Partner reset"; ``phy.partner_reset``)
      - implemented
 
 Per-lane error counters

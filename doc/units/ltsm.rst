@@ -25,8 +25,8 @@ Structure
                                                                 |    resend timer, transmit
    lp_state_req, lp_stall_ack,                                  |    register) --> sb_train tx
    sideband status, PLL and clock lock (dnb_cdc_sync),          v
-   tx_pattern_cur, align_done, rx_scr_sync ---------------->  fsm: state, attempt, timers,
-                                                              ACTIVE and SPEEDCHANGE phases
+   tx_pattern_cur, align_done, rx_scr_sync ---------------->  fsm: core (state, attempt,
+                                                              timers), init, train, link, error
                                      |          |           |          |
                                      v          v           v          v
                               negotiate     results      map        drive (registered) --> phy.*,
@@ -48,15 +48,33 @@ Structure
        ``module_active``, ``blk_words_log2``, ``scr_en``, receive map)
    * - ``dnb_ltsm_pkg``
      - ACTIVE and SPEEDCHANGE phases, causes of leaving ACTIVE, RETRAIN_REQ reasons, message
-       field positions, per-state pattern, compare mode, ``scr_init`` and power functions,
+       field positions, the local exit of a state (``exit_t``) and the state groups of the
+       state machine's units, per-state pattern, compare mode, ``scr_init`` and power functions,
        ``attempt_newer``
    * - ``dnb_ltsm_msg_rx``
      - message acceptance of the TRAIN queue head (combinational)
    * - ``dnb_ltsm_handshake``
      - handshake flags of the current state, resend timer and count, transmit register
    * - ``dnb_ltsm_fsm``
-     - state register, transitions, attempt number, state, wait and relock timers, requests to
-       the handshake engine, map, result and negotiation controls
+     - the state machine: instances of the five units below and their interface
+       ``dnb_ltsm_fsm_if`` (no logic of its own)
+   * - ``dnb_ltsm_fsm_core``
+     - state register and next state (exit of the current state's unit, TRAINERROR causes,
+       ``hold``), attempt number, retrain path, the partner's REQ fields, state and wait timers,
+       the effects of a transition on map, results and negotiation, the messages acted on, the
+       requests to the handshake engine, the fields of the main REQ
+   * - ``dnb_ltsm_fsm_init``
+     - RESET, SBINIT and MBINIT.PARAM .. REPAIRMB: their exits, failures and requests, SB_SETTLE,
+       the relock of MBINIT.CAL, the sideband module state, the TRAIN queue flush
+   * - ``dnb_ltsm_fsm_train``
+     - MBTRAIN.SPEEDCHANGE .. SPEEDDEGRADE: phases of SPEEDCHANGE, the ALIGN count of DATATRAIN,
+       rate target, AFE rate, relock request and relock timer (also for MBINIT.CAL)
+   * - ``dnb_ltsm_fsm_link``
+     - RETRAIN, LINKINIT, ACTIVE (causes of leaving, stall and PM handshakes), L1, L2; the
+       RETRAIN_REQ reason
+   * - ``dnb_ltsm_fsm_error``
+     - the ranked causes of TRAINERROR, its exit after the hold, the state left, the code of the
+       TRAINERROR_NOTIFY and the first-error report
    * - ``dnb_ltsm_timer``
      - one down-counting timer (value 0 never expires)
    * - ``dnb_ltsm_negotiate``
@@ -72,6 +90,16 @@ Structure
      - repaired lanes inside the active region for ``status.phy``
    * - ``dnb_ltsm_drive``
      - registered outputs to the PHY, RDI, AFE, sideband and register block; events, error report
+
+The state machine is split by state group. Each group unit forms the local exit of its own states
+(``exit_t``: go and the next state, or a failure with its code, module and lane, or a quiet end)
+and its requests to the handshake engine, all 0 outside its states; the core takes the exit of
+the unit that owns the current state, ranks it below the TRAINERROR causes of the error unit and
+drives the transition (``change``, ``state_d``) back to every unit, whose per-state registers it
+clears. No unit's exit depends on the transition of its cycle, so the interface has no
+combinational loop. The split keeps the behaviour of the single module it replaced cycle for
+cycle: an ``eqy`` run (gold: the single module, gate: the five units, registers matched by name)
+proved every partition equivalent in both shipped configurations.
 
 Ports
 -----
@@ -109,7 +137,8 @@ except ``afe_pll_lock`` and ``afe_rx_clk_lock``.
      - ``link_ctrl`` (``ctrl_link_t``), ``ltsm_ctrl`` (``ctrl_ltsm_t``: timeouts, resend timer and
        limit, PLL relock, compare length, lane error limit), ``eq_ctrl`` in; ``phy_status``
        (``status_phy_t``; ``lane_err_count`` is 0 here, the top level takes it from the receive
-       unit), ``phy_events`` (``ev_phy_t``; ``framing_error`` 0 here, added at the top level),
+       unit), ``phy_events`` (``ev_phy_t``; ``framing_error`` 0 here, added at the top level;
+       ``partner_reset``: ``sb_partner_restart`` in ACTIVE, L1 or L2, for ``CNT_PARTNER_RESET``),
        ``err_report`` (``ERR_SRC_PHY``)
 
 Latency: a transition decided in cycle t is in the state register in t+1; the PHY and RDI
@@ -456,6 +485,17 @@ Differences from the specification
   "1 only in ACTIVE with the stall handshake idle", the ACTIVE section drops it after the
   acknowledge.
 
+Partner reset
+-------------
+
+The reset notice itself is sent by the sideband controller (chapter "Sideband controller", "Reset
+notice"); the LTSM takes the partner restart it reports as before: in ACTIVE the link-error cause
+of the stall handshake, elsewhere after SBINIT the abort to TRAINERROR (``dnb_ltsm_fsm_link``,
+``dnb_ltsm_fsm_error``). ``dnb_ltsm_drive`` turns a partner restart in ACTIVE, L1 or L2 into the
+``partner_reset`` event. The bound checker ``dnb_ltsm_sva`` asserts TRAINERROR in the next cycle
+after a partner restart in L1 or L2, and within 25 cycles (the LTSM part of the bound of chapter
+"Link training state machine", "Partner reset") in ACTIVE.
+
 Verification
 ------------
 
@@ -470,7 +510,10 @@ responses); ``ltsm_timeout`` (resend spacing and limit, state timeout, PLL reloc
 partner's MBINIT.REPAIRMB record of module 1 with verdict SPEED ending in ``ERR_LANE_REPAIR``
 with module 1 and the lane count in its context, TRAINERROR report, notify, hold and restart). The headers of these tests name no scenario with
 RETRAIN, L1, L2, MBTRAIN.REPAIR, SPEEDDEGRADE, a width degrade or reversed wiring. The unit runs
-inside the top-level tests (``dv/tests/top/*``), two dies training over a channel model.
+inside the top-level tests (``dv/tests/top/*``), two dies training over a channel model. The
+partner reset rule is measured and enforced by ``die_reset`` (RF-control) and ``die_reset_bbdfe``
+(Baseband-DFE): the partner's interrupt within ``PARTNER_RESET_BOUND`` cycles of the reset
+release, ``CNT_PARTNER_RESET`` + 1, SLVERR for its outstanding requests, training again.
 
 What was run
 ------------
@@ -485,3 +528,26 @@ returned to ACTIVE in 3,143 cycles against the 4,000 of the requirement. In the 
 run the Baseband-DFE training tests (``train_*_bbdfe``, seed 1) and the mixed-pair tests
 (``train_mixed``, ``train_mixed_repair``, ``train_mixed_degrade``, seed 1) passed as well; the
 Baseband-DFE retrain that repairs one lane returned to ACTIVE in 3,026 cycles.
+
+For the split of the state machine into its five units and the partner reset rule (the tree of this
+chapter; ``eqy``, Verilator 5.052, assertions on, random initial values; a loaded machine):
+``eqy`` with the single-module state machine of the previous tree as gold and the five units as
+gate, registers matched by name, proved all 170 partitions equivalent in both shipped
+configurations. ``make lint`` passed (55 checks). With the RF-control two-die build of this tree:
+``die_reset`` seeds 1, 2 and 3 passed with the partner's interrupt 159, 158 and 163 cycles after
+the reset release (bound 300; the previous tree, same seeds 1 and 2: ``LINK_DOWN`` polled about
+6,080 cycles after the reset was asserted, 200 cycles before its release);
+``train_sb_stale_rfctl``, ``train_sb_delay_rfctl``, ``train_late_reset_rfctl``, ``pm_l1`` and
+``pm_l2`` passed with seeds 1 and 2; ``bringup_rfctl``, ``train_pll_slow_rfctl``,
+``train_pll_timeout_rfctl``, ``train_half_degrade_rfctl``, ``train_clock_lane_rfctl``,
+``train_valid_lane_rfctl``, ``train_track_lane_rfctl``, ``regs_top`` and ``regs_sw`` with seed 1;
+the unit tests ``ltsm_bringup``, ``ltsm_early_msg``, ``ltsm_timeout``, ``regs_apb`` (seeds 1 to
+3) and ``regs_apb_rfctl`` passed. With the Baseband-DFE two-die build: ``die_reset_bbdfe`` seeds 1
+and 2 passed with the partner's interrupt 163 and 163 cycles after the release, and
+``bringup_bbdfe`` seed 1 passed. Not run on this tree, because their builds or their turn did not
+come on the loaded machine before this chapter was written: the other Baseband-DFE tests
+(``train_repair_bbdfe``, ``train_reversal_bbdfe``, ``train_speed_degrade_bbdfe``,
+``train_retrain_repair_bbdfe``), ``bringup_m4x16`` (its C++ compile passed the runner's 1,800 s
+limit) and the mixed pair (``train_mixed``, ``train_mixed_degrade``).
+The mutants of ``rtl/ltsm`` m23 and m25 were killed by their tests; m20 (``dnb_ltsm_results.sv``,
+unchanged) was located at its recorded line but not run.

@@ -140,6 +140,7 @@ class dnb_regs_unit_agent;
     e.phy.retrain = ($urandom_range(0, 7) == 0);
     e.phy.train_error = ($urandom_range(0, 7) == 0);
     e.phy.stale_msg = 1'($urandom);
+    e.phy.partner_reset = ($urandom_range(0, 7) == 0);
     e.sb.crc_drop = 1'($urandom);
     e.proto.id_drop = 1'($urandom);
     e.proto.msg_error = 1'($urandom);
@@ -172,6 +173,8 @@ class dnb_regs_unit_agent;
     inc[16] = int'(e.proto.stream_drop);
     inc[17] = int'(e.adapter.pm_abort);
     inc[18] = int'(e.adapter.pm_resend);
+    inc[19] = 0;  // index 19 counts no event in this release
+    inc[20] = int'(e.phy.partner_reset);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
