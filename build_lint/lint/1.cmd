@@ -1,0 +1,1 @@
+slang -f lint/slang.f --error-limit=0 --top dnb_d2d_bbdfe -f rtl/dnb_d2d_bbdfe.f 

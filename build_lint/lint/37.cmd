@@ -1,0 +1,1 @@
+slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_ltsm_bringup -f dv/tests/ltsm/common/ltsm_tb.f dv/tests/ltsm/ltsm_bringup/dnb_tb_ltsm_bringup.sv 

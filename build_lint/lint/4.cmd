@@ -1,0 +1,1 @@
+verilator --lint-only -Wall --top-module dnb_common_lint_top lint/verilator.vlt -f lint/common_lint.f 
