@@ -63,23 +63,33 @@ naked number. Command NONE is never sent; it is accepted on receive.
 TF4. **Shared field, F68.** For each payload flit the transmitter chooses the command in this order:
 
 1. SEQ (explicit sequence number) if the flit is the first payload flit after link up or after a
-   retrain, the first flit of a replay, or if the previous ``seq_explicit_max - 1`` payload flits
-   all carried implicit numbers (so at least one of every ``seq_explicit_max`` consecutive payload
-   flits is explicit; 8 in the shipped configurations);
+   retrain, the first flit of a replay, the first payload flit after a nak answer was due (TR5),
+   or if the previous ``seq_explicit_max - 1`` payload flits all carried implicit numbers (so at
+   least one of every ``seq_explicit_max`` consecutive payload flits is explicit; 8 in the
+   shipped configurations);
 2. NAK with the naked number, if a nak is pending;
 3. ACK with ``rx_last_good``, if the ack value changed since it was last sent;
 4. otherwise SEQ.
 
-TF5. **NOP flits.** A NOP flit (type NOP, protocol and stack ID 0, payload zero, sequence field 0 in
-F256) is not sequenced and not stored. It carries ACK or NAK (F68: command ACK or NAK in the shared
-field). The adapter sends a NOP in a transmit slot where no payload flit goes out (no FDI beat
-offered, retry buffer full, PM drain), when:
+TF5. **NOP flits.** A NOP flit (type NOP, protocol and stack ID 0, payload zero) is not sequenced
+and not stored. It carries the transmitter's next sequence number ``next_seq``, the number its next
+new payload flit will take (TR1), and an ack or nak. F256: the sequence field is ``next_seq`` and
+the ack field ACK or NAK (TF3). F68: the shared field holds one of them, chosen in this order: NAK
+with the naked number if a nak is pending; SEQ with ``next_seq`` if a nak answer is due (TR5); else
+ACK with ``rx_last_good``. A NOP is built only in a slot that no new payload flit takes, so every
+payload flit numbered below ``next_seq`` left before it. The adapter sends a NOP in a transmit slot
+where no payload flit goes out (no FDI beat offered, retry buffer full, PM drain), when:
 
 * a nak is pending (sent at the first such slot), or
+* a nak answer is due (TR5; sent at the first such slot), or
 * an ack is pending (TR10) and has been for ``TMR_ACK_INTERVAL`` cycles, or
 * the LSM drains for power management and an ack is pending (sent at once).
 
-A replayed flit carries acks like a new one, so no NOP is needed during a replay.
+A nak answer is done when a flit that carries the number enters transmission: in F256 any flit (a
+payload flit carries its own number, a NOP ``next_seq``), in F68 a NOP or payload flit with command
+SEQ; it is dropped when the link leaves ACTIVE (the return to ACTIVE ends NAK_SENT anyway, see the
+retry engine's unit chapter). A replayed flit carries acks like a new one, so no NOP is needed
+during a replay.
 
 TF6. **PDS flits** (F68 only): see "68-byte gearbox". Type PDS, all other header bits 0, payload
 zero, valid CRC; not sequenced, not stored, no ack.
@@ -104,8 +114,8 @@ RF2. For a good flit (CRC good, no framing error, legal type), the adapter:
 
 1. processes its ack field (ACK or NAK) in the retry transmitter (TR4, TR5), whatever the flit type
    and whether or not its payload is accepted;
-2. by type: NOP is consumed; PDS realigns the receive gearbox (TG3); PAYLOAD goes to the sequence
-   check (TR8).
+2. by type: NOP is consumed after its number is checked in NAK_SENT (TR9, "Numbered NOP"); PDS
+   realigns the receive gearbox (TG3); PAYLOAD goes to the sequence check (TR8).
 
 RF3. Only payload flits accepted by the sequence check are delivered on the receive FDI, once each,
 in sequence order, with their payload and header protocol and stack IDs. The protocol ID and stack
@@ -145,8 +155,10 @@ jumps to ``una``; if ``una = next_seq`` the replay ends.
 
 TR5. On a valid NAK ``n``: first as ACK ``n`` (TR4), then, if ``out > 0``, a replay starts from
 ``una = n + 1``; a replay already running is abandoned and restarted from that point (a nak during a
-replay restarts it from the newly named number). If ``out = 0`` nothing is replayed. Each nak counts
-(``CNT_NAK_RX``).
+replay restarts it from the newly named number). If ``out = 0`` nothing is replayed; instead a *nak
+answer* is due: the transmitter sends its next sequence number at once, in a NOP when no payload
+flit goes out (TF5; F68: command SEQ, and the next payload flit carries SEQ as well, TF4), so that
+the partner's receiver learns that it misses nothing (TR9). Each nak counts (``CNT_NAK_RX``).
 
 Replay
 ~~~~~~
@@ -205,10 +217,43 @@ discarded (no further error, the receiver is already in NAK_SENT or waits for th
 
 TR9. **Nak.** On a flit error (RF1) or a sequence gap while NORMAL: the state becomes NAK_SENT, a
 nak of ``rx_last_good`` is pending (sent once, TF3/TF4/TF5; ``CNT_NAK_TX``), and the nak timer
-(``TMR_NAK``) starts. While NAK_SENT, further errors send no nak; everything except the flit
-numbered ``rx_last_good + 1`` is discarded. On nak timer expiry while NAK_SENT the nak is pending
-again and the timer restarts; consecutive expiries count toward escalation like replays (TR7), so a
-receiver whose naks are lost also asks for a retrain.
+(``TMR_NAK``) starts. While NAK_SENT, further errors send no nak; every payload flit except the one
+numbered ``rx_last_good + 1`` is discarded; the acks and naks of good flits are still taken (RF2).
+NAK_SENT ends at the accept of that flit (TR8) or at a numbered NOP that shows nothing missing
+(below). On nak timer expiry while NAK_SENT the nak is pending again and the timer restarts;
+consecutive expiries count toward escalation like replays (TR7), so a receiver whose naks are lost
+also asks for a retrain.
+
+**Numbered NOP.** A good NOP carries the partner's ``next_seq`` ``n`` (TF5: F256 every NOP, in its
+sequence field; F68 a NOP with command SEQ). Every payload flit numbered below ``n`` left the
+partner before the NOP, and flits arrive in order, so when the NOP arrives:
+
+* NAK_SENT and ``n = rx_expected``: nothing is missing; the flit error hit a flit without a number
+  of its own (a NOP or a PDS) or one already accepted. The receiver returns to NORMAL: the nak timer
+  stops, a nak not yet sent is dropped, and the nak-timeout escalation count returns to 0, as at
+  an accept.
+* NAK_SENT and any other ``n`` (a gap): the partner has sent flits this receiver lacks; they are
+  outstanding there and come with its replay. NAK_SENT and the nak timer are kept.
+* NORMAL: the number is not checked. A NOP can leave in a slot of the partner's replay where no
+  replayed flit is ready, with a number above flits still to come, and a nak there would only
+  restart the replay.
+
+The number is not a payload flit's number: in F68 it neither sets ``rx_last_seq`` nor makes it
+known (TR8), since the partner's next payload flit may be a replayed one. A payload flit that
+follows the answer is explicit (TF4), so a receiver that left NAK_SENT on the answer with
+``rx_last_seq`` unknown discards no new flit.
+
+**Flit error on an idle link.** The receiver naks at once (TF5). A partner with nothing
+outstanding answers the nak at once with its number (TR5), and the answer ends NAK_SENT. If the
+lost flit was a payload flit, the partner has it outstanding and replays it (TR5); its accept ends
+NAK_SENT. Either way NAK_SENT ends one nak round trip after it began: at most 96 link-clock cycles
+in both shipped configurations back to back over the 6-cycle channel (measured by the tests
+``err_nop_idle_f68`` and ``err_nop_idle_f256``, which fail above it). A lost answer or replay is
+asked for again by the nak timer, which must therefore exceed the round trip (the reset value of
+``TMR_NAK`` does); ``TMR_ESCALATION_LIMIT`` consecutive losses escalate as any other. Without the
+answer, a receiver whose flit error cost no payload flit would stay in NAK_SENT until the partner's
+next payload flit: on an idle link its nak timer would escalate to a retrain, and a PM entry,
+which needs NORMAL (TR13), would wait for it.
 
 TR10. **Ack pending.** An ack is pending while ``rx_last_good`` differs from the last ack value
 sent, and also after the receiver drops a duplicate (TR8) and after each return to ACTIVE (TR12),
@@ -238,8 +283,10 @@ TR12. At return to ACTIVE after a retrain (or an L1 exit) the transmitter replay
 continues with new flits. The receiver restarts its gearbox at offset 0 and, in F68, waits for a SEQ
 flit.
 
-TR13. Power-management entry requires ``out = 0`` (retry buffer empty), receiver state NORMAL and no
-ack pending (every received flit acknowledged to the partner), on both dies (LSM).
+TR13. Power-management entry requires ``out = 0`` (retry buffer empty), receiver state NORMAL, no
+ack pending (every received flit acknowledged to the partner) and no nak answer due (every nak of
+the partner answered), on both dies (LSM). A receiver in NAK_SENT on an idle link returns to NORMAL
+within the bound of TR9, so the entry waits at most that long for it.
 
 TR14. At link down (LINKERROR or RESET) all retry state is cleared: retry buffer contents discarded,
 ``next_seq = una = rx_expected = 0``, NORMAL, timers and counts cleared. Flits unacknowledged at
@@ -261,8 +308,9 @@ TG2. **Transmit.** F68 flits are placed back to back on the byte stream. The fir
 to ACTIVE (link up, retrain, L1 exit) starts at offset 0. When the transmitter has no flit (payload,
 replay or NOP) for the next flit position and that position is not a multiple of ``G``, it sends one
 PDS flit there and then zero bytes up to the next multiple of ``G``; the next flit starts there.
-Before the first flit of a replay, if the next position is not a multiple of ``G``, it sends a PDS
-flit and zero fill the same way. A stream paused at a multiple of ``G`` sends nothing (RDI
+Before the first flit of a replay and before the NOP that answers a nak (TR5), if the next position
+is not a multiple of ``G``, it sends a PDS flit and zero fill the same way: both go to a receiver
+that had a flit error and is in RESYNC (TG4), which tests candidates only at multiples of ``G``. A stream paused at a multiple of ``G`` sends nothing (RDI
 ``lp_valid`` low for whole idle words). Where ``G`` is wider than the local RDI word, a block of
 the logical PHY is ``G`` bytes and a word boundary without ``lp_valid`` inside it becomes a zero
 word (chapter "Logical PHY", "Width gearbox and RDI ready"); the transmitter keeps ``lp_valid``
@@ -278,9 +326,11 @@ TG4. **Resynchronisation.** After any F68 flit error the receiver cannot know wh
 was a PDS, so it enters RESYNC: it discards bytes up to the next multiple of ``G`` and tests a
 candidate flit there; if the candidate's CRC is good and its type legal, alignment is regained and
 cutting continues from it; otherwise it skips to the next multiple of ``G`` and tests again. Because
-the transmitter starts every replay at a multiple of ``G`` (TG2) and the receiver, being in
-NAK_SENT, needs nothing before the replay, no payload flit is lost; only acks in skipped flits are
-missed, which later cumulative acks cover. A candidate of zero fill always fails (the CRC of an
+the transmitter starts every replay and every nak answer at a multiple of ``G`` (TG2) and the
+receiver, being in NAK_SENT, needs nothing before them, no payload flit is lost; only acks and naks
+in skipped flits are missed: later cumulative acks cover the acks, and a nak the partner misses
+while it is itself in RESYNC (both directions had a flit error at once) is covered by the
+partner's replay timer, or by this receiver's nak timer. A candidate of zero fill always fails (the CRC of an
 all-zero F68 flit is 0xD5B6, not 0). The probability that a misaligned candidate passes is about
 2^-16 per test, and it must also carry the expected sequence number to be delivered.
 
@@ -709,8 +759,9 @@ Other LINKMGMT messages
 PM entry ordering
 ~~~~~~~~~~~~~~~~~
 
-Both dies reach an empty retry buffer and a fully acknowledged receive side before the mainband
-leaves ACTIVE: the initiator before it sends ``LM_PM_REQ``, the responder before it sends
+Both dies reach an empty retry buffer and a fully acknowledged receive side (TR13; a receiver in
+NAK_SENT after a flit error on the idle link returns to NORMAL within the bound of TR9) before the
+mainband leaves ACTIVE: the initiator before it sends ``LM_PM_REQ``, the responder before it sends
 ``LM_PM_ACK``; only then is the RDI state request L1 or L2 made. Flits of the responder still in
 flight when the initiator drained are acknowledged by the initiator's NOPs, which PM_WAIT keeps
 sending. A PM request while flits are unacknowledged therefore waits in PM_DRAIN until the acks

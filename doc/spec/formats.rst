@@ -73,7 +73,9 @@ F256 header (32 bits, bytes 0..3)
      - 0 none, 1 ack, 2 nak, 3 reserved (treated as none, counted as a protocol error)
    * - 15:8
      - sequence number
-     - this flit's sequence number (payload flits); 0 in NOP and PDS flits
+     - this flit's sequence number (payload flits); in NOP flits the transmitter's next sequence
+       number (the number its next new payload flit takes, chapter "Die-to-die adapter", TF5);
+       0 in PDS flits
    * - 23:16
      - ack sequence number
      - the sequence number acked (cumulative: every flit up to and including it) or naked (the
@@ -111,16 +113,20 @@ number (command SEQ) in at least every ``seq_explicit_max``-th sequenced flit (c
 both shipped configurations), in the first flit after link up and after every retrain, and in the
 first flit of every replay; otherwise it sends a pending ack or nak in the field. The receiver keeps
 the number of the last sequenced flit it accepted and derives implicit numbers from it. A NOP flit
-may carry an ack or nak in any format and is never sequenced; a NOP with command SEQ carries nothing.
-A PDS flit is never sequenced and carries no ack.
+is never sequenced; it may carry an ack or nak, or, with command SEQ, the transmitter's next
+sequence number (sent in answer to a nak with nothing to replay, chapter "Die-to-die adapter", TF5
+and TR5); that number is not a flit's number and does not enter the implicit numbering. A PDS flit
+is never sequenced and carries no ack.
 
 Flit types
 ~~~~~~~~~~
 
 * **Payload**: sequenced, stored in the retry buffer, delivered to the receive FDI when good and in
   order.
-* **NOP**: sent by the adapter when an ack or nak is pending for ``ack_interval`` cycles and there is
-  no payload flit to carry it. Payload all zero, not sequenced, not stored, not delivered.
+* **NOP**: sent by the adapter when a nak is pending, when a nak found nothing to replay, or when
+  an ack is pending for ``ack_interval`` cycles, and there is no payload flit to carry it. It
+  carries the transmitter's next sequence number (F256 sequence field; F68 command SEQ). Payload
+  all zero, not sequenced, not stored, not delivered.
 * **PDS** (F68 only): pause of the data stream, see "68-byte gearbox". Payload all zero, not
   sequenced, not stored, not delivered.
 

@@ -4,10 +4,12 @@ Retry engine
 The retry engine (``rtl/retry/``, top ``dnb_retry_engine``) is the flit framing and go-back-N
 retry part of the die-to-die adapter. On transmit it numbers the FDI payload beats, keeps them in
 the retry buffer until the partner acknowledges them, frames them as F256 or F68 flits with the
-current ack field and the CRC, sends NOP flits for acks and naks that no payload flit carries, and
-replays on nak, on replay timeout and after a retrain. On receive it checks the CRC, decodes the
+current ack field and the CRC, sends NOP flits for acks and naks that no payload flit carries and,
+with its next sequence number, in answer to a nak with nothing to replay, and replays on nak, on
+replay timeout and after a retrain. On receive it checks the CRC, decodes the
 header, delivers good in-order payload flits on the FDI, drops duplicates, naks flit errors and
-sequence gaps and hands the received acks to the transmitter. Raw beats pass both ways unchanged.
+sequence gaps, leaves NAK_SENT at a NOP that shows nothing missing, and hands the received acks to
+the transmitter. Raw beats pass both ways unchanged.
 The rules are those of the chapter "Die-to-die adapter" (TF1..TF7, RF1..RF3, TR1..TR14, RW1,
 RW2); header layouts and CRCs are those of the chapter "Flit and message formats". The gearbox, PDS
 insertion and the link state manager are the adapter's other units.
@@ -81,8 +83,8 @@ Ports
      - whole flits toward the gearbox (header, payload, CRC); Raw: the beat in the low bytes
    * - ``tx_flit_replay_start``
      - out
-     - with ``tx_flit_valid``: this flit starts a replay (or follows a read-pointer jump); the F68
-       gearbox puts it at a multiple of the granule (TG2)
+     - with ``tx_flit_valid``: this flit starts a replay (or follows a read-pointer jump), or is the
+       F68 NOP that answers a nak; the F68 gearbox puts it at a multiple of the granule (TG2)
    * - ``rx_flit_valid``, ``rx_flit[2047:0]``, ``rx_flit_err``
      - in
      - whole flits from the gearbox, with the framing-error flag of their words
@@ -109,7 +111,7 @@ Ports
      - ``out = 0``: every sent flit acknowledged
    * - ``rx_all_acked``
      - out
-     - receiver NORMAL, no nak pending, no ack pending (TR13)
+     - receiver NORMAL, no nak pending, no ack pending, no nak answer due (TR13)
    * - ``escalate_retrain``, ``escalate_linkerror``
      - out
      - one-cycle requests to the LSM: the first escalation without progress (RETRAIN), the
@@ -147,7 +149,7 @@ Each cycle ``dnb_retry_tx_frame`` picks at most one flit for the pipeline, in th
 1. the skid register, which holds the oldest flit when it is full;
 2. the replay read result of the previous cycle's buffer read;
 3. the FDI beat taken this cycle (``lp_valid && pl_trdy``);
-4. a NOP flit when an ack or nak is due (TF5).
+4. a NOP flit when an ack, a nak or a nak answer is due (TF5).
 
 The flit enters CRC stage 1 when the pipeline advances (``advance = !tx_flit_valid ||
 tx_flit_ready``); the header and ack field are built in that cycle, so they are final before the
@@ -181,12 +183,24 @@ Header and ack field
 * F256 (TF3): every flit carries ACK of ``rx_last_good``, or NAK of it while a nak is pending.
   Command NONE is never sent.
 * F68 (TF4): a payload flit carries SEQ (its explicit number) when it is the first payload flit
-  after link up, after a return to ACTIVE or after a read-pointer jump (``force_explicit``), the
-  first flit of a replay, or when the previous ``seq_explicit_max - 1`` payload flits were
-  implicit; else NAK when a nak is pending; else ACK when the ack is pending; else SEQ.
-* NOP (TF5): type NOP, protocol and stack ID 0, payload zero, sequence field 0 (F256), ACK or NAK.
-  A NOP is built only in a slot that no payload flit takes, when a nak is pending (at once), or an
-  ack is pending and either ``ack_interval`` cycles have passed or ``tx_hold`` is high.
+  after link up, after a return to ACTIVE, after a read-pointer jump or after a nak answer
+  (``force_explicit``), while a nak answer is due (``answer_q``), the first flit of a replay, or
+  when the previous ``seq_explicit_max - 1`` payload flits were implicit; else NAK when a nak is
+  pending; else ACK when the ack is pending; else SEQ.
+* NOP (TF5): type NOP, protocol and stack ID 0, payload zero. F256: sequence field ``next_seq``
+  (the register ``take_seq``; no FDI beat is taken in a NOP's slot), ACK or NAK. F68: NAK when a
+  nak is pending, else SEQ with ``next_seq`` when a nak answer is due, else ACK. A NOP is built only
+  in a slot that no payload flit takes, when a nak is pending or a nak answer is due (at once), or
+  an ack is pending and either ``ack_interval`` cycles have passed or ``tx_hold`` is high.
+* Nak answer (TR5): ``dnb_retry_tx_ctrl`` raises ``nak_answer`` in the cycle it applies a valid nak
+  that leaves ``out = 0``; ``dnb_retry_tx_frame`` holds it in ``answer_q`` until a flit with the
+  number enters CRC stage 1 (F256: any flit; F68: command SEQ), and drops it when ``link_active``
+  falls. In F68 the answer NOP carries the first-flag (``tx_flit_replay_start``), so that the
+  gearbox starts it at a multiple of the granule, where the partner's receiver in RESYNC tests for
+  it. ``answer_q`` is a register: the ack path (8-bit subtract and compare in ``tx_ctrl``)
+  ends there and does not reach the header multiplexers. Nak decided in cycle t: ``nak_answer`` in
+  t+1, ``answer_q`` in t+2, the NOP enters CRC stage 1 in t+2 and leaves at ``tx_flit_valid`` in
+  t+4.
 * An ack is pending while ``rx_last_good`` differs from the last value sent, and after the
   receiver saw a duplicate or the link returned to ACTIVE (the partner may have missed the ack).
   A nak leaves in exactly one flit; the receiver asks again through its nak timer.
@@ -287,8 +301,12 @@ result leaves stage 2 the receiver decodes the header and decides combinationall
 registers and its state:
 
 * flit error (RF1): CRC mismatch, framing error, reserved flit type, F68 reserved command;
-* good flit: its ACK or NAK goes to the transmitter (registered), whatever its type and whether its
-  payload is taken; PDS and NOP are consumed; an F256 ack command 3 counts as none and is reported;
+* good flit: its ACK or NAK goes to the transmitter (registered), whatever its type, the receiver
+  state (NAK_SENT included) and whether its payload is taken; PDS and NOP are consumed; an F256 ack
+  command 3 counts as none and is reported;
+* good numbered NOP (F256 every NOP, F68 command SEQ) while NAK_SENT: its number ``n`` equal to
+  ``rx_expected`` ends NAK_SENT (``in_sync``); any other number changes nothing; while NORMAL the
+  number is not checked, and it never touches the F68 implicit numbering;
 * good payload flit: number ``s`` (F256 header, F68 SEQ field, else the last good payload number
   plus 1; unknown in F68 after link up, return to ACTIVE and any flit error, until the next SEQ
   flit). With ``d = (s - rx_expected) mod 256``: ``d = 0`` accept and deliver (``pl_valid`` in
@@ -309,6 +327,9 @@ registers and its state:
      - NAK_SENT
    * - any, accept
      - deliver, ``rx_expected`` + 1, a nak not yet sent is dropped
+     - NORMAL
+   * - NAK_SENT, good NOP numbered ``rx_expected``
+     - timer stops, a nak not yet sent is dropped, ``rx_progress``
      - NORMAL
    * - NAK_SENT, nak timer reaches ``nak_timeout``
      - nak pending again, timer from 0, ``ERR_NAK_TIMEOUT``, escalation count
@@ -434,12 +455,9 @@ Deviations from the specification and open points
 
 * NAK_SENT ends at a return to ACTIVE (TR11 keeps the receiver state). At that point the partner
   replays every flit it has outstanding (TR12), which covers every flit the receiver can still
-  miss. Without it, a NOP lost on an idle link, where the partner has nothing to replay, holds
-  NAK_SENT until the next payload flit: power-management entry waits (TR13 needs NORMAL), and the
-  nak timer escalates to a retrain and then, by TR7, to link error. With it the worst case is one
-  retrain after ``replay_limit`` nak timeouts. A complete fix needs a format change for the
-  specification to decide, for example a NOP carrying ``next_seq`` that ends NAK_SENT when it equals
-  ``rx_expected``.
+  miss, and a nak answer due at the partner was dropped when its link stopped. A flit error on an
+  idle link is ended by the nak answer of TR5 and the numbered NOP of TR9 within one nak round
+  trip; this rule only shortens the wait after a retrain.
 * A duplicate and a return to ACTIVE make the ack pending again. TF5 defines the pending ack only
   by a changed value; without this, an ack lost while the receiver has nothing more to send is
   never repeated and the partner's replay timer escalates to link error.
