@@ -1059,6 +1059,14 @@ changes come from the rules of the chapter "Die-to-die adapter".
    * - ``err_final_ack_f68``
      - The final ack lost on a quiet link: the replay and the duplicate make the ack be sent again;
        no escalation, nothing more sent afterwards.
+   * - ``err_nop_idle_f68``, ``err_nop_idle_f256``
+     - A flit error on an idle link (TF5, TR5, TR9): the last NOP after a burst corrupted (the ack
+       interval raised so that it leaves alone), and the last payload flit of a burst corrupted;
+       then ten nak timeouts without traffic. One nak sent and received, no replay (NOP) or one
+       (payload flit), no escalation or retrain, NAK_SENT entered once and left within the bound
+       of TR9 (96 cycles, timed by the test observer ``dnb_adapter_sva_nop``); then an L1 entry
+       that settles, its exit and traffic both ways. The NOP case fails on a design without the
+       nak answer (nak timeouts escalate to a retrain).
    * - ``err_escalate_f68``
      - Consecutive corruptions up to escalation, retrain and return to ACTIVE with nothing lost.
    * - ``err_linkerror_f68``, ``err_linkerror_f256``
