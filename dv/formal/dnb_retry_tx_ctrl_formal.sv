@@ -52,6 +52,7 @@ module dnb_retry_tx_ctrl_formal #(
   logic                                  rd_first;
   logic                                  flush_queue;
   logic                                  seq_break;
+  logic                                  nak_answer;
   logic                                  retry_empty;
   logic                                  tx_progress;
   logic                                  replay_counted;
@@ -100,6 +101,7 @@ module dnb_retry_tx_ctrl_formal #(
       .queue_busy_d  (queue_busy_d),
       .flush_queue   (flush_queue),
       .seq_break     (seq_break),
+      .nak_answer    (nak_answer),
       .replay_timeout(replay_timeout),
       .retry_empty   (retry_empty),
       .tx_progress   (tx_progress),

@@ -6,7 +6,8 @@
 //   (dnb_retry_tx_ctrl, dnb_retry_tx_frame, dnb_retry_buffer). Receive: checks the F256 CRC (F68
 //   flits arrive checked by the receive gearbox, rx_flit_crc_bad), decodes the header, delivers
 //   good in-order payload flits on the FDI, drops duplicates, naks errors and gaps and passes
-//   received acks to the transmitter (dnb_retry_rx). Repeated recovery without progress
+//   received acks to the transmitter (dnb_retry_rx); a nak with nothing to replay is answered with
+//   a NOP carrying next_seq, which ends the partner's NAK_SENT. Repeated recovery without progress
 //   escalates to retrain, then link error (dnb_retry_escalation). Raw beats pass both ways
 //   unchanged. The rules are those of the chapter "Die-to-die adapter".
 // Latency: FDI transfer to tx_flit_valid 2 cycles; rx_flit_valid to FDI pl_valid 2 cycles; a nak
@@ -99,6 +100,8 @@ module dnb_retry_engine #(
   logic                      queue_busy_d;
   logic                      flush_queue;
   logic                      seq_break;
+  logic                      nak_answer;
+  logic                      answer_pending;
   logic                      tx_progress;
   logic                      replay_counted;
   logic                      nak_sent;
@@ -161,6 +164,7 @@ module dnb_retry_engine #(
       .queue_busy_d  (queue_busy_d),
       .flush_queue   (flush_queue),
       .seq_break     (seq_break),
+      .nak_answer    (nak_answer),
       .replay_timeout(replay_timeout),
       .retry_empty   (retry_empty),
       .tx_progress   (tx_progress),
@@ -202,6 +206,7 @@ module dnb_retry_engine #(
       .rd_entry            (rd_entry),
       .flush_queue         (flush_queue),
       .seq_break           (seq_break),
+      .nak_answer          (nak_answer),
       .read_slot_ok        (read_slot_ok),
       .queue_busy_d        (queue_busy_d),
       .rx_last_good        (rx_last_good),
@@ -209,6 +214,7 @@ module dnb_retry_engine #(
       .ack_resend          (ack_resend),
       .nak_sent            (nak_sent),
       .ack_pending         (ack_pending),
+      .answer_pending      (answer_pending),
       .ack_interval        (ack_interval),
       .tx_flit_valid       (tx_flit_valid),
       .tx_flit_ready       (tx_flit_ready),
@@ -280,8 +286,9 @@ module dnb_retry_engine #(
       .err_report        (esc_err)
   );
 
-  // Every received flit acknowledged toward the partner (TR13).
-  assign rx_all_acked = rx_normal && !nak_pending && !ack_pending;
+  // Every received flit acknowledged toward the partner and every nak of the partner answered
+  // (TR13).
+  assign rx_all_acked = rx_normal && !nak_pending && !ack_pending && !answer_pending;
 
   always_comb begin
     err_report = rx_err;

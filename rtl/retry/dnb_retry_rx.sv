@@ -8,7 +8,9 @@
 //   passes its ack or nak to the transmitter; a good payload flit numbered rx_expected is
 //   delivered on the FDI and leaves NAK_SENT; duplicates are dropped and make the current ack due
 //   again. In F68 implicit numbers follow the last good payload flit; after link up, a retrain or
-//   a flit error they are unknown until the next explicit number. The nak timer repeats the nak
+//   a flit error they are unknown until the next explicit number. A good numbered NOP (F256: every
+//   NOP; F68: command SEQ) carries the partner's next sequence number: equal to rx_expected it
+//   ends NAK_SENT (nothing is missing), else it changes nothing. The nak timer repeats the nak
 //   while NAK_SENT; a return to ACTIVE ends NAK_SENT (the partner's resumption replay covers any
 //   flit still missing). Raw beats are delivered unchanged with protocol ID 0 and the local stack
 //   ID. Nothing is processed while link_active is low.
@@ -113,6 +115,8 @@ module dnb_retry_rx #(
   logic                      accept;
   logic                      gap;
   logic                      duplicate;
+  logic                      nop_numbered;  // a good NOP that carries the partner's next number
+  logic                      in_sync;  // NAK_SENT, and such a NOP shows that nothing is missing
   logic                      new_nak;
   logic                      nak_expire;
   logic                      resume;
@@ -218,9 +222,19 @@ module dnb_retry_rx #(
   assign link_seq_fmt = (HAS_F256 && (fmt == FMT_F256)) || (HAS_F68 && (fmt == FMT_F68));
   assign nak_state = nak_state_q && !resume;
 
+  // A numbered NOP tells the partner's next sequence number (TF5). In NAK_SENT, a number equal to
+  // rx_expected shows that every flit the partner sent before the NOP was accepted: the flit error
+  // hit a flit without a number of its own (NOP, PDS) and NAK_SENT ends. Any other number (a gap)
+  // keeps NAK_SENT and the nak timer; while NORMAL the number is not checked (a NOP can leave in a
+  // gap of the partner's replay, ahead of the replayed flits, and would start a needless replay).
+  // The number is not a payload number: it neither sets nor validates the F68 implicit numbering.
+  assign nop_numbered = good && (flit_type == FLIT_NOP) && explicit_seq;
+  assign in_sync = nak_state && nop_numbered && (seq_ahead == '0);
+
   // A flit error or a gap while NORMAL asks for one nak (TR9).
   assign new_nak = !nak_state && (flit_error || gap);
-  assign nak_expire = nak_state && !accept && link_active && (nak_timer_q >= nak_timeout);
+  assign
+      nak_expire = nak_state && !accept && !in_sync && link_active && (nak_timer_q >= nak_timeout);
 
   // -------------------------------------------------------------------------------------------
   // Delivery (RF3); Raw beats pass unchanged (RW1)
@@ -281,6 +295,8 @@ module dnb_retry_rx #(
     if (accept) begin
       rx_expected_d = rx_expected_q + 1'b1;
       nak_state_d   = 1'b0;
+    end else if (in_sync) begin
+      nak_state_d = 1'b0;
     end else if (new_nak) begin
       nak_state_d = 1'b1;
     end
@@ -290,10 +306,11 @@ module dnb_retry_rx #(
     end
   end
 
-  // The nak goes out once; the timer asks for it again. An accept makes a nak not yet sent stale.
+  // The nak goes out once; the timer asks for it again. An accept, or a NOP that shows nothing
+  // missing, makes a nak not yet sent stale.
   always_comb begin
     nak_pending_d = (nak_pending_q && !nak_sent && !resume) || new_nak || nak_expire;
-    if (accept || link_reset) begin
+    if (accept || in_sync || link_reset) begin
       nak_pending_d = 1'b0;
     end
   end
@@ -388,8 +405,8 @@ module dnb_retry_rx #(
       // Duplicates show that the partner missed an ack; the ack is sent again, as after a retrain.
       ack_resend_q <= (duplicate || (resume && link_seq_fmt)) && !link_reset;
       nak_expired_q <= nak_expire && !link_reset;
-      // A return to ACTIVE ends NAK_SENT as an accept does (see resume above).
-      rx_progress_q <= accept || resume;
+      // A return to ACTIVE and a NOP in sequence end NAK_SENT as an accept does.
+      rx_progress_q <= accept || resume || in_sync;
       evt_flit_rx_q <= good || (go && is_raw);
       evt_crc_error_q <= flit_error;
       evt_frame_error_q <= go && r_err;

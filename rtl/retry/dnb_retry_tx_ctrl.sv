@@ -6,9 +6,10 @@
 //   chapter "Die-to-die adapter"): a valid ack moves una, a valid nak moves una and starts a
 //   go-back-N replay from it, restarting one that runs. The replay timer replays everything
 //   outstanding after replay_timeout cycles without progress; a return to ACTIVE with flits
-//   outstanding resumes with a replay from una. Replays read the buffer one entry per cycle while
-//   the framer has room; an ack that overtakes the read pointer moves it to una. New beats are not
-//   taken during a replay or while the framer holds a replayed flit.
+//   outstanding resumes with a replay from una. A valid nak with nothing to replay asks the framer
+//   for a NOP with the next sequence number (nak_answer). Replays read the buffer one entry per
+//   cycle while the framer has room; an ack that overtakes the read pointer moves it to una. New
+//   beats are not taken during a replay or while the framer holds a replayed flit.
 // Latency: an ack or nak event is applied in the cycle it arrives; the first replay read follows
 //   one cycle after the replay start.
 // Handshakes: FDI transmit (pl_trdy registered, gated by link_active and tx_hold); the buffer is
@@ -46,6 +47,7 @@ module dnb_retry_tx_ctrl #(
     input  logic                                                queue_busy_d,
     output logic                                                flush_queue,
     output logic                                                seq_break,
+    output logic                                                nak_answer,
     // Timer
     input  logic                     [dnb_reg_pkg::TIMER_W-1:0] replay_timeout,
     // Status, escalation inputs, events and error report
@@ -137,6 +139,10 @@ module dnb_retry_tx_ctrl #(
   assign timer_replay = timer_expired && !progress && !nak_replay;
   assign resume_replay = resume && seq_fmt && (out_ack != '0);
   assign replay_start = nak_replay || timer_replay || resume_replay;
+  // A nak with nothing outstanding: the partner's receiver is in NAK_SENT after a flit error that
+  // cost it no payload flit (a NOP, or a flit it already has). It learns that from a NOP with
+  // next_seq (TF5), which the framer sends at once.
+  assign nak_answer = link_active && nak_ok && (out_ack == '0) && !link_reset;
 
   // The read pointer is behind the new una when una moved further than the pointer is ahead.
   assign jump = replay_q && progress && !replay_start && ((rd_seq_q - una_q) < (una_ack - una_q));

@@ -5,7 +5,9 @@
 //   beat, else a NOP flit when an ack or nak is due (TF5). It builds the header with the current
 //   ack field (F256 TF3: ACK of rx_last_good, or NAK while a nak is pending; F68 TF4: explicit
 //   sequence number, nak, changed ack, else sequence number), zeroes the check bytes and passes
-//   the flit through the CRC generator (dnb_crc_gen), then inserts the CRC. Raw beats pass
+//   the flit through the CRC generator (dnb_crc_gen), then inserts the CRC. A NOP carries next_seq
+//   (F256: sequence field; F68: command SEQ, sent at once after a nak with nothing to replay,
+//   nak_answer). Raw beats pass
 //   unchanged. The skid register catches the one flit that arrives while the pipeline stalls, so
 //   pl_trdy and the buffer read are decided from registers only. Also packs buffer entries.
 // Latency: two cycles from a taken FDI beat (or a buffer read result) to tx_flit_valid when the
@@ -42,6 +44,7 @@ module dnb_retry_tx_frame #(
     // Queue control with the transmit controller
     input  logic                                           flush_queue,
     input  logic                                           seq_break,
+    input  logic                                           nak_answer,
     output logic                                           read_slot_ok,
     output logic                                           queue_busy_d,
     // Ack state of the receiver
@@ -50,6 +53,7 @@ module dnb_retry_tx_frame #(
     input  logic                                           ack_resend,
     output logic                                           nak_sent,
     output logic                                           ack_pending,
+    output logic                                           answer_pending,
     // Timer
     input  logic               [ dnb_reg_pkg::TIMER_W-1:0] ack_interval,
     // Transmit flit stream toward the gearbox
@@ -135,11 +139,15 @@ module dnb_retry_tx_frame #(
   logic      [                 RUN_W-1:0] implicit_run_d;
   logic                                   force_explicit_d;
   logic                                   force_explicit;  // the register or a break this cycle
+  logic                                   answer_q;  // a NOP with next_seq is due (nak_answer)
+  logic                                   answer_d;
 
   // Built flit
   f68_hdr_t                               hdr68;
   logic                                   carries_nak;
   logic                                   carries_ack;
+  logic                                   carries_seq;  // F256 any flit; F68 command SEQ
+  logic                                   granule_start;  // start at a granule (F68 gearbox)
   logic      [                CAND_W-1:0] payload;
   logic      [                FLIT_W-1:0] gen_flit;
 
@@ -199,8 +207,8 @@ module dnb_retry_tx_frame #(
   end
 
   assign have_payload = (skid_valid_q || rd_pending_q || fdi_take) && !flush_queue;
-  assign
-      nop_due = is_seq && link_active && (nak_pending || (ack_pending && (tx_hold || ack_due_q)));
+  assign nop_due = is_seq && link_active &&
+      (nak_pending || answer_q || (ack_pending && (tx_hold || ack_due_q)));
   assign send_nop = !have_payload && !flush_queue && nop_due;
   assign gen_valid = have_payload || send_nop;
   assign advance = !out_valid || tx_flit_ready;
@@ -250,12 +258,22 @@ module dnb_retry_tx_frame #(
     hdr68           = '0;
     hdr68.flit_type = send_nop ? FLIT_NOP : FLIT_PAYLOAD;
     if (send_nop) begin
-      hdr68.cmd   = nak_pending ? ACK_CMD_NAK : ACK_CMD_ACK;
-      hdr68.field = rx_last_good;
+      // A NOP carries one field: its own nak first, then the answer to the partner's nak, else
+      // the ack. The answer then follows in the next free slot.
+      if (nak_pending) begin
+        hdr68.cmd   = ACK_CMD_NAK;
+        hdr68.field = rx_last_good;
+      end else if (answer_q) begin
+        hdr68.cmd   = ack_cmd_e'(F68_CMD_SEQ);
+        hdr68.field = take_seq;
+      end else begin
+        hdr68.cmd   = ACK_CMD_ACK;
+        hdr68.field = rx_last_good;
+      end
     end else begin
       hdr68.stack_id = cand.stack_id;
       hdr68.proto_id = cand.proto_id;
-      if (force_explicit || cand.replay_first || (implicit_run_q >= IMPLICIT_MAX)) begin
+      if (force_explicit || answer_q || cand.replay_first || (implicit_run_q >= IMPLICIT_MAX)) begin
         hdr68.cmd   = ack_cmd_e'(F68_CMD_SEQ);
         hdr68.field = cand.seq;
       end else if (nak_pending) begin
@@ -273,6 +291,7 @@ module dnb_retry_tx_frame #(
 
   assign carries_nak = is_f256 ? nak_pending : (hdr68.cmd == ACK_CMD_NAK);
   assign carries_ack = is_f256 || (hdr68.cmd == ACK_CMD_ACK) || (hdr68.cmd == ACK_CMD_NAK);
+  assign carries_seq = is_f256 || (hdr68.cmd == ack_cmd_e'(F68_CMD_SEQ));
 
   // NOP payload is zero; the check bytes are zero until the CRC is inserted.
   assign payload = send_nop ? '0 : cand.payload;
@@ -290,8 +309,9 @@ module dnb_retry_tx_frame #(
       hdr256.ack_seq   = rx_last_good;
       hdr256.ack_cmd   = nak_pending ? ACK_CMD_NAK : ACK_CMD_ACK;
       hdr256.flit_type = send_nop ? FLIT_NOP : FLIT_PAYLOAD;
+      // A NOP's sequence field is next_seq: no FDI beat is taken in a NOP's slot.
+      hdr256.seq       = send_nop ? take_seq : cand.seq;
       if (!send_nop) begin
-        hdr256.seq      = cand.seq;
         hdr256.stack_id = cand.stack_id;
         hdr256.proto_id = cand.proto_id;
       end
@@ -362,9 +382,28 @@ module dnb_retry_tx_frame #(
     end
   end
 
+  // The answer to a nak with nothing to replay: due until a flit that carries the number enters
+  // (F256: any flit; F68: a NOP or payload flit with command SEQ); dropped when the link stops
+  // (the return to ACTIVE ends NAK_SENT). In F68 the partner's implicit numbering is unknown after
+  // its flit error, so the next payload flit is explicit too.
+  always_comb begin
+    answer_d = answer_q;
+    if (enter && is_seq && carries_seq) begin
+      answer_d = 1'b0;
+    end
+    if (nak_answer) begin
+      answer_d = 1'b1;
+    end
+    if (link_reset || !link_active || !is_seq) begin
+      answer_d = 1'b0;
+    end
+  end
+
+  assign answer_pending = answer_q;
+
   always_comb begin
     implicit_run_d   = implicit_run_q;
-    force_explicit_d = force_explicit;
+    force_explicit_d = force_explicit || (nak_answer && is_f68);
     if (enter && is_f68 && !send_nop) begin
       if (hdr68.cmd == ack_cmd_e'(F68_CMD_SEQ)) begin
         implicit_run_d   = '0;
@@ -377,6 +416,11 @@ module dnb_retry_tx_frame #(
       implicit_run_d = '0;
     end
   end
+
+  // The F68 gearbox starts a flit with this flag at a multiple of the granule (TG2): the first
+  // flit of a replay, and the NOP that answers a nak. Both go to a receiver that had a flit error
+  // and tests candidates only at those positions (TG4).
+  assign granule_start = send_nop ? (is_f68 && answer_q && !nak_pending) : cand.replay_first;
 
   // -------------------------------------------------------------------------------------------
   // CRC pipeline and output
@@ -393,7 +437,7 @@ module dnb_retry_tx_frame #(
       .in_valid (gen_valid),
       .in_fmt   (fmt),
       .in_flit  (gen_flit),
-      .in_tag   (!send_nop && cand.replay_first),
+      .in_tag   (granule_start),
       .out_valid(out_valid),
       .out_fmt  (out_fmt),
       .out_crc  (out_crc),
@@ -430,6 +474,7 @@ module dnb_retry_tx_frame #(
       ack_due_q        <= 1'b0;
       implicit_run_q   <= '0;
       force_explicit_q <= 1'b1;
+      answer_q         <= 1'b0;
       evt_flit_tx_q    <= 1'b0;
       evt_nak_tx_q     <= 1'b0;
     end else begin
@@ -441,6 +486,7 @@ module dnb_retry_tx_frame #(
       ack_due_q        <= (ack_timer_d >= ack_interval);
       implicit_run_q   <= implicit_run_d;
       force_explicit_q <= force_explicit_d;
+      answer_q         <= answer_d;
       evt_flit_tx_q    <= tx_flit_valid && tx_flit_ready;
       evt_nak_tx_q     <= nak_sent;
     end
