@@ -6,13 +6,16 @@
 // payload flit carries the beat of its number; the flit stream only goes back to a number when a
 // nak, the replay timer or a return to ACTIVE asks for it, and only skips numbers already
 // acknowledged; a requested replay starts from the requested number within REPLAY_BUDGET cycles;
-// NOPs carry acks no earlier than ack_interval and pending acks leave no later than ack_interval
-// plus ACK_SLACK cycles. Timers: a replay without a nak must come replay_timeout cycles after the
+// NOPs carry acks no earlier than ack_interval (except the NOP that answers a nak) and pending
+// acks leave no later than ack_interval plus ACK_SLACK cycles; a NOP's sequence field is the next
+// new number (TF5), and a valid nak with nothing outstanding is answered by a flit within
+// NAK_BUDGET cycles. Timers: a replay without a nak must come replay_timeout cycles after the
 // last progress or replay start, and one must come then; escalation after replay_limit replays
 // (0 acts as 1) without progress, link error at the second, none counted from a return to ACTIVE
 // until the first good flit from the partner has been taken (TR7). Receive: pl_valid exactly 2 cycles
 // after each good in-order payload flit and never otherwise, with its payload and IDs; event and
-// error-report counts at the end.
+// error-report counts at the end. NAK_SENT ends at an in-order payload flit, at a good NOP whose
+// number is rx_expected (TR9) and at a return to ACTIVE.
 class dnb_retry_checker;
 
   localparam int FLIT_W = dnb_retry_f256::FLIT_W;
@@ -45,6 +48,7 @@ class dnb_retry_checker;
     bit                   rsvd_type;
     bit                   gap;
     bit                   enter_nak;    // a flit error or gap while NORMAL: a nak is due
+    bit                   in_sync;      // a NOP that ends NAK_SENT: a nak not yet sent is dropped
   } pred_t;
 
   typedef struct {
@@ -75,6 +79,10 @@ class dnb_retry_checker;
   beat_t d2p_expect_q[$];  // beats taken, to be accepted by the partner in order
   ack_t ack_q[$];
   logic [7:0] exp_next;  // next number expected in stream order
+  logic [7:0] tx_new_next;  // the number after the newest payload flit transmitted
+  bit answer_due;  // a valid nak found nothing outstanding: a flit with the number is due
+  int answer_budget;
+  longint unsigned answer_until;  // a NOP may carry a new ack early until then (the answer)
   bit restart_active;
   logic [7:0] restart_target;
   string restart_cause;
@@ -118,6 +126,8 @@ class dnb_retry_checker;
   int nak_due_budget;
   int nak_allowed_budget;  // a nak in the stream is justified for a while
   int unsigned n_nak_due_ok;
+  int unsigned n_answer_due;  // naks that found nothing outstanding (TR5: answered)
+  int unsigned n_in_sync;  // NAK_SENT ended by a NOP numbered rx_expected (TR9)
   beat_t p2d_expect_q[$];  // partner beats, to be delivered by the engine in order
   bit rx_nak_state;
   int unsigned rx_nak_timer;
@@ -186,6 +196,9 @@ class dnb_retry_checker;
     d2p_expect_q.delete();
     ack_q.delete();
     exp_next = '0;
+    tx_new_next = '0;
+    answer_due = 1'b0;
+    answer_until = 0;
     restart_active = 1'b0;
     replay_active = 1'b0;
     timer_m = 0;
@@ -285,7 +298,7 @@ class dnb_retry_checker;
     // delivered
     ack_since = deliver_time[last_dut_ack+8'd1];
     if (is_nop && c == dnb_retry_f256::CMD_ACK && a != last_dut_ack && !hold &&
-        now < ack_since + 64'(ack_interval)) begin
+        now < ack_since + 64'(ack_interval) && now > answer_until) begin
       fail($sformatf(
            "NOP carries a new ack %0d cycles after it became pending (ack_interval %0d)",
            now - ack_since,
@@ -308,18 +321,30 @@ class dnb_retry_checker;
       fail("transmitted flit with reserved header bits set");
     end
     x_flit_tx++;
+    answer_due = 1'b0;
     if (t == dnb_retry_f256::TYPE_NOP) begin
       n_tx_nop++;
       if (dnb_retry_f256::proto(
               f
           ) != 0 || dnb_retry_f256::stack(
               f
-          ) != 0 || dnb_retry_f256::seq(
-              f
           ) != 0 || dnb_retry_f256::payload(
               f
           ) != '0) begin
-        fail("NOP flit with nonzero IDs, sequence field or payload (TF5)");
+        fail("NOP flit with nonzero IDs or payload (TF5)");
+      end
+      // TF5: the sequence field is next_seq, the number of the next new flit: at least the one
+      // after the newest payload flit sent, at most the beats taken (some may still be in the
+      // transmit pipeline, or were dropped from it by a retrain and wait for the replay)
+      if (8'(dnb_retry_f256::seq(f) - tx_new_next) > 8'(next_m - tx_new_next)) begin
+        fail($sformatf(
+             "NOP sequence field %0d, expected the next new number (%0d to %0d, TF5)",
+             dnb_retry_f256::seq(
+                 f
+             ),
+             tx_new_next,
+             next_m
+             ));
       end
       check_ack_field(now, f, 1'b1, hold);
       return;
@@ -369,6 +394,7 @@ class dnb_retry_checker;
       end
     end
     exp_next = s + 8'd1;
+    if (s == tx_new_next) tx_new_next = s + 8'd1;
     if (s == next_m - 8'd1) replay_active = 1'b0;
   endfunction
 
@@ -420,6 +446,13 @@ class dnb_retry_checker;
           ack_q.push_back(k);
         end
       end
+      // TR9: a NOP whose number is rx_expected shows that nothing is missing
+      if (t == dnb_retry_f256::TYPE_NOP && rx_nak_state && dnb_retry_f256::seq(f) == rx_exp_m) begin
+        p.in_sync = 1'b1;
+        n_in_sync++;
+        rx_nak_state = 1'b0;
+        rx_expiries = 0;
+      end
       if (t == dnb_retry_f256::TYPE_PAYLOAD) begin
         d = dnb_retry_f256::seq(f) - rx_exp_m;
         if (d == 0) begin
@@ -456,7 +489,7 @@ class dnb_retry_checker;
       x_rsvd_type += 32'(p.rsvd_type);
       x_seq_error += 32'(p.gap);
       if (p.enter_nak) nak_due();
-      if (p.accept) nak_due_active = 1'b0;
+      if (p.accept || p.in_sync) nak_due_active = 1'b0;
     end
     if (pl_valid != want) begin
       fail(
@@ -528,6 +561,11 @@ class dnb_retry_checker;
         end
         nak_replay_q.push_back(now);
         request_restart(una_m, "nak");
+      end else if (k.nak) begin
+        n_answer_due++;
+        answer_due = 1'b1;
+        answer_budget = NAK_BUDGET;
+        answer_until = now + 64'(NAK_BUDGET);
       end
     end
     if (restart_active && out_m() == 0) restart_active = 1'b0;
@@ -660,6 +698,7 @@ class dnb_retry_checker;
     if (!s.link_active && link_active_q) begin
       restart_active = 1'b0;
       nak_due_active = 1'b0;
+      answer_due     = 1'b0;
       replay_active  = 1'b0;
       if (pred_q.size() > 0) fail("testbench: link_active fell with received flits in flight");
     end
@@ -711,6 +750,10 @@ class dnb_retry_checker;
                next_m
                ));
         end
+      end
+      if (answer_due && --answer_budget <= 0) begin
+        fail($sformatf("nak with nothing to replay not answered within %0d cycles (TF5)", NAK_BUDGET
+             ));
       end
       if (nak_due_active && --nak_due_budget <= 0) begin
         fail($sformatf(

@@ -1,11 +1,13 @@
 // dnb_retry_partner: model of the partner die's adapter in F256, written from the chapter
 // "Die-to-die adapter" (TF1..TF7, RF1..RF3, TR1..TR14). Transmit: numbers its own payload beats,
 // keeps them until acknowledged (retry_flits outstanding at most), every flit carries ACK of
-// rx_last_good or a pending NAK, NOP flits for a nak at once and for an ack pending for
-// ack_interval cycles (at once under hold), go-back-N replay on nak, on its replay timer and at
-// return to ACTIVE. Receive: checks the CRC itself, processes the ack field of every good flit,
-// accepts in-order payload flits, drops duplicates (the ack becomes pending again), naks flit
-// errors and gaps once (NORMAL / NAK_SENT) and repeats the nak on its nak timer. The received
+// rx_last_good or a pending NAK, NOP flits (sequence field next_seq, TF5) for a nak at once, in
+// answer to a nak with nothing to replay at once and for an ack pending for ack_interval cycles
+// (at once under hold), go-back-N replay on nak, on its replay timer and at return to ACTIVE.
+// Receive: checks the CRC itself, processes the ack field of every good flit, accepts in-order
+// payload flits, drops duplicates (the ack becomes pending again), naks flit errors and gaps once
+// (NORMAL / NAK_SENT), leaves NAK_SENT on a good NOP whose number is rx_expected, and repeats the
+// nak on its nak timer. The received
 // stream of the engine under test is checked here too: TF3 (ack command never NONE), ack values
 // that are valid for this transmitter (TR3), legal flit types and reserved bits 0.
 // step() runs one cycle: receive the flit the channel delivers, then choose this cycle's flit.
@@ -49,6 +51,7 @@ class dnb_retry_partner;
   logic        [7:0] rx_expected;
   bit                nak_state;
   bit                nak_pending;
+  bit                answer_pending;  // a nak with nothing to replay: a numbered flit is due
   int unsigned       nak_timer;
   logic        [7:0] last_ack_sent;
   bit                ack_force;
@@ -100,6 +103,7 @@ class dnb_retry_partner;
     rx_expected = '0;
     nak_state = 1'b0;
     nak_pending = 1'b0;
+    answer_pending = 1'b0;
     nak_timer = 0;
     last_ack_sent = 8'hFF;
     ack_force = 1'b0;
@@ -120,7 +124,7 @@ class dnb_retry_partner;
 
   // TR13 on this side: nothing outstanding, NORMAL, no nak or ack pending.
   function bit drained();
-    return outstanding() == 0 && !nak_state && !nak_pending && !ack_is_pending();
+    return outstanding() == 0 && !nak_state && !nak_pending && !answer_pending && !ack_is_pending();
   endfunction
 
   // TR12: return to ACTIVE replays everything outstanding (not counted); the receiver makes its
@@ -136,6 +140,7 @@ class dnb_retry_partner;
   // TR11: transmission stops; the buffer, numbers and receiver state are kept, timers held.
   function void link_down();
     replaying = 1'b0;
+    answer_pending = 1'b0;
   endfunction
 
   function void start_replay();
@@ -170,6 +175,7 @@ class dnb_retry_partner;
     if (cmd == dnb_retry_f256::CMD_NAK) begin
       n_nak_rx++;
       if (outstanding() != 0) start_replay();
+      else answer_pending = 1'b1;
     end
   endfunction
 
@@ -201,6 +207,13 @@ class dnb_retry_partner;
       fail("engine flit with reserved header bits set");
     end
     process_ack(c, dnb_retry_f256::ack_seq(f));
+    // TR9: a NOP carries the engine's next sequence number; equal to rx_expected, nothing the
+    // engine sent is missing and NAK_SENT ends.
+    if (t == dnb_retry_f256::TYPE_NOP && nak_state && dnb_retry_f256::seq(f) == rx_expected) begin
+      nak_state   = 1'b0;
+      nak_pending = 1'b0;
+      nak_timer   = 0;
+    end
     if (t != dnb_retry_f256::TYPE_PAYLOAD) return;
     d = dnb_retry_f256::seq(f) - rx_expected;
     if (d == 0) begin
@@ -258,6 +271,8 @@ class dnb_retry_partner;
     last_ack_sent = a;
     ack_force = 1'b0;
     ack_wait = 0;
+    // every F256 flit carries a number: the answer to a nak has gone out
+    answer_pending = 1'b0;
   endfunction
 
   function logic [FLIT_W-1:0] payload_flit(beat_t b);
@@ -286,7 +301,7 @@ class dnb_retry_partner;
       inject_rsvd_type = 1'b0;
     end
     n_nop_tx++;
-    return dnb_retry_f256::make(t, 2'd0, 1'b0, cmd, 8'd0, a, '0);
+    return dnb_retry_f256::make(t, 2'd0, 1'b0, cmd, next_seq, a, '0);
   endfunction
 
   // One cycle. active: link ACTIVE (else nothing is received or sent and the timers hold).
@@ -307,7 +322,7 @@ class dnb_retry_partner;
     if (mute) return 1'b0;
     new_ok = beat_ready && !hold && 32'(outstanding()) < retry_flits;
     // TF7 slot order
-    if (nak_pending && !replaying && !new_ok) begin
+    if ((nak_pending || answer_pending) && !replaying && !new_ok) begin
       out_flit = nop_flit();
       return 1'b1;
     end

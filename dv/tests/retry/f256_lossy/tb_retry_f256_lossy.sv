@@ -4,7 +4,9 @@
 // Phases: clean traffic (no replay allowed); random bit errors and framing errors both ways with
 // random retrains; directed nak during a replay (a flit and then one of its replayed copies
 // corrupted, with the partner's acks slowed so that the replay is long); corrupted partner flits
-// that carry acks and naks, reserved ack command and flit type; ack loss (partner to engine
+// that carry acks and naks, reserved ack command and flit type; a NOP corrupted on an idle link
+// in each direction (the nak finds nothing to replay and is answered with a NOP that carries the
+// next sequence number, which ends NAK_SENT); ack loss (partner to engine
 // blackout) until the retry buffer is full; acks stopped until the replay timer fires
 // replay_limit times and escalate_retrain, once with acks back after the retrain, once until
 // escalate_linkerror and the link down;
@@ -108,6 +110,29 @@ module tb_retry_f256_lossy;
 
   task automatic require(bit cond, string what);
     if (!cond) dnb_retry_fail({"directed case not reached: ", what});
+  endtask
+
+  // A flit error on an idle link: after a quiet time, one beat of one side makes the other side
+  // send its ack alone in a NOP, which is corrupted. The receiver of the NOP naks; the sender has
+  // nothing to replay and answers with a NOP carrying its next sequence number (TR5, TF5), which
+  // ends NAK_SENT (TR9); the checker and the partner model check both sides of it.
+  task automatic idle_nop_error(bit toward_engine);
+    env.partner.src_enable = 1'b0;
+    env.fdi_rate_pct = 0;
+    env.wait_cycles(400);
+    if (toward_engine) begin
+      env.p2d_corrupt_nop = 1;
+      env.fdi_rate_pct = 100;
+      env.wait_cycles(1);
+      env.fdi_rate_pct = 0;
+    end else begin
+      env.d2p_corrupt_nop = 1'b1;
+      env.partner.rate_pct = 100;
+      env.partner.src_enable = 1'b1;
+      env.wait_cycles(1);
+      env.partner.src_enable = 1'b0;
+    end
+    env.wait_cycles(400);
   endtask
 
   task automatic phase(string name);
@@ -256,6 +281,15 @@ module tb_retry_f256_lossy;
       env.p2d_frame_any = 1;
       env.wait_cycles(150);
     end
+    phase("NOP corrupted on an idle link");
+    for (int i = 0; i < 4; i++) begin
+      idle_nop_error(i[0]);
+    end
+    require(env.chk.n_answer_due > 0, "nak with nothing to replay, answered by the engine");
+    require(env.chk.n_in_sync > 0, "NAK_SENT ended by a NOP numbered rx_expected");
+    env.partner.src_enable = 1'b1;
+    env.partner.rate_pct = 10;
+    env.fdi_rate_pct = 30;
     env.partner.inject_rsvd_cmd = 1'b1;
     env.wait_cycles(300);
     require(env.partner.injected_rsvd_cmd, "payload flit with reserved ack command");
