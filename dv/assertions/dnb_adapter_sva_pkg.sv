@@ -63,6 +63,33 @@ package dnb_adapter_sva_pkg;
   logic link_active[NUM_DIES] = '{default: 1'b0};
   longint escalations[NUM_DIES][2] = '{default: 0};
 
+  // Per die, written by dnb_adapter_sva_nop, read by tests: flits the retry engine handed to the
+  // gearbox by type (NOP, payload), FDI beats taken, and the receiver's NAK_SENT: whether it is in
+  // it now, since which cycle, how many times it was entered and its longest stay in cycles (a
+  // stay still running counts up to the current cycle), all since the last nak_sent_clear().
+  longint nop_tx[NUM_DIES] = '{default: 0};
+  longint payload_tx[NUM_DIES] = '{default: 0};
+  longint beats_taken[NUM_DIES] = '{default: 0};
+  bit in_nak_sent[NUM_DIES] = '{default: 1'b0};
+  longint nak_sent_since[NUM_DIES] = '{default: 0};
+  longint nak_sent_entries[NUM_DIES] = '{default: 0};
+  longint nak_sent_longest[NUM_DIES] = '{default: 0};
+  longint obs_cycle[NUM_DIES] = '{default: 0};
+
+  function automatic void nak_sent_clear(int d);
+    nak_sent_entries[d] = 0;
+    nak_sent_longest[d] = 0;
+    if (in_nak_sent[d]) nak_sent_since[d] = obs_cycle[d];
+  endfunction
+
+  function automatic longint nak_sent_longest_now(int d);
+    longint l;
+    l = nak_sent_longest[d];
+    if (in_nak_sent[d] && obs_cycle[d] - nak_sent_since[d] > l)
+      l = obs_cycle[d] - nak_sent_since[d];
+    return l;
+  endfunction
+
   // FDI beats with foreign identifiers, put on die d's transmit FDI by dnb_adapter_sva_inject at a
   // test's request: inject_req[d] beats still to send with protocol ID inject_proto[d] and, if
   // inject_stack_flip[d], the partner's stack ID inverted; fdi_injected[d] is 1 while such a beat

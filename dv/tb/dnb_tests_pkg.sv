@@ -110,6 +110,8 @@ package dnb_tests_pkg;
   `include "dv/tests/top/f68_zero_word/dnb_f68_zero_word_test.svh"
   `include "dv/tests/top/sb_corrupt/dnb_sb_corrupt_test.svh"
   `include "dv/tests/top/die_reset/dnb_die_reset_test.svh"
+  `include "dv/tests/top/err_nop_idle_f68/dnb_err_nop_idle_f68_test.svh"
+  `include "dv/tests/top/err_nop_idle_f256/dnb_err_nop_idle_f256_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -492,6 +494,14 @@ package dnb_tests_pkg;
         dnb_die_reset_test t = new();
         test = t;
       end
+      "err_nop_idle_f68": begin
+        dnb_err_nop_idle_f68_test t = new();
+        test = t;
+      end
+      "err_nop_idle_f256": begin
+        dnb_err_nop_idle_f256_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -524,7 +534,8 @@ package dnb_tests_pkg;
       " train_reversal_m4x16 train_degrade_m2x16",
       " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort",
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
-      " f68_zero_word sb_corrupt die_reset"
+      " f68_zero_word sb_corrupt die_reset",
+      " err_nop_idle_f68 err_nop_idle_f256"
     };
   endfunction
 

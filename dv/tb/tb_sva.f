@@ -15,3 +15,4 @@ dv/assertions/dnb_adapter_sva.sv
 dv/assertions/dnb_lsm_pm_sva.sv
 dv/assertions/dnb_ltsm_sva.sv
 dv/assertions/dnb_adapter_sva_inject.sv
+dv/assertions/dnb_adapter_sva_nop.sv
