@@ -8,9 +8,21 @@
 //      A for 150 cycles (B's nak is in one of them). Expected: B 1 CRC error and 1 nak sent; A no
 //      nak received and 1 replay (by its timer); A 1 CRC error (F68: the corrupted words toward A
 //      end in one flit error and a RESYNC whose failed candidates are not flits; F256: one per
-//      corrupted data strobe) and 1 nak sent, B 1 nak received and 1 or 2 replays (the replay for
-//      A's nak may still fall in the window, and then B's replay timer replays once more); no
-//      escalation.
+//      corrupted data strobe) and 1 nak sent, B 1 nak received (F68: 0 or 1, see below) and 1 or
+//      2 replays (the replay for A's nak may still fall in the window, and then B's replay timer
+//      replays once more); no escalation.
+//      F68: the word toward B and the window toward A start together, so A's nak leaves while B's
+//      receive gearbox is in RESYNC after its own flit error (TG4). RESYNC tests candidates only
+//      at multiples of G, and A's nak flit lies between them: B never cuts it, so it takes no
+//      nak (CNT_NAK_RX 0) and its replay timer replays instead. No flit with a good CRC is
+//      discarded. Seed 3, +RETRY_TRACE (link-clock cycles of each die; die 0 is A):
+//        die 0 cycle 10535 rx flit error, RESYNC 1, NAK_SENT (the window toward A)
+//        die 1 cycle 10542 rx flit error, 10543 RESYNC 1, 10545 NAK_SENT (the word toward B)
+//        die 0 cycle 10545 tx NOP, NAK 73 (its flit follows A's payload flit of cycle 10541
+//        back to back, not at a multiple of G)
+//        die 1: no flit cut from cycle 10543 to 10960 (RESYNC 0 at 10961, on the first flit of
+//        A's replay by its timer, which starts at a multiple of G); no "takes nak" line.
+//      The naks of F68 are therefore not required to arrive here: B's CNT_NAK_RX 0 or 1.
 //   2. The first replayed flit is lost (TMR_NAK 600, TMR_REPLAY 100,000): every word toward B is
 //      corrupted for 250 cycles, longer than the round trip of the nak and the replay, shorter than
 //      TMR_NAK. B stays NAK_SENT through the replay, sends no second nak until its nak timer
@@ -162,7 +174,7 @@ class dnb_err_directed_f68_test extends dnb_f68_wr_rfctl_test;
     expect_chg(c, DIE_A, C_REPLAY, 1, 1, "CNT_REPLAY");
     expect_chg(c, DIE_A, C_CRC_ERR, 1, window_errors_max(150), "CNT_CRC_ERR");
     expect_chg(c, DIE_A, C_NAK_TX, 1, 1, "CNT_NAK_TX");
-    expect_chg(c, DIE_B, C_NAK_RX, 1, 1, "CNT_NAK_RX");
+    expect_chg(c, DIE_B, C_NAK_RX, (expected_fmt == FORMAT_F68) ? 0 : 1, 1, "CNT_NAK_RX");
     expect_chg(c, DIE_B, C_REPLAY, 1, 2, "CNT_REPLAY");
   endtask
 
