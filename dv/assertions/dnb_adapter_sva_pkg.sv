@@ -82,6 +82,14 @@ package dnb_adapter_sva_pkg;
     if (in_nak_sent[d]) nak_sent_since[d] = obs_cycle[d];
   endfunction
 
+  // Clear every count of die d (a test that measures from a point of its own).
+  function automatic void obs_clear(int d);
+    nop_tx[d] = 0;
+    payload_tx[d] = 0;
+    beats_taken[d] = 0;
+    nak_sent_clear(d);
+  endfunction
+
   function automatic longint nak_sent_longest_now(int d);
     longint l;
     l = nak_sent_longest[d];

@@ -7,9 +7,9 @@
 //   sequence number, nak, changed ack, else sequence number), zeroes the check bytes and passes
 //   the flit through the CRC generator (dnb_crc_gen), then inserts the CRC. A NOP carries next_seq
 //   (F256: sequence field; F68: command SEQ, sent at once after a nak with nothing to replay,
-//   nak_answer). Raw beats pass
-//   unchanged. The skid register catches the one flit that arrives while the pipeline stalls, so
-//   pl_trdy and the buffer read are decided from registers only. Also packs buffer entries.
+//   nak_answer). Raw beats pass unchanged. The skid register catches the one flit that arrives
+//   while the pipeline stalls, so pl_trdy and the buffer read are decided from registers only.
+//   Also packs buffer entries.
 // Latency: two cycles from a taken FDI beat (or a buffer read result) to tx_flit_valid when the
 //   gearbox does not stall; a stall holds the whole pipeline.
 // Handshakes: tx_flit_valid/tx_flit_ready (valid and data hold until the transfer, except that

@@ -451,7 +451,7 @@ class dnb_retry_checker;
         p.in_sync = 1'b1;
         n_in_sync++;
         rx_nak_state = 1'b0;
-        rx_expiries = 0;
+        rx_expiries  = 0;
       end
       if (t == dnb_retry_f256::TYPE_PAYLOAD) begin
         d = dnb_retry_f256::seq(f) - rx_exp_m;
@@ -565,7 +565,7 @@ class dnb_retry_checker;
         n_answer_due++;
         answer_due = 1'b1;
         answer_budget = NAK_BUDGET;
-        answer_until = now + 64'(NAK_BUDGET);
+        answer_until = now + 64'(unsigned'(NAK_BUDGET));
       end
     end
     if (restart_active && out_m() == 0) restart_active = 1'b0;
