@@ -12,9 +12,11 @@
 //   2. A corrupted last payload flit of a burst: on the quiet link die A issues one write of one
 //      beat, whose flit is the last (and only) payload flit of its burst; that flit is corrupted
 //      toward B. B naks, A replays it once and B accepts it.
-// Checks per case: the window hit (a CRC error on the receiver); the sender took no FDI beat
-// after the corrupted flit (the link stayed idle; else the case is tried again, at most 8
-// times); the receiver sent exactly one nak (no nak-timer expiry), the sender received one and
+// Checks per case: the window hit (a CRC error on the receiver; else the case is tried again, at
+// most 8 times); in case 1 the sender took no FDI beat after the corrupted NOP (the link stayed
+// idle: a new payload flit would end NAK_SENT by itself; else the case is tried again). In case 2
+// a flit that follows (the write's data, a credit return) is a sequence gap for the receiver and
+// keeps NAK_SENT, so only the replay can end it. Then: the receiver sent exactly one nak (no nak-timer expiry), the sender received one and
 // replayed none (case 1) or one (case 2); no escalation and no retrain on either die; the
 // receiver entered NAK_SENT once and left it within the bound of the chapter (NAK_SENT_BOUND
 // link-clock cycles from its entry; the time is taken by the observer dnb_adapter_sva_nop). Then
@@ -196,7 +198,7 @@ class dnb_err_nop_idle_f68_test extends dnb_case_test_base;
            ), 0);
       if (chg(p, CNT_CRC_ERR) == 0) begin
         info($sformatf("%s: the window missed the flit, trying again", c), 0);
-      end else if (dnb_adapter_sva_pkg::beats_taken[s] != beats0) begin
+      end else if (kind == CASE_NOP && dnb_adapter_sva_pkg::beats_taken[s] != beats0) begin
         info($sformatf("%s: die %s sent more flits after it, trying again", c, die[s].name), 0);
       end else begin
         done = 1'b1;
