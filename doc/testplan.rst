@@ -649,8 +649,10 @@ taken from their file headers.
        ``pack_unpack_random`` on every flit and message.
    * - ``retry/f256_lossy``
      - Retry engine against a partner adapter model over lossy channels: bit and framing
-       errors, a nak during a replay, corrupted flits carrying acks, ack loss until the buffer is
-       full, replay timer escalation to retrain and link error, a power-management drain.
+       errors, a nak during a replay, corrupted flits carrying acks, a NOP corrupted on an idle
+       link in each direction (the nak answered by a NOP with the next sequence number, which ends
+       NAK_SENT; both required), ack loss until the buffer is full, replay timer escalation to
+       retrain and link error, a power-management drain.
    * - ``ltsm/*``
      - Link training state machine: bring-up, a sideband message ahead of the partner's state,
        timeouts (folders present; contents being written at the time of this plan).
