@@ -249,8 +249,8 @@ lost flit was a payload flit, the partner has it outstanding and replays it (TR5
 NAK_SENT. Either way NAK_SENT ends one nak round trip after it began: at most 96 link-clock cycles
 in both shipped configurations back to back over the 6-cycle channel. The tests
 ``err_nop_idle_f68`` and ``err_nop_idle_f256`` fail above it; on the RF-control pair in F68 it took
-62 cycles (payload flit, replay) and 64 cycles (NOP, answer); the Baseband-DFE figure has not been
-measured yet. A lost answer or replay is
+62 cycles (payload flit, replay) and 62 to 64 cycles (NOP, answer), on the Baseband-DFE pair in F256
+53 and 52 cycles. A lost answer or replay is
 asked for again by the nak timer, which must therefore exceed the round trip (the reset value of
 ``TMR_NAK`` does); ``TMR_ESCALATION_LIMIT`` consecutive losses escalate as any other. Without the
 answer, a receiver whose flit error cost no payload flit would stay in NAK_SENT until the partner's
