@@ -116,6 +116,8 @@ package dnb_tests_pkg;
   `include "dv/tests/top/wconv_linkdrop/dnb_wconv_linkdrop_test.svh"
   `include "dv/tests/top/wconv_perf/dnb_wconv_perf_test.svh"
   `include "dv/tests/top/wconv_perf_rfctl/dnb_wconv_perf_rfctl_test.svh"
+  `include "dv/tests/top/err_nop_idle_f68/dnb_err_nop_idle_f68_test.svh"
+  `include "dv/tests/top/err_nop_idle_f256/dnb_err_nop_idle_f256_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -522,6 +524,14 @@ package dnb_tests_pkg;
         dnb_wconv_perf_rfctl_test t = new();
         test = t;
       end
+      "err_nop_idle_f68": begin
+        dnb_err_nop_idle_f68_test t = new();
+        test = t;
+      end
+      "err_nop_idle_f256": begin
+        dnb_err_nop_idle_f256_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -555,7 +565,8 @@ package dnb_tests_pkg;
       " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort",
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
       " f68_zero_word sb_corrupt die_reset pm_lost_ack",
-      " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl"
+      " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
+      " err_nop_idle_f68 err_nop_idle_f256"
     };
   endfunction
 
