@@ -159,7 +159,7 @@ File lists: `rtl/dnb_d2d_bbdfe.f`, `rtl/dnb_d2d_rfctl.f` (read from the reposito
 ## Test
 
 ```
-make lint test elab formal mutants
+make ci
 ```
 
 `make test` prints one line per test and seed and closes with `N passed, N failed`; the
