@@ -278,7 +278,9 @@ be removed. Each gap stands in the README's known issues.
 
 The check. ``make coverage`` fails (exit 1) when the line or the branch figure is below 90 %, when
 a bin is unhit and neither excluded nor a known gap, when a seed of the tier (``SEEDS``) of a
-selected test has no data file, when a data file
+selected test has no data file (except a seed of a test listed in
+``dv/tests/known_failing.txt``: a failed seed stops before Verilator writes its data, so it is
+not counted and the report names it in a ``NOTE``), when a data file
 cannot be read to its last line, holds no reached RTL point (unless a ``nocode`` line of the
 exclusions names the test: a test whose RTL has no procedural code, such as the clock gate built
 as one ASAP7 cell) or is not in Verilator's format, when

@@ -202,6 +202,12 @@ def main():
          for path in sorted((root / "dv" / "tests").glob("**/test.cfg"))}, args.filters)
     if not tests:
         errors.append("no test selected")
+    # A seed of a test listed in known_failing.txt that failed wrote no data (the simulation
+    # stopped before its final coverage write): it is not counted and is named in a NOTE; any
+    # other missing data file is an error.
+    known, known_errors = run_tests.parse_known_failing(root / "dv" / "tests" / "known_failing.txt")
+    errors += known_errors
+    not_counted = []
     files = []
     for test, (cfg, error) in sorted(tests.items()):
         if error:
@@ -211,6 +217,9 @@ def main():
             path = build / "tests" / run_tests.short(test) / f"seed{seed}" / run_tests.COVERAGE_FILE
             if path.is_file():
                 files.append((test, seed, path))
+            elif test in known:
+                not_counted.append(f"{test} seed={seed}: no coverage data, not counted (listed in "
+                                   "known_failing.txt; a failed seed writes none)")
             else:
                 errors.append(f"{test} seed={seed}: no coverage data ({path}); run make test "
                               "with coverage first")
@@ -441,6 +450,8 @@ def main():
         print("  " + line)
     for line in gap_hit:
         print("NOTE known gap " + line)
+    for item in not_counted:
+        print("NOTE " + item)
     for item in failures:
         print("ERROR " + item)
     print(f"report: {report}")

@@ -21,14 +21,16 @@ It links only to another copy of itself and claims no conformance to any open st
 Every unit of the architecture is in RTL and wired into `dnb_d2d_top`; both shipped
 configurations lint and elaborate clean, and every feature below runs between two dies at the top
 level, through the front-end and channel models, with the end-to-end scoreboard fed by the
-reference model and the bound checkers on. Three test configurations of the parameter range
-(four 16-lane modules, one 64-lane module, two 16-lane modules without spares) are linted,
-elaborated and run at the top level. CI runs lint, test, elab, the formal proofs and the planted
-faults (mutants); the coverage target is built but not met yet, and the layout target has laid
-out one unit so far (known issues). This is not a release: release 1.0 waits for the layout of
-every RF-control unit, the gate-level checks and the coverage target. Two next-release units,
-the F256 forward error correction codec and the receiver margin engine, are built and tested on
-their own benches and not yet wired into the block.
+reference model and the bound checkers on. A Baseband-DFE die and an RF-control die carry AXI4
+and AXI4-Stream traffic through the data-width converters (its throughput target is missed:
+known issues). Three test configurations of the parameter range (four 16-lane modules, one
+64-lane module, two 16-lane modules without spares) are linted, elaborated and run at the top
+level. CI (`make ci`) runs lint, test, elab, coverage, the formal proofs and the planted faults
+(mutants); the layout target has laid out two units so far (known issues). This is not a
+release: release 1.0 waits for the layout of every RF-control unit, the gate-level checks and
+the known-failing tests below. Two next-release units, the F256 forward error correction codec
+and the receiver margin engine, are built and tested on their own benches and not yet wired
+into the block.
 
 ## Features
 
