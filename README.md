@@ -218,17 +218,20 @@ Each figure names the command that measured it, on this repository at the state 
 | Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | 0.32 to 0.34 % per direction scaled from 31 to 38 corruptions at one in 400 strobes (about 32 link-clock cycles lost per corruption, error bound 0.04 to 0.05 %); a direct run at one in 10,000: 0.09 to 0.54 % from 1 to 3 corruptions (seeds 1, 2) | `make test TESTS=err_cost_f256` |
 | Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,026 cycles; RF-control 3,143; four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
+| NAK_SENT ended on an idle link after a corrupted NOP or last payload flit (bound 96 cycles, enforced) | RF-control, F68: 62 to 64 cycles; Baseband-DFE, F256: 52 to 53 cycles | `make test TESTS="err_nop_idle_f68 err_nop_idle_f256" SEEDS=all` |
+| Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 158 to 163 cycles; Baseband-DFE 163 (was about 6,000) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
+| 4 KB writes both ways on the Baseband-DFE and RF-control pair, data bytes per link-clock cycle (target within 5 % of an RF-control pair, enforced) | 5.78 (A to B) and 6.08 (B to A) against 8.46, the RF-control pair moving 8.87: **missed** (known issues) | `make test TESTS="wconv_perf wconv_perf_rfctl"` |
 | Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 88 to 93 link-clock cycles, with data 128 to 133 (seeds 1 to 3, both dies; on the tree before this README's changes) | `make test TESTS=regs_loopback` |
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived or waived; 987 s wall, 3,823 s CPU on 8 cores (the CI run below) | `make mutants` |
-| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 94.1 % lines, 92.1 % branches; 63 bins unhit: **missed** (known issues; measured before this README's last RTL merges) | `make test COVERAGE=1`, `make coverage` |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived or waived; 962 s wall, 4,003 s CPU on 8 jobs (the CI run below) | `make mutants` |
+| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.1 % lines, 93.0 % branches over `rtl/` (228 data files, the CI seed tier of both configurations, the mixed pair and the test configurations); per unit `lsm` 72.7 % / 71.6 % and `pkg` 80.6 % / 87.5 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 33 listed gaps (known issues) | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 304,988 cells, 57,348 um2, 53,566 flip-flops, 271 clock gates, 45 RAM macros; worst setup slack at the slow corner +503.0 ps at 500 MHz; no latch but the clock gates' (commit d53eaca; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); `phy_tx`: 7,608 cells, 41.6 %, setup +823.8 ps (WC) and +1,016.2 ps (BC), hold +86.6 and +44.4 ps, no DRC violation, no unrouted net (commit e2fb24d); the other eight units not laid out yet | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | one run of this change's tree before its last test and formal fixes, on 8 cores of a machine loaded by a layout and a synthesis run: 61 min 40 s wall, 285 CPU-minutes; lint 111 s (55 checks pass), test 2,334 s (330 passed, 6 failed: fixed or listed since, above), elab 250 s (12 checks pass), formal failed at once (the FIFO harnesses did not read the clock-gate wrapper; fixed since: `make formal` 14 of 14 PASS, 165 s wall on 4 jobs), mutants 987 s (PASS). Not re-run in full after those fixes. The 30-minute aim is **missed** on this loaded run; the 2-core figure is not measured (estimate about two hours: known issues) | `.ci/run` |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on 8 cores, machine otherwise idle: 53 min 43 s wall, 330 CPU-minutes; lint 86 s (59 checks pass), test 1,804 s wall and 14,273 s CPU (45 builds 6,114 s, 232 seeds 8,157 s; 228 passed, 0 failed, 4 known-fail), elab 187 s (pass), coverage 21 s (**failed** in that run: two exclusions had moved off their lines and the failed seeds of known-failing tests wrote no data; both fixed after it, and the report on that run's data then passes), formal 155 s (14 proofs pass), mutants 963 s (pass). Both aims **missed**: 8 cores 54 min against 30; 2 cores not run with `taskset`, about 165 min by the CPU time, over the 100-minute limit and CI's 120-minute stop (known issues) | `.ci/run` (`make ci`) |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
@@ -251,15 +254,10 @@ as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The units wer
 different commits (packer and phy_tx on this change's RTL; the adapter, phy_rx and the rest on
 earlier ones), named in `syn/README.rst`.
 
-The last full `make test` of this change (the `.ci/run` below, on the tree before its final test
-fixes) closed with `330 passed, 6 failed` and 4 known-fail. The failures and what followed:
-`err_cost_f256` (a word error scheduled behind the channel's word count: fixed, seed 1 passes,
-figures above), `aclk_reset_traffic` seed 2 (traffic drained before the reset on Baseband-DFE:
-the reset now falls within 1,500 cycles; both seeds pass, and both seeds of the RF-control twin),
-`aclk_reset_traffic_rfctl` seed 1 (the TX bridge checker cleared its AW record at the crossing
-reset while a W beat of that epoch was still taken: the record now lasts the link epoch; not run
-again with the checker change), `err_ack_f256` seed 1 (hung, known-failing), `err_directed_f68`
-seed 3 (known-failing). `dv/tests/known_failing.txt` lists each with its reason.
+The last full `make test` (the `.ci/run` above, CI seed tier, instrumented builds) closed with
+`228 passed, 0 failed` and 4 known-fail: `pm_abort_bbdfe`, `train_sb_delay_retrain_bbdfe` and
+`train_lane_ber_rfctl` seed 5 (test limits and a lock-rule case, below) and `wconv_perf` (the
+mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with its reason.
 
 ## Known issues
 
@@ -286,15 +284,16 @@ seed 3 (known-failing). `dv/tests/known_failing.txt` lists each with its reason.
   reset to 0, and the check has not been run again on a netlist with the change. The Verilator
   half (one top-level test on two netlist dies) has not completed a run (its verilation had not
   finished after 57 minutes on the loaded machine).
-- **Coverage target not met, not in the CI command** (`make test COVERAGE=1` then `make
-  coverage`): over the whole suite of the tree before this change's RTL merges, 94.1 % of the
-  RTL's lines and 92.1 % of its branches (targets 90 %: met overall; `lsm` 70.3 % and 69.4 %,
-  `pkg` 74.2 % and 75.0 % below), and 63 cover-point bins unhit: transitions to TRAINERROR from
-  10 LTSM states, rate x width x format outcomes no test trains, INCR bursts above 16 beats,
-  a TKEEP contiguous from byte 0, reorder depths of 16 or more, a full retry buffer,
-  `c_w_before_aw` on `s_axi`; and `cg_pm`, which samples the previous phase after the clock edge
-  has updated it, so its transitions read as the diagonal. Not re-measured on this tree.
-  Instrumented builds cost about a third more simulation and a quarter more build time.
+- **Coverage, what is not reached** (`make coverage SEEDS=ci`, in `make ci`): the targets are
+  met over the RTL (95.1 % lines, 93.0 % branches), but `lsm` (72.7 % / 71.6 %: the PM drain,
+  wake and parameter timeouts' paths and the LSM package's state-name functions) and `pkg`
+  (80.6 % / 87.5 %: two scrambler functions no unit calls) stay below 90 %. 33 cover-point bins
+  are listed gaps in `dv/coverage/known_gaps.txt`, each with its reason: TRAINERROR from 10 LTSM
+  states; rate x width x format outcomes no test trains (Raw at most rates, F256 at half width or
+  2 GT/s); INCR bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a
+  late response; a full retry buffer; both dies asking for PM entry at once; `c_w_before_aw` on
+  `s_axi` (offered by the agent, never hit, not investigated). A failed seed of a known-failing
+  test writes no coverage data and is not counted (named in the report).
 - **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing): with
   4 % word errors on one data lane the lane is repaired once in 12 seeds (3 with the stricter
   rule before). The rule of chapter "Logical PHY" works as written; the chapter's analysis now
@@ -371,12 +370,13 @@ seed 3 (known-failing). `dv/tests/known_failing.txt` lists each with its reason.
 - **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
   behind another active burst bypasses the reorder buffer only when no other read is ready and
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
-- **CI time on 2 cores over the limit (estimate):** the full run of this change used about 74
-  CPU-minutes to build and 134 to simulate (`make test`, on a machine loaded by a layout and
-  synthesis runs, which inflates CPU time), and the mutants about 67 CPU-minutes by the earlier
-  measure: on 2 cores that is about two hours, over the 100-minute limit and CI's 120-minute
-  stop. Not measured with `taskset -c 0,1`. The new test configurations' builds (three two-die
-  builds of 7 to 13 CPU-minutes each) and the longer error-cost and error tests are most of the
-  growth; the suite needs fewer or cheaper builds before a 2-core machine can run it.
+- **CI time over both aims; a 2-core machine would not finish CI:** the `.ci/run` above took
+  53 min 43 s on 8 cores (aim 30) and 330 CPU-minutes, so about 165 minutes on 2 cores, over the
+  100-minute limit and CI's 120-minute stop; not run with `taskset -c 0,1`. The test target is
+  most of it (102 CPU-minutes in 45 instrumented builds, 136 in 232 seeds), then the mutants (67)
+  and elab (16). The CI seed tier (one seed for most top-level tests) is the only cut so far;
+  the next levers are one build for the three parameter-range configurations (about 35
+  CPU-minutes), the mutants' two-die rebuilds, shorter long seeds (`err_cost_f256` 7 minutes
+  each) and the cost of coverage instrumentation (chapter "Build and check flow", "CI").
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
