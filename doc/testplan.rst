@@ -935,11 +935,12 @@ The cover points read:
      - every cycle
      - AXI waits and W before AW; FDI stalls; PM entry and exit steps
 
-What was run (coverage). The whole suite, ``make test`` with coverage on this tree, run in parts on
-the shared 8-core machine at a load of 40 to 65 (``scripts/run_tests.py --coverage``, the
-Baseband-DFE and mixed-pair builds with ``--build-timeout 5400``: at that load their instrumented
-compiles exceeded the 1,800 s build time-out): all 257 seeds of the 107 tests passed and wrote their
-data. ``make coverage`` on that build folder gives:
+What was run (coverage). ``make ci`` on a fresh clone (``.ci/run``, 8 cores, machine otherwise
+idle): ``make test COVERAGE=1 SEEDS=ci`` built the suite once, instrumented, and ran the CI seed
+tier (228 seeds passed, 4 known-fail); ``make coverage SEEDS=ci`` on that build folder merged the
+228 data files of 152 tests (the failed seeds of the known-failing tests write none and are not
+counted). The figures below are of that data, read again with the report of this tree after two
+exclusions were moved to their lines:
 
 .. list-table::
    :header-rows: 1
@@ -949,53 +950,56 @@ data. ``make coverage`` on that build folder gives:
      - Lines
      - Branches
    * - ``common``
-     - 65 of 65 (100.0 %)
-     - 102 of 102 (100.0 %)
+     - 69 of 69 (100.0 %)
+     - 98 of 98 (100.0 %)
    * - ``crc``
      - 24 of 24 (100.0 %)
      - 26 of 26 (100.0 %)
+   * - ``fec``
+     - 17 of 17 (100.0 %)
+     - 22 of 22 (100.0 %)
    * - ``lsm``
-     - 161 of 229 (70.3 %)
-     - 326 of 470 (69.4 %)
+     - 178 of 245 (72.7 %)
+     - 376 of 525 (71.6 %)
    * - ``ltsm``
-     - 223 of 225 (99.1 %)
-     - 482 of 498 (96.8 %)
+     - 257 of 259 (99.2 %)
+     - 514 of 528 (97.3 %)
    * - ``packer``
-     - 129 of 130 (99.2 %)
-     - 170 of 175 (97.1 %)
+     - 133 of 134 (99.3 %)
+     - 169 of 175 (96.6 %)
    * - ``phy_rx``
-     - 149 of 151 (98.7 %)
-     - 229 of 234 (97.9 %)
+     - 191 of 192 (99.5 %)
+     - 355 of 360 (98.6 %)
    * - ``phy_tx``
-     - 100 of 101 (99.0 %)
-     - 107 of 109 (98.2 %)
+     - 98 of 101 (97.0 %)
+     - 106 of 109 (97.2 %)
    * - ``pkg``
-     - 23 of 31 (74.2 %)
-     - 12 of 16 (75.0 %)
+     - 25 of 31 (80.6 %)
+     - 14 of 16 (87.5 %)
    * - ``regs``
-     - 91 of 92 (98.9 %)
-     - 147 of 151 (97.4 %)
+     - 92 of 92 (100.0 %)
+     - 148 of 151 (98.0 %)
    * - ``retry``
-     - 76 of 76 (100.0 %)
-     - 134 of 136 (98.5 %)
+     - 84 of 84 (100.0 %)
+     - 154 of 157 (98.1 %)
    * - ``rx_bridge``
-     - 151 of 152 (99.3 %)
-     - 208 of 215 (96.7 %)
+     - 221 of 225 (98.2 %)
+     - 299 of 315 (94.9 %)
    * - ``sideband``
-     - 100 of 104 (96.2 %)
-     - 221 of 228 (96.9 %)
+     - 107 of 109 (98.2 %)
+     - 237 of 242 (97.9 %)
    * - ``top``
      - 10 of 10 (100.0 %)
      - 9 of 9 (100.0 %)
    * - ``tx_bridge``
-     - 104 of 104 (100.0 %)
-     - 136 of 138 (98.6 %)
+     - 171 of 171 (100.0 %)
+     - 239 of 240 (99.6 %)
    * - ``unpacker``
-     - 66 of 71 (93.0 %)
-     - 69 of 75 (92.0 %)
+     - 72 of 77 (93.5 %)
+     - 67 of 73 (91.8 %)
    * - whole RTL
-     - 1,472 of 1,565 (94.1 %)
-     - 2,378 of 2,582 (92.1 %)
+     - 1,750 of 1,840 (95.1 %)
+     - 2,834 of 3,046 (93.0 %)
 
 .. list-table::
    :header-rows: 1
@@ -1006,62 +1010,50 @@ data. ``make coverage`` on that build folder gives:
    * - ``cg_ack``
      - 4 of 4
    * - ``cg_burst``
-     - 137 of 147 (41 excluded)
+     - 138 of 147 (41 excluded)
    * - ``cg_credit_level``
      - 24 of 24
+   * - ``cg_dir``
+     - 18 of 18
    * - ``cg_format``
      - 3 of 3
    * - ``cg_irq``
      - 12 of 12
    * - ``cg_keep``
-     - 10 of 14
+     - 13 of 13 (1 excluded)
    * - ``cg_mbox``
      - 14 of 14
    * - ``cg_occupancy``
      - 3 of 4
    * - ``cg_outcome``
-     - 28 of 39 (5 excluded)
+     - 29 of 39 (5 excluded)
    * - ``cg_pm``
-     - 26 of 48 (74 excluded)
+     - 37 of 38 (84 excluded)
    * - ``cg_reorder``
-     - 19 of 23
+     - 19 of 20 (3 excluded)
    * - ``cg_replay``
      - 11 of 11
    * - ``cg_resp``
      - 14 of 14
    * - ``cg_state``
      - 46 of 56
+   * - ``cg_stop``
+     - 3 of 3
    * - cover properties
-     - 20 of 21 (1 excluded)
+     - 25 of 26 (1 excluded)
 
-The line and branch targets of 90 % are met; below 90 % per unit: ``lsm`` 70.3 % of lines and 69.4 %
-of branches; ``pkg`` 74.2 % of lines and 75.0 % of branches. What is unreached there: in ``lsm``,
-the adapter LSM's PM and parameter timeouts, ``LM_PARAM_REQ`` in L2_ACTIVATE and L2_WAKE, a wake
-request or a PM nak while waiting, resend exhaustion and parts of the error-context selection, and
-the functions of ``dnb_lsm_pkg`` (its header calls them elaboration functions; their points appear
-once the unit benches are merged, and were not yet reviewed for an exclusion); in ``pkg``, two
-scrambler functions that no RTL module calls (``scr_next``, ``prbs_check``) and arms of the sideband
-code tables for register classes and for states that own no message. The cover-point target is
-missed: 63 bins unhit, for these reasons:
-
-- not driven by any test: ``cg_state`` transitions to TRAINERROR from CAL, DATATRAIN, L1, L2,
-  LINKINIT, PARAM, REPAIR, REVERSAL, SBINIT and SPEEDDEGRADE (legal transitions of chapter "Link
-  training state machine"); ``cg_outcome`` combinations of rate, width and format that no test
-  trains (2 GT/s full F256, 2 GT/s full Raw, 2 GT/s half F256, 2 GT/s half Raw, 2 GT/s quarter Raw,
-  4 GT/s half F256, 4 GT/s half Raw, 4 GT/s quarter Raw, 8 GT/s full Raw, 8 GT/s half F68,
-  8 GT/s half Raw); ``cg_burst`` INCR bursts of 17 to 64 beats at most sizes and of 65 to 256 beats
-  at any size (``rd_random_both`` draws INCR up to 64 beats for a tenth of its reads only, nothing
-  longer); ``cg_keep`` TKEEP contiguous from byte 0; ``cg_reorder`` a response with 16 or more
-  earlier writes, or 64 or more earlier requests, outstanding; ``cg_occupancy.full`` (the retry
-  buffer full); nothing else;
-- a covergroup that misses what its tests drive (in ``dv/assertions``, not changed here): ``cg_pm``
-  reads the previous phase after the edge that updated it, so every sample has the same phase left
-  and entered (every hit of its cross is on the diagonal) and PM_DRAIN and PM_REMOTE are never
-  sampled, although the cover properties ``c_run_to_drain`` and ``c_remote_to_enter`` of the same
-  checker are hit; its sampling needs a fix (for example ``sample()`` from the clocked block before
-  the previous phase is updated);
-- the cover property ``u_s_axi_checker.c_w_before_aw`` is not hit although the manager agent offers
-  W before AW in ``wr_random_both`` (not investigated).
+The line and branch targets of 90 % are met over the RTL; below 90 % per unit: ``lsm`` (the PM
+drain, wake and parameter timeouts' paths, ``LM_PARAM_REQ`` in L2_ACTIVATE and L2_WAKE, resend
+exhaustion, parts of the error-context selection and the state-name functions of
+``dnb_lsm_pkg``) and ``pkg`` (two scrambler functions no RTL module calls, ``scr_next`` and
+``prbs_check``). Every bin is hit, excluded with its reason (``dv/coverage/exclusions.txt``) or
+one of the 33 listed gaps of ``dv/coverage/known_gaps.txt``, each with its reason: transitions
+to TRAINERROR from ten LTSM states; rate x width x format combinations no test trains; INCR
+bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a late response;
+a full retry buffer; both dies asking for PM entry at once (``cg_pm`` PM_DRAIN to PM_REMOTE);
+the cover property ``u_s_axi_checker.c_w_before_aw`` (offered by the manager agent in
+``wr_random_both``, never hit, not investigated). ``cg_pm`` samples the phase left and the phase
+entered in the checker's clocked block before the phase register updates.
 
 What was run
 ------------
