@@ -1058,11 +1058,14 @@ entered in the checker's clocked block before the phase register updates.
 What was run
 ------------
 
-The whole suite, ``make test`` (``scripts/run_tests.py`` over every folder of ``dv/tests``, fixed
-seeds from each ``test.cfg``), on the tree this document describes, Verilator 5.052, assertions
-on, random initial values, run by ``.ci/run``: 257 test seeds passed, none failed, and
-``dv/tests/known_failing.txt`` lists no test. Figures
-printed by the tests, Baseband-DFE, F256 unless noted:
+The CI seed tier of the suite, ``make test COVERAGE=1 SEEDS=ci`` (``scripts/run_tests.py`` over
+every folder of ``dv/tests``, each test's ``CI_SEEDS`` or its first seed), on the tree this
+document describes, Verilator 5.052, assertions on, random initial values, run by ``.ci/run``:
+228 test seeds passed, none failed, 4 known-fail (``dv/tests/known_failing.txt``:
+``pm_abort_bbdfe``, ``train_sb_delay_retrain_bbdfe``, ``train_lane_ber_rfctl`` seed 5,
+``wconv_perf``). The seeds outside the tier were not run on this tree as one suite. The figures
+below were printed by the tests of that run (they equal those of the earlier full runs),
+Baseband-DFE, F256 unless noted:
 
 .. list-table::
    :header-rows: 1
