@@ -1064,7 +1064,8 @@ document describes, Verilator 5.052, assertions on, random initial values, run b
 228 test seeds passed, none failed, 4 known-fail (``dv/tests/known_failing.txt``:
 ``pm_abort_bbdfe``, ``train_sb_delay_retrain_bbdfe``, ``train_lane_ber_rfctl`` seed 5,
 ``wconv_perf``). The seeds outside the tier were not run on this tree as one suite. The figures
-below were printed by the tests of that run (they equal those of the earlier full runs),
+below are those of the earlier full runs; the CI run printed the same for ``wr_4k_throughput``,
+``perf_stream``, ``err_cost_f256`` and the retrain tests, and the others were not compared.
 Baseband-DFE, F256 unless noted:
 
 .. list-table::
