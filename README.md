@@ -262,7 +262,8 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
 ## Known issues
 
 - **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
-  gate-level checks to pass and the coverage target to be met; each is open below.
+  gate-level checks to pass, the known-failing tests below to pass and the mixed-pair throughput
+  target to be met; each is open below.
 - **Layout: two units of RF-control laid out** (`make pnr CONFIG=rfctl`, `syn/README.rst`,
   section "Layout"): the LTSM (8,550 cells, commit e0870a3; its RTL has changed since, the split
   into units and the partner reset rule, and it was not laid out again) and the logical PHY
