@@ -261,7 +261,7 @@ Link loss. A held transfer is discarded when ``send_ok`` goes low or the aclk ep
 the one it was accepted in (a quick link bounce): its remaining pieces are not written, one
 ``evt_stream_drop`` counts it, and ``TREADY`` is low in that cycle, so at most one drop is counted
 per cycle. Pieces already written are stale in lclk and counted there one per piece (S4: the
-piece is the transfer the partner would have seen). The contract left this case open; a whole
+piece is the transfer the partner would have seen). The specification leaves this case open; a whole
 transfer is not recovered across a link loss in any case, and counting the discarded remainder
 once keeps ``CNT_STREAM_DROP`` at the number of ``s_axis`` transfers that lost data in aclk.
 
@@ -659,13 +659,13 @@ The unit count of a W, R or stream entry follows ``link.narrow_log2``: ``1 + d``
 (a three-way select of constants, fixed while the link is up). An entry written at one ratio and
 read at another belongs to an ended epoch and is dropped by the epoch check.
 
-Decisions beyond the contract
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Design decisions of the conversion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * WRAP stays one WRAP piece when its *narrow beat count* ``(AxLEN + 1) x 2^AxSIZE / P`` is at most
-  16 (the contract's "len x ratio" with the ratio of the request's size to the partner's beat; a
-  WRAP narrower than the local beat is split less).
-* Tag limit toward a narrower partner (DW15): the contract kept the local tag count, but the
+  16 (a length times the ratio of the request's size to the partner's beat, not of the two bus
+  widths; a WRAP narrower than the local beat is split less).
+* Tag limit toward a narrower partner (DW15): keeping the local tag count would not work: the
   partner's manager port drops any tag at or above its own count (M4), so the wider die would
   hang requests on tags 8 and above when facing RF-control.
 * A split exclusive access is sent with AxLOCK = 0 (DW13), the behaviour of a subordinate without
