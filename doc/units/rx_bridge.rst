@@ -411,8 +411,8 @@ output register as it stands (TLAST 0) before any later piece; until it has left
 placed, and the lane groups it filled are recorded, so a ratio change of the next link up cannot
 move its bytes. Its bytes have left the queue as a transfer on ``m_axis`` has, and are delivered
 as that one is (a presented transfer stays until its handshake). The specification leaves this
-case open; delivering rather than discarding also makes the transfers on ``m_axis`` a function of the pieces
-and the losses alone, whatever the backpressure.
+case open; delivering rather than discarding also makes the transfers on ``m_axis`` a function of
+the pieces and the losses alone, whatever the backpressure.
 
 A partial transfer waits for the next piece of its stream, a piece of another stream or a loss;
 there is no time-out. A partner stream that needs its last bytes delivered without more data ends
