@@ -1,6 +1,7 @@
 // dnb_flit_packer_sva: bound checker of dnb_flit_packer.
 // Checks: the message inputs (valid held with stable data until ready, num_units equal to
-//   dnb_pkg::msg_units_narrow of the header at the link's data-width ratio narrow_log2, header type of the input's class); the arbitration (selects
+//   dnb_pkg::msg_units_narrow of the header at the link's data-width ratio narrow_log2, header
+//   type of the input's class); the arbitration (selects
 //   one-hot, distinct, only to valid classes, at most two messages per cycle, ready only with
 //   valid; a credit return never second, passed over in at most CRED_WAIT_MAX - 1 cycles that
 //   take a message);

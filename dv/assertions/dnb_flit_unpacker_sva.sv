@@ -2,7 +2,8 @@
 // Checks, per class output (REQ, RSP, STRM): slot 1 never valid without slot 0; at most two
 //   messages per cycle; every delivered message's num_units equals dnb_pkg::msg_units_narrow of
 //   its header unit at the registered data-width ratio (and is not zero), its header type
-//   belongs to the class, and its units above num_units are zero; no delivery while the link is down. Credit output: no credit return while
+//   belongs to the class, and its units above num_units are zero; no delivery while the link is
+//   down. Credit output: no credit return while
 //   the link is down. Events: a dropped-ID event only after a received flit.
 module dnb_flit_unpacker_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,

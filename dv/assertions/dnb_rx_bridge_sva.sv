@@ -9,9 +9,9 @@
 // else, no interleaving of bursts; split requests (data-width conversion): every piece's tag is
 // released once, a B only at the release of a last piece (so one B per original), a packed R
 // beat's RLAST exactly at the release of a last piece, no interleaving inside a piece; the tag
-// picks are one-hot or zero; the reorder reservation count never exceeds the buffer. In lclk: no ingress buffer overflows outside Raw format, every
-// ingress occupancy stays within its pool, every pending credit count stays within its pool, and
-// the credit-return message holds until the packer takes it.
+// picks are one-hot or zero; the reorder reservation count never exceeds the buffer. In lclk: no
+// ingress buffer overflows outside Raw format, every ingress occupancy and every pending credit
+// count stays within its pool, and the credit-return message holds until the packer takes it.
 // Measurement: read first beats staged behind an active burst (counted, with a final check when
 // the plusarg RD_STAGED_EXPECT is given); per pool, the cycles from the release of a credit (an
 // entry leaving its ingress buffer) to the packer's handshake of the credit-return message that

@@ -3,7 +3,8 @@
 // actions of the cycle (the units' proposals with the LINKERROR row applied), the timer expiries
 // and the controls decoded from the phase; the LINKMGMT unit publishes the head of the receive
 // queue and the transmit register's state; the parameter-exchange, PM and link-error units
-// publish the registers the others read. Modports: one per unit (phase_unit, msg_unit, px_unit, pm_unit, err_unit), each
+// publish the registers the others read. Modports: one per unit (phase_unit, msg_unit, px_unit,
+// pm_unit, err_unit), each
 // driving its own signals; every signal has exactly one driving modport.
 interface dnb_lsm_state_if;
   import dnb_lsm_pkg::*;

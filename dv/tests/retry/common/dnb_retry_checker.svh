@@ -12,7 +12,8 @@
 // NAK_BUDGET cycles. Timers: a replay without a nak must come replay_timeout cycles after the
 // last progress or replay start, and one must come then; escalation after replay_limit replays
 // (0 acts as 1) without progress, link error at the second, none counted from a return to ACTIVE
-// until the first good flit from the partner has been taken (TR7). Receive: pl_valid exactly 2 cycles
+// until the first good flit from the partner has been taken (TR7). Receive: pl_valid exactly 2
+// cycles
 // after each good in-order payload flit and never otherwise, with its payload and IDs; event and
 // error-report counts at the end. NAK_SENT ends at an in-order payload flit, at a good NOP whose
 // number is rx_expected (TR9) and at a return to ACTIVE.

@@ -16,7 +16,8 @@
 // most 8 times); in case 1 the sender took no FDI beat after the corrupted NOP (the link stayed
 // idle: a new payload flit would end NAK_SENT by itself; else the case is tried again). In case 2
 // a flit that follows (the write's data, a credit return) is a sequence gap for the receiver and
-// keeps NAK_SENT, so only the replay can end it. Then: the receiver sent exactly one nak (no nak-timer expiry), the sender received one and
+// keeps NAK_SENT, so only the replay can end it. Then: the receiver sent exactly one nak (no
+// nak-timer expiry), the sender received one and
 // replayed none (case 1) or one (case 2); no escalation and no retrain on either die; the
 // receiver entered NAK_SENT once and left it within the bound of the chapter (NAK_SENT_BOUND
 // link-clock cycles from its entry; the time is taken by the observer dnb_adapter_sva_nop). Then
