@@ -6,9 +6,11 @@ seed's folder. This script checks that every seed of every selected test has one
 with verilator_coverage, and reports line and branch coverage of the RTL (the files under rtl/)
 over the whole design and per unit (one row per folder of rtl/), and every bin of the
 testbench's covergroups. Exclusions come from one file, each with its reason. It fails below the
-targets, on an unhit bin that is neither excluded nor listed as a known gap, on a missing or unreadable data file, a data file
-without RTL coverage, an exclusion without a reason or one that matches nothing or a reached
-point, and on a covergroup of the testbench that no data file holds. Definitions, file format
+targets, on an unhit bin that is neither excluded nor listed as a known gap, on a missing or
+unreadable data file, a data file without RTL coverage, an exclusion without a reason or one
+that matches nothing or a reached point, and on a covergroup of the testbench that no data file
+holds. A failed seed of a test listed in dv/tests/known_failing.txt writes no data and is not
+counted. Definitions, file format
 and output: chapter "Build and check flow", make coverage.
 """
 
