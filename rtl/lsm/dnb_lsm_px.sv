@@ -42,7 +42,6 @@ module dnb_lsm_px #(
   import dnb_phy_pkg::*;
   import dnb_lsm_pkg::*;
 
-  localparam logic [AXI_DATA_W_FIELD_W-1:0] LOCAL_AXI_W = AXI_DATA_W_FIELD_W'(CFG.axi_data_w);
   localparam logic LOCAL_FDI_256 = (CFG.fdi_bytes == F256_BYTES);
 
   // Handshake flags and the values fixed for the time the link is up
@@ -113,13 +112,13 @@ module dnb_lsm_px #(
       .own_data        (offer_data)
   );
 
-  // The partner's protocol data width differs and cannot be converted (chapter "Protocol layer",
-  // section "Data-width conversion", DW3): only then does the protocol layer answer SLVERR.
-  logic                     partner_width_differs;
+  // The partner's protocol data width cannot be converted (chapter "Protocol layer", section
+  // "Data-width conversion", DW3; equal widths convert): only then does the protocol layer
+  // answer SLVERR.
+  logic                     partner_width_unconvertible;
   // log2 of the local over the partner's data width when the partner's is narrower (converters)
   logic [NARROW_LOG2_W-1:0] partner_narrow_log2;
-  assign partner_width_differs = phy_partner.valid && (phy_partner.axi_data_w != LOCAL_AXI_W) &&
-      !width_convertible(
+  assign partner_width_unconvertible = phy_partner.valid && !width_convertible(
       CFG.axi_data_w, int'(phy_partner.axi_data_w)
   );
   assign partner_narrow_log2 = phy_partner.valid ? narrow_code(
@@ -254,7 +253,7 @@ module dnb_lsm_px #(
         a_implied            = !own_act_q;
         act_activate.pm_exit = l2;
         // PX4: the link comes up, and a protocol width mismatch is reported once per link up.
-        if (!l2 && partner_width_differs) begin
+        if (!l2 && partner_width_unconvertible) begin
           act_activate.perr          = 1'b1;
           act_activate.perr_code     = ERR_WIDTH_MISMATCH;
           act_activate.perr_ctx_kind = CTX_WIDTH;
@@ -357,7 +356,7 @@ module dnb_lsm_px #(
         gran_code_q <= param_gran_code;
       end
       if (link_comes_up) begin
-        width_mismatch_q <= partner_width_differs;
+        width_mismatch_q <= partner_width_unconvertible;
         narrow_log2_q    <= partner_narrow_log2;
       end else if (!up_d) begin
         width_mismatch_q <= 1'b0;
