@@ -120,6 +120,14 @@ Protocol checkers
   the units (FIFOs, credit counters, arbiters, packer, unpacker, retry engine, TX bridge) run in
   every top-level test.
 
+Adding a top-level test
+  A folder ``dv/tests/top/<name>/`` with its ``test.cfg`` (chapter "Build and check flow",
+  section "Tests") and one class file ``dnb_<name>_test.svh`` extending a base class of
+  ``dv/env`` (``dnb_traffic_test_base`` for traffic against the reference model). The class is
+  registered in the test registry ``dv/tb/dnb_tests_pkg.sv``: its file in the list of includes,
+  one arm in ``create()`` that maps ``+TEST=<name>`` to a new object, and the name in the list of
+  names that an unknown ``+TEST`` prints.
+
 Tests
 -----
 

@@ -1,7 +1,8 @@
 // dnb_tests_pkg: the test registry of the two-die testbench. Every top-level test class is
 // included here, and create() maps the name given with +TEST=<name> (the test's folder name) to a
 // new object of its class. Adding a test: include its class file in the list below and add one
-// line to the case statement (dv/README.rst, "Writing a test").
+// line to the case statement (chapter "Test plan", section "Top-level environment", "Adding a
+// top-level test").
 package dnb_tests_pkg;
 
   import dnb_tb_pkg::*;

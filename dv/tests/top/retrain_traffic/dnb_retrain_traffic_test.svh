@@ -7,7 +7,8 @@
 // so that every retrain happens under traffic whatever the link's speed. The link stays up through
 // RETRAIN (chapter "Protocol layer", definition of link up), so the model keeps it usable: the
 // scoreboard checks that nothing is lost, duplicated, reordered or answered with an error across
-// the retrains, and that LINK_UP never reads 0.
+// the retrains, and that LINK_UP never reads 0. A retrain is no die reset: CNT_PARTNER_RESET
+// (chapter "Link training state machine", "Partner reset") must read 0 on both dies at the end.
 class dnb_retrain_traffic_test extends dnb_traffic_test_base;
 
   int num_txns = 400;  // AXI4 requests per direction, plusarg +NUM_TXNS
@@ -15,6 +16,7 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
   int num_retrains = 3;  // plusarg +NUM_RETRAINS
   localparam int FEED_TXNS = 32;  // requests kept queued per die while retraining
   localparam int FEED_STREAM = 32;  // stream transfers kept queued per die while retraining
+  localparam int CNT_PARTNER_RESET_INDEX = 20;  // link counter of the register map
   protected bit feeding = 1'b0;
 
   function new();
@@ -96,6 +98,18 @@ class dnb_retrain_traffic_test extends dnb_traffic_test_base;
     wait_masters_idle(longint'(num_txns) * 300 + 20_000);
     wait_streams_idle(longint'(num_stream) * 50 + 20_000);
     info($sformatf("traffic complete at cycle %0d", die[DIE_A].cycles()), 0);
+    foreach (die[d]) begin
+      reg_data_t partner_resets;
+      read_counter(die[d], CNT_PARTNER_RESET_INDEX, partner_resets);
+      if (partner_resets != 0) begin
+        fail($sformatf(
+             "die %s: CNT_PARTNER_RESET %0d after %0d retrains, expected 0",
+             die[d].name,
+             partner_resets,
+             num_retrains
+             ));
+      end
+    end
   endtask
 
 endclass
