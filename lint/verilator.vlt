@@ -7,8 +7,8 @@
 // paths: any one lint target uses only some of their constants, and the configuration functions
 // read only some fields of their cfg_t argument. None of these is dead code.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
-// The margin package also holds the register addresses and fields of the margin region, which
-// the register block decodes only after integration.
+// The margin package holds the fields of the margin region and the offset and counter widths
+// shared by the engine, the monitor, the register block and the testbench.
 lint_off -rule UNUSEDPARAM -file "*rtl/phy_rx/dnb_margin_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv" -match "*Signal is not used: 'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv" -match "*Bits of function variable are not used: 'cfg'*"

@@ -357,3 +357,111 @@ uint32_t dnb_irq_service(const struct dnb_dev *dev, struct dnb_irq_report *rep)
   }
   return pending;
 }
+
+/* ---------------------------------------------------------------------------------------------
+ * Margin sweeps and link health
+ * ------------------------------------------------------------------------------------------- */
+
+/* The transmitter's PRBS on its lanes that carry no data (the partner sweeps them in ACTIVE). */
+void dnb_margin_tx_prbs(const struct dnb_dev *dev, int on)
+{
+  uint32_t c = rd(dev, DNB_REG_MARGIN_CTRL) & ~DNB_MARGIN_CTRL_TX_PRBS_MASK;
+  wr(dev, DNB_REG_MARGIN_CTRL, c | (on ? DNB_MARGIN_CTRL_TX_PRBS_MASK : 0u));
+}
+
+/* Run one MARGIN_ACTIVE sweep and wait for its end. Returns DNB_OK when it ended normally (DONE),
+ * DNB_ETRAIN when it was aborted (a retrain or an abort), DNB_EBUSY when a sweep was running,
+ * DNB_ETIMEDOUT when it did not end within poll_limit reads, DNB_EINVAL for bad arguments. The
+ * last MARGIN_STATUS value goes to *status (REFUSED tells that a data lane was skipped). */
+int dnb_margin_sweep(const struct dnb_dev *dev, const struct dnb_margin_cfg *cfg, uint32_t *status)
+{
+  uint32_t c;
+  uint32_t s;
+  uint32_t n;
+  int k;
+
+  if (cfg == 0 || status == 0 || cfg->module >= DNB_NUM_MODULE_SLOTS || cfg->phase_steps > 15u ||
+      cfg->vref_steps > 15u || cfg->err_limit > 0xFFFFu) {
+    return DNB_EINVAL;
+  }
+  s = rd(dev, DNB_REG_MARGIN_STATUS);
+  *status = s;
+  if ((s & DNB_MARGIN_STATUS_BUSY_MASK) != 0u) {
+    return DNB_EBUSY;
+  }
+  for (k = 0; k < 3; k++) {
+    wr(dev, DNB_REG_MARGIN_LANES(k), cfg->lane_mask[k]);
+  }
+  c = rd(dev, DNB_REG_MARGIN_CTRL) & DNB_MARGIN_CTRL_TX_PRBS_MASK; /* keep the transmit side */
+  c |= DNB_FIELD_PUT(DNB_MARGIN_CTRL_MODE, DNB_MARGIN_MODE_ACTIVE);
+  c |= DNB_FIELD_PUT(DNB_MARGIN_CTRL_MODULE, cfg->module);
+  c |= DNB_FIELD_PUT(DNB_MARGIN_CTRL_PHASE_STEPS, cfg->phase_steps);
+  c |= DNB_FIELD_PUT(DNB_MARGIN_CTRL_VREF_STEPS, cfg->vref_steps);
+  c |= DNB_FIELD_PUT(DNB_MARGIN_CTRL_ERR_LIMIT, cfg->err_limit);
+  wr(dev, DNB_REG_MARGIN_CTRL, c);
+  wr(dev, DNB_REG_MARGIN_CMD, DNB_MARGIN_CMD_START_MASK);
+  for (n = 0; n < cfg->poll_limit; n++) {
+    s = rd(dev, DNB_REG_MARGIN_STATUS);
+    if ((s & DNB_MARGIN_STATUS_BUSY_MASK) == 0u) {
+      *status = s;
+      return ((s & DNB_MARGIN_STATUS_DONE_MASK) != 0u) ? DNB_OK : DNB_ETRAIN;
+    }
+  }
+  *status = s;
+  return DNB_ETIMEDOUT;
+}
+
+void dnb_margin_abort(const struct dnb_dev *dev)
+{
+  wr(dev, DNB_REG_MARGIN_CMD, DNB_MARGIN_CMD_ABORT_MASK);
+}
+
+/* One results RAM word: the summary (step 0) or a step's error count. The word is valid 4 cycles
+ * after the select write, which every register access outlasts. */
+uint32_t dnb_margin_read_word(const struct dnb_dev *dev, uint32_t lane, uint32_t dir,
+                              uint32_t step)
+{
+  wr(dev, DNB_REG_MARGIN_RES_SEL, DNB_FIELD_PUT(DNB_MARGIN_RES_SEL_LANE, lane) |
+                                      DNB_FIELD_PUT(DNB_MARGIN_RES_SEL_DIR, dir) |
+                                      DNB_FIELD_PUT(DNB_MARGIN_RES_SEL_STEP, step));
+  return rd(dev, DNB_REG_MARGIN_RES) & 0xFFFFu;
+}
+
+void dnb_margin_read_lane(const struct dnb_dev *dev, uint32_t lane, struct dnb_margin_lane *res)
+{
+  uint32_t dir;
+  uint32_t w;
+
+  for (dir = 0; dir < 4u; dir++) {
+    w = dnb_margin_read_word(dev, lane, dir, 0u);
+    res->margin[dir] = DNB_FIELD_GET(DNB_MARGIN_SUM_MARGIN, w);
+    res->measured[dir] = (w & DNB_MARGIN_SUM_MEASURED_MASK) != 0u;
+    res->no_edge[dir] = (w & DNB_MARGIN_SUM_NO_EDGE_MASK) != 0u;
+    res->skipped[dir] = (w & DNB_MARGIN_SUM_SKIPPED_MASK) != 0u;
+  }
+}
+
+/* Error-rate windows in ACTIVE (HEALTH_WINDOW keeps its value), the threshold, the minimum sweep
+ * margin and whether a degrading lane asks for a retrain. */
+void dnb_health_config(const struct dnb_dev *dev, int enable, int auto_retrain,
+                       uint32_t min_margin, uint32_t threshold)
+{
+  wr(dev, DNB_REG_HEALTH_THRESHOLD, threshold & 0xFFFFu);
+  wr(dev, DNB_REG_HEALTH_CTRL, (enable ? DNB_HEALTH_CTRL_EN_MASK : 0u) |
+                                   (auto_retrain ? DNB_HEALTH_CTRL_AUTO_RETRAIN_MASK : 0u) |
+                                   DNB_FIELD_PUT(DNB_HEALTH_CTRL_MIN_MARGIN, min_margin));
+}
+
+void dnb_health_read(const struct dnb_dev *dev, struct dnb_health_status *st)
+{
+  uint32_t s = rd(dev, DNB_REG_HEALTH_STATUS);
+  st->degraded = (s & DNB_HEALTH_STATUS_DEGRADED_MASK) != 0u;
+  st->module = DNB_FIELD_GET(DNB_HEALTH_STATUS_MODULE, s);
+  st->lane = DNB_FIELD_GET(DNB_HEALTH_STATUS_LANE, s);
+}
+
+/* Clear the degrading marks: the lanes are no longer failed at the next retrain. */
+void dnb_health_clear(const struct dnb_dev *dev)
+{
+  wr(dev, DNB_REG_HEALTH_STATUS, DNB_HEALTH_STATUS_DEGRADED_MASK);
+}

@@ -125,6 +125,32 @@ struct dnb_irq_report {
   struct dnb_first_error first_error; /* valid when causes has DNB_IRQ_FIRST_ERROR */
 };
 
+/* One margin sweep (chapter "Logical PHY", "Margin engine"): MARGIN_ACTIVE sweeps only the lanes
+ * that carry no data; a lane of the mask that carries data is skipped (summaries SKIPPED). */
+struct dnb_margin_cfg {
+  uint32_t module;
+  uint32_t lane_mask[3];  /* physical lanes 0-31, 32-63, 64-95 of the module */
+  uint32_t phase_steps;   /* 1..15 */
+  uint32_t vref_steps;    /* 1..15 */
+  uint32_t err_limit;     /* error words a step may show and pass */
+  uint32_t poll_limit;    /* MARGIN_STATUS reads before DNB_ETIMEDOUT */
+};
+
+/* The four direction summaries of one lane (DNB_MARGIN_DIR_* order). */
+struct dnb_margin_lane {
+  uint32_t margin[4];
+  uint32_t measured[4];
+  uint32_t no_edge[4];
+  uint32_t skipped[4];
+};
+
+/* Link-health status (HEALTH_STATUS). */
+struct dnb_health_status {
+  uint32_t degraded;
+  uint32_t module;  /* first lane marked degrading since the last clear */
+  uint32_t lane;
+};
+
 int dnb_probe(const struct dnb_dev *dev, struct dnb_caps *caps);
 void dnb_default_timers(struct dnb_timers *t);
 int dnb_link_bring_up(const struct dnb_dev *dev, const struct dnb_link_cfg *cfg);
@@ -138,5 +164,15 @@ void dnb_read_first_error(const struct dnb_dev *dev, struct dnb_first_error *fe)
 int dnb_remote_read(const struct dnb_dev *dev, uint32_t addr, uint32_t *data);
 int dnb_remote_write(const struct dnb_dev *dev, uint32_t addr, uint32_t data);
 uint32_t dnb_irq_service(const struct dnb_dev *dev, struct dnb_irq_report *rep);
+void dnb_margin_tx_prbs(const struct dnb_dev *dev, int on);
+int dnb_margin_sweep(const struct dnb_dev *dev, const struct dnb_margin_cfg *cfg, uint32_t *status);
+void dnb_margin_abort(const struct dnb_dev *dev);
+uint32_t dnb_margin_read_word(const struct dnb_dev *dev, uint32_t lane, uint32_t dir,
+                              uint32_t step);
+void dnb_margin_read_lane(const struct dnb_dev *dev, uint32_t lane, struct dnb_margin_lane *res);
+void dnb_health_config(const struct dnb_dev *dev, int enable, int auto_retrain,
+                       uint32_t min_margin, uint32_t threshold);
+void dnb_health_read(const struct dnb_dev *dev, struct dnb_health_status *st);
+void dnb_health_clear(const struct dnb_dev *dev);
 
 #endif /* DNB_DRV_H */

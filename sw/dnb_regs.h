@@ -389,7 +389,11 @@
 #define DNB_CNT_PM_ABORT          17u
 #define DNB_CNT_PM_RESEND         18u
 #define DNB_CNT_PARTNER_RESET     20u
-#define DNB_NUM_COUNTERS          21u
+#define DNB_CNT_MARGIN_SWEEP      28u
+#define DNB_CNT_MARGIN_ABORT      29u
+#define DNB_CNT_HEALTH_DEGRADE    30u
+#define DNB_CNT_HEALTH_RETRAIN    31u
+#define DNB_NUM_COUNTERS          32u
 #define DNB_CNT_MAX               0xFFFFFFFFu
 
 /* ---------------------------------------------------------------------------------------------
@@ -503,8 +507,10 @@
 #define DNB_IRQ_PM_EXIT           (1u << 9)
 #define DNB_IRQ_FIRST_ERROR       (1u << 10)
 #define DNB_IRQ_WIDTH_MISMATCH    (1u << 11)
-#define DNB_IRQ_ALL               0x00000FFFu
-#define DNB_NUM_IRQ               12u
+#define DNB_IRQ_LINK_HEALTH       (1u << 13)
+#define DNB_IRQ_MARGIN_DONE       (1u << 14)
+#define DNB_IRQ_ALL               0x00006FFFu
+#define DNB_NUM_IRQ               15u
 #define DNB_IRQ_ENABLE_RESET      0x00000000u
 
 /* ---------------------------------------------------------------------------------------------
@@ -539,6 +545,72 @@
 #define DNB_MBOX_NO_SIDEBAND           3u
 #define DNB_MBOX_FIRST                 0x700u /* remote accesses to FIRST..LAST are refused */
 #define DNB_MBOX_LAST                  0x7FFu
+
+/* ---------------------------------------------------------------------------------------------
+ * Margin region: margin sweeps and link health (0x900 - 0x9FF)
+ * ------------------------------------------------------------------------------------------- */
+#define DNB_REG_MARGIN_CTRL      0x900u /* RW  */
+#define DNB_REG_MARGIN_LANES(k)  (0x904u + 4u * (unsigned)(k)) /* RW, k = 0..2 */
+#define DNB_REG_MARGIN_WORDS     0x910u /* RW (timer) */
+#define DNB_REG_MARGIN_SETTLE    0x914u /* RW (timer) */
+#define DNB_REG_MARGIN_CMD       0x918u /* W1S */
+#define DNB_REG_MARGIN_STATUS    0x91Cu /* RO  */
+#define DNB_REG_MARGIN_RES_SEL   0x920u /* RW  */
+#define DNB_REG_MARGIN_RES       0x924u /* RO  */
+#define DNB_REG_HEALTH_CTRL      0x930u /* RW  */
+#define DNB_REG_HEALTH_WINDOW    0x934u /* RW (timer) */
+#define DNB_REG_HEALTH_THRESHOLD 0x938u /* RW  */
+#define DNB_REG_HEALTH_STATUS    0x940u /* RO, DEGRADED W1C */
+
+#define DNB_MARGIN_CTRL_MODE_SHIFT        0u
+#define DNB_MARGIN_CTRL_MODE_MASK         0x00000001u
+#define DNB_MARGIN_CTRL_TX_PRBS_SHIFT     1u
+#define DNB_MARGIN_CTRL_TX_PRBS_MASK      0x00000002u
+#define DNB_MARGIN_CTRL_MODULE_SHIFT      2u
+#define DNB_MARGIN_CTRL_MODULE_MASK       0x0000000Cu
+#define DNB_MARGIN_CTRL_PHASE_STEPS_SHIFT 8u
+#define DNB_MARGIN_CTRL_PHASE_STEPS_MASK  0x00000F00u
+#define DNB_MARGIN_CTRL_VREF_STEPS_SHIFT  12u
+#define DNB_MARGIN_CTRL_VREF_STEPS_MASK   0x0000F000u
+#define DNB_MARGIN_CTRL_ERR_LIMIT_SHIFT   16u
+#define DNB_MARGIN_CTRL_ERR_LIMIT_MASK    0xFFFF0000u
+#define DNB_MARGIN_CTRL_RESET             0x00008800u
+#define DNB_MARGIN_MODE_TRAIN             0u
+#define DNB_MARGIN_MODE_ACTIVE            1u
+#define DNB_MARGIN_CMD_START_MASK         0x00000001u
+#define DNB_MARGIN_CMD_ABORT_MASK         0x00000002u
+#define DNB_MARGIN_STATUS_BUSY_MASK       0x00000001u
+#define DNB_MARGIN_STATUS_DONE_MASK       0x00000002u
+#define DNB_MARGIN_STATUS_ABORTED_MASK    0x00000004u
+#define DNB_MARGIN_STATUS_REFUSED_MASK    0x00000008u
+#define DNB_MARGIN_STATUS_LANE_SHIFT      8u
+#define DNB_MARGIN_STATUS_LANE_MASK       0x00007F00u
+#define DNB_MARGIN_RES_SEL_LANE_SHIFT     0u
+#define DNB_MARGIN_RES_SEL_LANE_MASK      0x0000007Fu
+#define DNB_MARGIN_RES_SEL_DIR_SHIFT      8u
+#define DNB_MARGIN_RES_SEL_DIR_MASK       0x00000300u
+#define DNB_MARGIN_RES_SEL_STEP_SHIFT     10u
+#define DNB_MARGIN_RES_SEL_STEP_MASK      0x00003C00u
+#define DNB_MARGIN_DIR_LEFT               0u
+#define DNB_MARGIN_DIR_RIGHT              1u
+#define DNB_MARGIN_DIR_DOWN               2u
+#define DNB_MARGIN_DIR_UP                 3u
+/* Results RAM summary word (step 0) */
+#define DNB_MARGIN_SUM_MEASURED_MASK      0x00008000u
+#define DNB_MARGIN_SUM_NO_EDGE_MASK       0x00004000u
+#define DNB_MARGIN_SUM_SKIPPED_MASK       0x00002000u
+#define DNB_MARGIN_SUM_MARGIN_SHIFT       0u
+#define DNB_MARGIN_SUM_MARGIN_MASK        0x0000000Fu
+#define DNB_HEALTH_CTRL_EN_MASK           0x00000001u
+#define DNB_HEALTH_CTRL_AUTO_RETRAIN_MASK 0x00000002u
+#define DNB_HEALTH_CTRL_MIN_MARGIN_SHIFT  8u
+#define DNB_HEALTH_CTRL_MIN_MARGIN_MASK   0x00000F00u
+#define DNB_HEALTH_CTRL_RESET             0x00000200u
+#define DNB_HEALTH_STATUS_DEGRADED_MASK   0x00000001u
+#define DNB_HEALTH_STATUS_MODULE_SHIFT    8u
+#define DNB_HEALTH_STATUS_MODULE_MASK     0x00000300u
+#define DNB_HEALTH_STATUS_LANE_SHIFT      16u
+#define DNB_HEALTH_STATUS_LANE_MASK       0x007F0000u
 
 /* Extract and insert a field: DNB_FIELD_GET(DNB_LINK_STATUS_LSM_STATE, value). */
 #define DNB_FIELD_GET(f, v) (((v) & f##_MASK) >> f##_SHIFT)

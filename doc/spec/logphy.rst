@@ -413,8 +413,11 @@ or ``i + N/2``).
 * **Transmitter**: physical lane ``a`` carries logical lane ``i`` where ``x(i) = r`` and
   ``r = tx_reversed ? P - 1 - a : a`` (mirror before the shift is undone); a physical lane that
   carries no logical lane (failed, unused spare, outside the active region) sends ``16'h0000``
-  in ``PAT_DATA`` and its ``afe_tx_lane_en`` bit is 0. Training patterns are sent on every lane
-  with its enable set (training measures all lanes).
+  in ``PAT_DATA`` and its ``afe_tx_lane_en`` bit is 0, except while ``MARGIN_CTRL.TX_PRBS`` is 1:
+  then it sends the ``PAT_PRBS`` word of its lane (LFSR ``(m, a)``) with its enable set, so that
+  the partner can sweep it in ACTIVE (section "Margin engine"); the lanes that carry data do not
+  change. Training patterns are sent on every lane with its enable set (training measures all
+  lanes).
 
 **Narrower widths.** ``L = Lb / 2`` uses the region ``[H, H + L + Sc)``; the receiver chooses the
 lower region (``half_upper = 0``) when it has at most ``Sc`` failed lanes, else the upper one. A
@@ -650,8 +653,8 @@ modes count nothing), saturates at ``16'hFFFF``, resets to 0 with ``rst_n``, and
 by ``ctrl_t.lane`` (``sel_module``, ``sel_lane``) is presented on ``status_t.phy.lane_err_count``
 within 4 cycles of a select change; a selection outside the configuration reads 0.
 
-Margin engine (next release)
-----------------------------
+Margin engine
+-------------
 
 Link-health monitoring measures each lane's receive eye with margin sweeps. The margin engine
 (``dnb_phy_rx_margin``) drives the per-lane receiver offsets of chapter "Analog front-end ports"
@@ -683,40 +686,74 @@ while a sweep runs returns the RAM's content at that moment.
 
 **Modes.**
 
+* ``MARGIN_ACTIVE``: in mission mode (receive framing on: LINKINIT and ACTIVE), only on lanes that
+  carry no data (``idle_lanes``: the lanes of an active module that the receive lane map does not
+  use, that is unused spares, failed lanes and lanes outside the negotiated width). The partner
+  sends ``PAT_PRBS`` on those lanes only, while its ``MARGIN_CTRL.TX_PRBS`` is 1 (software sets it
+  on the partner, for example through the mailbox). A lane of the mask that carries data is not
+  swept: its four summaries are written with ``SKIPPED`` and the sweep's ``refused`` status bit is
+  set. The offsets of data lanes never change, so traffic is not disturbed: the data lanes, the
+  lane map, the framing and the flit stream are those of a link without a sweep, and the traffic
+  rate during a sweep is the rate without one. The tests ``margin_active_rfctl`` and
+  ``margin_active_bbdfe`` require the write rate over the sweep's duration within 5 % of the rate
+  before it (the tolerance covers the random traffic of the measurement, not an effect of the
+  sweep).
 * ``MARGIN_TRAIN``: at training time, in a margining substate ``MBTRAIN.MARGIN`` between
-  DATATRAIN's PASS verdict and LINKINIT (added to chapter "Link training state machine" with the
-  integration), while the partner sends ``PAT_PRBS`` on every data
-  and spare lane. Every lane of the mask is swept.
-* ``MARGIN_ACTIVE``: in ACTIVE, only on lanes that carry no data (the spare lanes and the lanes
-  outside the negotiated width, ``idle_lanes``); the partner sends ``PAT_PRBS`` on those lanes only.
-  A lane of the mask that carries data is not swept: its four summaries are written with
-  ``SKIPPED`` and the sweep's ``refused`` status bit is set. The offsets of data lanes never change,
-  so traffic is not disturbed.
+  DATATRAIN's PASS verdict and LINKINIT, while the partner sends ``PAT_PRBS`` on every data and
+  spare lane; every lane of the mask is swept. **Not built in this release:** the substate needs
+  the LTSM and a sideband message by which the partner holds ``PAT_PRBS`` (chapter "Link training
+  state machine", "MBTRAIN.MARGIN"); so does a sweep of the partner's receiver asked over the
+  sideband (remote sweep), which is not built either. A start with ``MODE = MARGIN_TRAIN`` sweeps
+  nothing: every lane of the mask gets ``SKIPPED`` summaries and ``REFUSED`` is set. The engine
+  itself implements the mode (unit benches ``margin_sweep`` and ``margin_sweep_bbdfe``).
 
-**Abort and reset.** An abort (``MARGIN_CMD.ABORT``, a retrain, or the LTSM leaving the mode's
-state) ends the sweep at the next cycle: offsets return to 0 at once, the compare in progress is
-dropped, the status shows ``aborted``, and results of the lane in progress may be partly written.
-Reset sets every offset to 0.
+While a sweep runs, or while the link-health windows run (``HEALTH_CTRL.EN``), the receivers of the
+lanes that carry no data stay enabled in mission mode (``afe_rx_lane_en``) so that they receive the
+partner's PRBS. The engine's compares share the compare controller with the LTSM: a margin compare
+runs only while the LTSM runs none (in mission mode the LTSM never compares; an LTSM start ends a
+margin compare, and a margin start during an LTSM compare is answered at once without a window),
+it clears the per-lane error counters like every compare start (so ``LANE_ERR`` shows the margin
+compare's counts) and it never changes the LTSM's compare results.
+
+**Abort and reset.** An abort (``MARGIN_CMD.ABORT``, a retrain, or the end of mission mode) ends the
+sweep at the next cycle: offsets return to 0 at once, the compare in progress is dropped, the status
+shows ``aborted``, and results of the lane in progress may be partly written. A start outside
+mission mode is aborted at once. Reset sets every offset to 0. The end of a sweep, normal or by an
+abort, raises the interrupt ``MARGIN_DONE``.
 
 **Timing.** The step sequence is one lane at a time by design (the front end settles one lane's
 offset at a time); a sweep of one lane with ``K`` steps measured takes about
 ``K * (MARGIN_SETTLE + MARGIN_WORDS + 12) + 4 * MARGIN_SETTLE`` cycles. Margining has no throughput
 target.
 
-Link-health rules (later integration step)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Link health
+~~~~~~~~~~~
 
-These rules are specified now and built with the integration of the margin engine:
+The link-health monitor (``dnb_phy_rx_health``) runs in mission mode while ``HEALTH_CTRL.EN`` is 1.
 
-* In ACTIVE the per-lane error rate of each data lane is measured over a programmable window
-  (``HEALTH_WINDOW`` cycles) from the lane's descrambled data checks where available and from margin
-  sweeps of the idle lanes; a lane whose count in one window exceeds ``HEALTH_THRESHOLD`` is marked
-  degrading in ``HEALTH_STATUS`` and raises the interrupt ``LANE_DEGRADED`` (if enabled).
-* A degrading lane is repaired (lane map onto a spare, chapter "Link training state machine",
-  MBTRAIN.REPAIR) at the next retrain; with ``HEALTH_CTRL.AUTO_RETRAIN = 1`` the block asks for a
-  retrain itself.
-* The end of a margin sweep raises the interrupt ``MARGIN_DONE``; a sweep whose margin in any
-  direction is below ``HEALTH_MIN_MARGIN`` marks the lane degrading as above.
+* **Error-rate windows.** Over each window of ``HEALTH_WINDOW`` cycles it counts, per lane that
+  carries no data, the words that fail the PRBS check (the partner's ``TX_PRBS`` lanes); the lane
+  under margin is not counted. A lane whose count in one window is above ``HEALTH_THRESHOLD`` is
+  marked degrading. At a window's end the marks are taken one lane per cycle (up to ``NM * P``
+  cycles) before the next window starts. The first window after the monitor or the partner's
+  ``TX_PRBS`` is switched on may count up to 3 error words per lane from the change of pattern.
+* **Data lanes.** The data lanes carry scrambled flits, which have no per-lane check in this
+  release (the CRC covers a flit over all lanes), so their error rate is not measured here; a data
+  lane's health shows in the link's CRC error count and replays, and its eye can be swept only in
+  training (``MARGIN_TRAIN``, not built). A lane that receives no signal (the partner's
+  ``TX_PRBS`` is 0) receives zeros, which pass the PRBS check, so it is not marked.
+* **Sweep margins.** A measured direction of a margin sweep whose margin is below
+  ``HEALTH_CTRL.MIN_MARGIN`` marks its lane degrading (also while the windows are off).
+* **Status and interrupt.** ``HEALTH_STATUS`` names the first lane marked since the last clear;
+  every new mark raises the interrupt ``LINK_HEALTH`` and counts in ``CNT_HEALTH_DEGRADE``.
+  Writing 1 to ``HEALTH_STATUS.DEGRADED`` clears every mark.
+* **Action.** A marked lane fails every PRBS compare of training (``CMP_PRBS``,
+  ``CMP_ALIGN_PRBS``: it is reported in ``cmp_lane_fail``), so the next training or retrain adds it
+  to the failed lanes ``F`` (chapter "Link training state machine", MBTRAIN.DATATRAIN) and repairs
+  the lane map around it (MBTRAIN.REPAIR); it stays failed as long as ``F`` keeps it (to the next
+  training from RESET). With ``HEALTH_CTRL.AUTO_RETRAIN = 1`` a new mark also asks for a retrain
+  (as ``LINK_CMD.RETRAIN``, counted in ``CNT_HEALTH_RETRAIN``); without it software decides when to
+  retrain.
 
 Loopback
 --------

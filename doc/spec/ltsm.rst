@@ -587,6 +587,19 @@ MBTRAIN.SPEEDDEGRADE
   again); maps reapplied; send ``SPEEDDEGRADE_DONE_REQ`` (bits [25:24] new rate).
 * **Exit** to MBTRAIN.SPEEDCHANGE (A2) when the handshake is complete and the rates agree.
 
+MBTRAIN.MARGIN (not built in this release)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A margining substate between DATATRAIN's PASS verdict and LINKINIT is planned for training-time
+margin sweeps (``MARGIN_TRAIN``, chapter "Logical PHY", "Margin engine"): both transmitters keep
+``PAT_PRBS`` on every data and spare lane while each receiver's margin engine sweeps the lanes of
+its ``MARGIN_LANES`` mask, ended by a handshake when both sweeps are done; the same message set
+would carry a sweep of the partner's receiver asked over the sideband (remote sweep). Neither the
+substate nor its sideband messages exist in this release: DATATRAIN's PASS goes to LINKINIT, and
+the margin engine runs only ``MARGIN_ACTIVE`` sweeps, in mission mode, on lanes that carry no data.
+The link-health rules use the existing compare results instead: a lane marked degrading fails the
+PRBS compares of the next training (``cmp_lane_fail``) and is repaired as any failed lane.
+
 LINKINIT
 ~~~~~~~~
 

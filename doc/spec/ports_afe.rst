@@ -171,14 +171,17 @@ Widths in the shipped configurations:
    * - ``afe_mb_power``
      - 4
      - 2
+   * - ``afe_rx_phase_ofs``, ``afe_rx_vref_ofs``
+     - 680
+     - 90
 
-Receiver margin offsets (next release)
---------------------------------------
+Receiver margin offsets
+-----------------------
 
 For link-health monitoring (chapter "Logical PHY", "Margin engine") each data and spare lane's
-receiver has two offset controls relative to its trained sampling point. They are not yet ports of
-``dnb_d2d_top`` in this release; the margin engine drives them and the integration adds them to the
-port table with these names, widths and rules.
+receiver has two offset controls relative to its trained sampling point. They are ports of
+``dnb_d2d_top`` and of both configuration wrappers (after ``afe_mb_power``), driven by the margin
+engine from flops, with these names, widths and rules.
 
 .. list-table::
    :header-rows: 1
@@ -208,8 +211,10 @@ port table with these names, widths and rules.
   time given by the front end (register ``MARGIN_SETTLE``, ``lclk`` cycles; reset value 64); the
   margin engine waits this long before it counts errors. The front end applies a change without
   glitching the other lanes.
-* The offsets change only on lanes under margin: in ACTIVE only on lanes that carry no data
-  (spares and lanes outside the negotiated width), so traffic is never disturbed.
+* The offsets change only on the lane under margin, one lane at a time, and in this release only
+  in mission mode on lanes that carry no data (spares, failed lanes and lanes outside the
+  negotiated width), so traffic is never disturbed. ``afe_rx_lane_en`` then also enables the
+  lanes that carry no data (chapter "Logical PHY", "Margin engine").
 
 AFE behaviour the design relies on
 ----------------------------------

@@ -261,10 +261,10 @@ Address map summary
      - ``MBOX_*``
      - RW / W1S / W1C / RO
      - remote register access mailbox
-   * - ``0x800`` - ``0x844``
+   * - ``0x900`` - ``0x940``
      - ``MARGIN_*``, ``HEALTH_*``
-     - RW / W1S / RO
-     - margin region: margin sweeps and link health (next release, not yet in the register block)
+     - RW / W1S / W1C / RO
+     - margin region: margin sweeps and link health
 
 Every address in ``0x000`` - ``0xFFF`` not in this table is unmapped (``PSLVERR``).
 
@@ -1015,7 +1015,8 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Twenty-one 32-bit counters at ``0x400 + 4*i`` (index 19 reserved, reads 0). Each counts the events
+Thirty-two 32-bit counters at ``0x400 + 4*i`` (indices without a row below are reserved and read
+0). Each counts the events
 of one kind in ``lclk``, saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and
 is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
 
@@ -1149,6 +1150,26 @@ is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
        the sideband controller as a partner restart (chapter "Link training state machine",
        "Partner reset"; ``phy.partner_reset``)
      - implemented
+   * - ``0x470``
+     - 28
+     - ``CNT_MARGIN_SWEEP``
+     - margin sweeps that ended normally (``MARGIN_STATUS.DONE``)
+     - implemented
+   * - ``0x474``
+     - 29
+     - ``CNT_MARGIN_ABORT``
+     - margin sweeps ended by an abort (``MARGIN_CMD.ABORT``, a retrain, the end of mission mode)
+     - implemented
+   * - ``0x478``
+     - 30
+     - ``CNT_HEALTH_DEGRADE``
+     - cycles in which one or more lanes were newly marked degrading (``HEALTH_STATUS``)
+     - implemented
+   * - ``0x47C``
+     - 31
+     - ``CNT_HEALTH_RETRAIN``
+     - retrains asked by ``HEALTH_CTRL.AUTO_RETRAIN``
+     - implemented
 
 Per-lane error counters
 -----------------------
@@ -1196,15 +1217,17 @@ access takes longer than that, so a read of ``LANE_ERR`` after a write of ``LANE
 the new lane. ``CNT_CTRL.CLEAR_LANE`` clears all of them; so does the start of each pattern compare
 as chapter "Logical PHY" says.
 
-Margin region (next release)
-----------------------------
+Margin region
+-------------
 
-The region ``0x800`` - ``0x8FF`` (named *margin region*) holds the controls and results of the
-margin engine and the link-health rules of chapter "Logical PHY" ("Margin engine"). It is not yet
-in the register block nor in ``dnb_reg_pkg``: until the integration these addresses are unmapped
-(``PSLVERR``). The package ``dnb_margin_pkg`` (``rtl/phy_rx/dnb_margin_pkg.sv``) holds the
-addresses, field positions and reset values below; the integration moves them into the register
-package. All fields are in ``lclk`` cycles or counts as named. *Release 1* of every row: not yet.
+The region ``0x900`` - ``0x9FF`` (named *margin region*) holds the controls and results of the
+margin engine and the link-health monitor of chapter "Logical PHY" ("Margin engine", "Link
+health"). The addresses and access types are in ``dnb_reg_pkg``; the fields, reset values and the
+records toward the logical PHY (``margin_ctrl_t``, ``margin_status_t``, ``margin_events_t``) in
+``dnb_margin_pkg`` (``rtl/phy_rx/dnb_margin_pkg.sv``). Timer fields are in ``lclk`` cycles; a
+register marked *timer* reads back its contents, and its test-length value is in effect while
+``LINK_CTRL.TEST_TIMERS`` is 1. Addresses of the region not in the table are unmapped
+(``PSLVERR``). The partner may reach the region through the mailbox (remote access).
 
 .. list-table:: Margin region
    :header-rows: 1
@@ -1216,86 +1239,90 @@ package. All fields are in ``lclk`` cycles or counts as named. *Release 1* of ev
      - Access
      - Reset
      - Field
-   * - ``0x800``
+   * - ``0x900``
      - ``MARGIN_CTRL``
-     - 0, 3:2, 11:8, 15:12, 31:16
+     - 0, 1, 3:2, 11:8, 15:12, 31:16
      - RW
-     - 0, 0, 8, 8, 0
-     - ``MODE`` (0 ``MARGIN_TRAIN``, 1 ``MARGIN_ACTIVE``), ``MODULE``, ``PHASE_STEPS`` and
-       ``VREF_STEPS`` (1 to 15, 0 acts as 1), ``ERR_LIMIT`` (error words allowed per step)
-   * - ``0x804`` - ``0x80C``
+     - 0, 0, 0, 8, 8, 0
+     - ``MODE`` (0 ``MARGIN_TRAIN``, 1 ``MARGIN_ACTIVE``), ``TX_PRBS`` (this die's transmitter sends
+       ``PAT_PRBS`` on its lanes that carry no data in ``PAT_DATA``, so that the partner can sweep
+       them), ``MODULE``, ``PHASE_STEPS`` and ``VREF_STEPS`` (1 to 15, 0 acts as 1),
+       ``ERR_LIMIT`` (error words allowed per step)
+   * - ``0x904`` - ``0x90C``
      - ``MARGIN_LANES0`` - ``2``
      - 31:0
      - RW
      - 0
-     - lane mask of the sweep, physical lanes 0-31, 32-63, 64-67 of ``MODULE`` (bits above ``P``
-       read 0)
-   * - ``0x810``
+     - lane mask of the sweep, physical lanes 0-31, 32-63, 64-95 of ``MODULE`` (bits at and above
+       ``P`` are ignored)
+   * - ``0x910``
      - ``MARGIN_WORDS``
      - 23:0
      - RW (timer)
      - 1024 (test 64)
      - PRBS compare window per step; 0 acts as 1
-   * - ``0x814``
+   * - ``0x914``
      - ``MARGIN_SETTLE``
      - 15:0
      - RW (timer)
      - 64 (test 8)
      - front-end settle time after an offset change
-   * - ``0x818``
+   * - ``0x918``
      - ``MARGIN_CMD``
      - 0, 1
      - W1S
      - 0
      - ``START`` (ignored while ``BUSY``), ``ABORT``
-   * - ``0x81C``
+   * - ``0x91C``
      - ``MARGIN_STATUS``
      - 0, 1, 2, 3, 14:8
      - RO
      - 0
      - ``BUSY``, ``DONE`` (last sweep ended normally), ``ABORTED``, ``REFUSED`` (a lane of the mask
-       carried data in ``MARGIN_ACTIVE`` and was skipped), ``LANE`` (lane in progress)
-   * - ``0x820``
+       carried data, or the mode cannot run, and was skipped), ``LANE`` (lane in progress)
+   * - ``0x920``
      - ``MARGIN_RES_SEL``
      - 6:0, 9:8, 13:10
      - RW
      - 0
-     - ``LANE``, ``DIR`` (0 left, 1 right, 2 down, 3 up), ``STEP`` (0: summary) of the result read
-   * - ``0x824``
+     - ``LANE``, ``DIR`` (0 left, 1 right, 2 down, 3 up), ``STEP`` (0: summary) of the result read;
+       a write reads the results RAM
+   * - ``0x924``
      - ``MARGIN_RES``
      - 15:0
      - RO
      - 0
      - results RAM word selected by ``MARGIN_RES_SEL`` (summary or step error count, chapter
-       "Logical PHY"), valid 4 cycles after a write of the select
-   * - ``0x830``
+       "Logical PHY"), valid 4 cycles after a write of the select; 0 for a lane the module lacks
+   * - ``0x930``
      - ``HEALTH_CTRL``
      - 0, 1, 11:8
      - RW
      - 0, 0, 2
-     - ``EN`` (error-rate windows run in ACTIVE), ``AUTO_RETRAIN`` (ask a retrain when a lane
-       degrades), ``MIN_MARGIN`` (steps)
-   * - ``0x834``
+     - ``EN`` (error-rate windows run in mission mode), ``AUTO_RETRAIN`` (ask a retrain when a lane
+       is marked degrading), ``MIN_MARGIN`` (steps)
+   * - ``0x934``
      - ``HEALTH_WINDOW``
      - 23:0
      - RW (timer)
      - 1,000,000 (test 1024)
-     - error-rate window
-   * - ``0x838``
+     - error-rate window; 0 acts as 1
+   * - ``0x938``
      - ``HEALTH_THRESHOLD``
      - 15:0
      - RW
      - 16
-     - error words per window above which a lane degrades
-   * - ``0x840``
+     - error words per window above which a lane is marked degrading
+   * - ``0x940``
      - ``HEALTH_STATUS``
      - 0, 9:8, 22:16
      - RO / W1C bit 0
      - 0
-     - ``DEGRADED`` (write 1 to clear), ``MODULE`` and ``LANE`` of the first degrading lane
+     - ``DEGRADED`` (a lane was marked since the last clear; writing 1 clears every mark),
+       ``MODULE`` and ``LANE`` of the first lane marked since the last clear
 
-The interrupts ``MARGIN_DONE`` and ``LANE_DEGRADED`` take two free bits of ``IRQ_STATUS``,
-assigned in the register package at integration.
+The interrupts ``LINK_HEALTH`` (bit 13) and ``MARGIN_DONE`` (bit 14) and the counters 28 to 31
+belong to the region. A retrain asked by ``HEALTH_CTRL.AUTO_RETRAIN`` acts as ``LINK_CMD.RETRAIN``.
 
 First-error capture
 -------------------
@@ -1572,25 +1599,25 @@ Interrupts
      - Release 1
    * - ``0x600``
      - ``IRQ_STATUS``
-     - 11:0
+     - 11:0, 14:13
      - W1C
      - one bit per cause (table below), set by the event, reset 0
      - implemented
    * - ``0x604``
      - ``IRQ_ENABLE``
-     - 11:0
+     - 11:0, 14:13
      - RW
      - 1 enables the cause onto the interrupt output, reset 0
      - implemented
    * - ``0x608``
      - ``IRQ_SET``
-     - 11:0
+     - 11:0, 14:13
      - W1S
      - writing 1 sets the ``IRQ_STATUS`` bit (software test of the interrupt path)
      - implemented
    * - ``0x60C``
      - ``IRQ_PENDING``
-     - 11:0
+     - 11:0, 14:13
      - RO
      - ``IRQ_STATUS & IRQ_ENABLE``
      - implemented
@@ -1642,6 +1669,15 @@ top level through a two-flop synchronizer into the ``pclk`` domain, as a level. 
    * - 11
      - ``WIDTH_MISMATCH``
      - ``LINK_STATUS.WIDTH_MISMATCH`` rises
+   * - 13
+     - ``LINK_HEALTH``
+     - one or more lanes are newly marked degrading (``HEALTH_STATUS``, chapter "Logical PHY",
+       "Link health")
+   * - 14
+     - ``MARGIN_DONE``
+     - a margin sweep ends, normally or by an abort (``MARGIN_STATUS.BUSY`` falls)
+
+Bit 12 is reserved (reads 0, writes ignored).
 
 Remote register access mailbox
 ------------------------------

@@ -6,9 +6,11 @@
 //   receive selects while rx_frame_en is 1; independently of that reference, the lanes the
 //   selects use are a permutation of the usable lanes (every logical lane 0..L-1 on exactly one
 //   receive lane, no lane twice, none failed, all within the region base H .. H + L + spares);
-//   no transmit lane driver enabled in PAT_DATA that the map does not use (and every used one
-//   enabled), no receiver enabled in mission mode that the map does not use, no lane of an
-//   inactive module enabled in any pattern; the select of each lane one-hot or zero. Legal
+//   in PAT_DATA the transmit drivers enabled are the lanes the map uses, or every lane of the
+//   active modules while the lanes without data send PRBS for margining (tx_idle_prbs); in
+//   mission mode the receivers enabled are the used lanes, or every lane of the active modules
+//   while the margin engine or link-health monitor uses the idle ones (rx_monitor_idle); no lane
+//   of an inactive module enabled in any pattern; the select of each lane one-hot or zero. Legal
 //   controls from the LTSM: width never WIDTH_RSVD, module_active 0 or modules 0..M-1 with M in
 //   {1, 2, 4}, a gearbox ratio of at most 8 in PAT_DATA, a legal tx_pattern and a legal cmp_mode
 //   at cmp_start; the map of a direction changes only while it carries no data (tx_pattern_cur
@@ -49,6 +51,7 @@ module dnb_phy_sva #(
     input logic                        [  NM*P-1:0]             afe_tx_lane_en,
     input logic                        [    NM-1:0][P-1:0][S:0] tx_sel,
     input logic                        [    NM-1:0][  2:0]      tx_hsel,
+    input logic                                                 tx_idle_prbs,
     // Receive unit: control, status, RDI receive, receiver enables, unmap selects (per logical
     // lane)
     input dnb_pkg::width_e                                      rx_width,
@@ -66,7 +69,8 @@ module dnb_phy_sva #(
     input logic                                                 pl_valid,
     input logic                        [  NM*P-1:0]             afe_rx_lane_en,
     input logic                        [    NM-1:0][N-1:0][S:0] rx_sel,
-    input logic                        [    NM-1:0][  2:0]      rx_hsel
+    input logic                        [    NM-1:0][  2:0]      rx_hsel,
+    input logic                                                 rx_monitor_idle
 );
 
   import dnb_pkg::*;
@@ -127,6 +131,21 @@ module dnb_phy_sva #(
     end
   end
 
+  // Idle-lane PRBS as the transmit output registers took it (at a strobe), and the receivers'
+  // monitor enable as their enable registers took it (every cycle).
+  logic tx_prbs_q;
+  logic rx_monitor_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_prbs_q    <= 1'b0;
+      rx_monitor_q <= 1'b0;
+    end else begin
+      if (tx_strobe) tx_prbs_q <= tx_idle_prbs;
+      rx_monitor_q <= rx_monitor_idle;
+    end
+  end
+
   // Transmit: the logical lane the selects put on each receive lane x (-1: none), and the
   // expected one; the mirror makes transmit lane a carry receive lane x = P - 1 - a.
   logic [NM-1:0][P-1:0] tx_map_ok;
@@ -151,8 +170,8 @@ module dnb_phy_sva #(
           if (tx_pos[m][i] == x) exp = i;
         end
         tx_map_ok[m][x] = (got == exp);
-        tx_en_ok[m][tx_reversed[m]?P-1-x : x] = (afe_tx_lane_en[m*P+(tx_reversed[m]?P-1-x : x)] ==
-                                                 (exp >= 0));
+        tx_en_ok[m][tx_reversed[m]?P-1-x : x] = (afe_tx_lane_en[m*P+(tx_reversed[m]?P-1-x : x)] == (
+                                                 (exp >= 0) || (tx_prbs_q && tx_module_active[m])));
         tx_sel_ok[m][x] = $onehot0(tx_sel[m][x]);
       end
     end
@@ -183,7 +202,7 @@ module dnb_phy_sva #(
         for (int i = 0; i < N; i++) begin
           if (rx_pos[m][i] == x) used = 1'b1;
         end
-        rx_en_ok[m][x] = (afe_rx_lane_en[m*P+x] == used);
+        rx_en_ok[m][x] = (afe_rx_lane_en[m*P+x] == (used || (rx_monitor_q && rx_module_active[m])));
       end
     end
   end

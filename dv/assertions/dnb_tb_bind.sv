@@ -171,7 +171,9 @@ bind dnb_d2d_top dnb_phy_sva #(
     .pl_valid(u_rdi.pl_valid),
     .afe_rx_lane_en(afe_rx_lane_en),
     .rx_sel(u_phy_rx.map_sel),
-    .rx_hsel(u_phy_rx.map_hsel)
+    .rx_hsel(u_phy_rx.map_hsel),
+    .tx_idle_prbs(margin_ctrl.tx_prbs),
+    .rx_monitor_idle(u_phy_rx.monitor_idle)
 );
 
 // The adapter checker on every dnb_adapter: order across the link, retry buffer occupancy,

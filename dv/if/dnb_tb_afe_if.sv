@@ -103,6 +103,19 @@ interface dnb_tb_afe_if (
   // fails only at speed).
   int fast_err_ppm[MAX_LANES] = '{default: 0};
   int fast_err_rate = 1;
+  // Receive eye of each receive data and spare lane in the plane of the receiver margin offsets
+  // (afe_rx_phase_ofs, afe_rx_vref_ofs; steps): error-free within [-eye_left, eye_right] and
+  // [-eye_down, eye_up]; outside, each bit flips with probability min(1, e * eye_slope_permille
+  // / 1000), e the steps beyond the edge; for eye_settle_cycles cycles after an offset change
+  // the lane's bits flip with probability 1/2. The default eye is wider than every offset.
+  int eye_left[MAX_LANES] = '{default: 1000};
+  int eye_right[MAX_LANES] = '{default: 1000};
+  int eye_down[MAX_LANES] = '{default: 1000};
+  int eye_up[MAX_LANES] = '{default: 1000};
+  int eye_slope_permille = 60;
+  int eye_settle_cycles = 6;
+  int eye_flipped_words[MAX_LANES] = '{default: 0};  // words with a flip from the eye, per lane
+  int eye_ofs_changes[MAX_LANES] = '{default: 0};  // changes of a lane's receiver offsets
 
   // ---------------------------------------------------------------------------------------------
   // Transmit PLL of the transmitting die

@@ -31,6 +31,8 @@ module dnb_afe_channel #(
     // Receiving die: mainband and sideband ports
     input logic [RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)-1:0] afe_rx_lane_en,
     input logic [RX_CFG.num_modules*4-1:0] afe_rx_eq_preset,
+    input logic [RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)*5-1:0] afe_rx_phase_ofs,
+    input logic [RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)*5-1:0] afe_rx_vref_ofs,
     output logic [RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)*16-1:0] afe_rx_data,
     output logic [RX_CFG.num_modules*16-1:0] afe_rx_valid,
     output logic [RX_CFG.num_modules*16-1:0] afe_rx_track,
@@ -71,6 +73,8 @@ module dnb_afe_channel #(
       .rx_clk          (rx_lclk),
       .afe_rx_lane_en  (afe_rx_lane_en),
       .afe_rx_eq_preset(afe_rx_eq_preset),
+      .afe_rx_phase_ofs(afe_rx_phase_ofs),
+      .afe_rx_vref_ofs (afe_rx_vref_ofs),
       .afe_rx_data     (afe_rx_data),
       .afe_rx_valid    (afe_rx_valid),
       .afe_rx_track    (afe_rx_track),

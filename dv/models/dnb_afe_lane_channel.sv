@@ -13,7 +13,11 @@
 // strobe afe_rx_strobe[m], while the forwarded clock of module m is locked (less the strobes
 // rx_strobe_drop asks to lose). afe_rx_clk_lock[m]
 // rises fwd_lock_cycles after the forwarded clock arrives (transmit PLL locked and the module
-// powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations connect
+// powered on). Receivers with afe_rx_lane_en 0 present 0. Per receive data and spare lane, the
+// receive eye of the margin offsets (afe_rx_phase_ofs, afe_rx_vref_ofs; knobs eye_*): outside
+// the eye each bit of a presented word flips with probability min(1, e * eye_slope_permille /
+// 1000), e the steps beyond the edge (larger axis); for eye_settle_cycles cycles after an offset
+// change the lane's bits flip with probability 1/2. Dies of different configurations connect
 // lane a of module m to lane a of module m where both exist.
 // Both dies' link clocks must have equal periods and different phases (the delay line is written
 // in the transmit clock and read in the receive clock). Knobs: dnb_tb_afe_if.
@@ -36,6 +40,8 @@ module dnb_afe_lane_channel #(
     input  logic                                                                  rx_clk,
     input  logic         [   RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)-1:0] afe_rx_lane_en,
     input  logic         [                              RX_CFG.num_modules*4-1:0] afe_rx_eq_preset,
+    input  logic         [ RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)*5-1:0] afe_rx_phase_ofs,
+    input  logic         [ RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)*5-1:0] afe_rx_vref_ofs,
     output logic         [RX_CFG.num_modules*(RX_CFG.lanes+RX_CFG.spares)*16-1:0] afe_rx_data,
     output logic         [                             RX_CFG.num_modules*16-1:0] afe_rx_valid,
     output logic         [                             RX_CFG.num_modules*16-1:0] afe_rx_track,
@@ -294,6 +300,47 @@ module dnb_afe_lane_channel #(
     tx_count = tx_count + 1;
   end
 
+  // Receive eye per receive lane: offsets of the last cycle, settle count. Random numbers are
+  // drawn only for a lane outside its eye or settling, so other tests see the same sequence.
+  logic [RX_NL*5-1:0] eye_phase_prev = '0;
+  logic [RX_NL*5-1:0] eye_vref_prev = '0;  // offsets at the previous receive-clock edge
+  int                 eye_settle_left                                                   [RX_NL];
+
+  initial begin
+    for (int x = 0; x < RX_NL; x++) eye_settle_left[x] = 0;
+  end
+
+  function automatic int eye_excess(int x, int ph, int vr);
+    int e_ph;
+    int e_vr;
+    e_ph = 0;
+    e_vr = 0;
+    if (ph < -knobs.eye_left[x]) e_ph = -knobs.eye_left[x] - ph;
+    if (ph > knobs.eye_right[x]) e_ph = ph - knobs.eye_right[x];
+    if (vr < -knobs.eye_down[x]) e_vr = -knobs.eye_down[x] - vr;
+    if (vr > knobs.eye_up[x]) e_vr = vr - knobs.eye_up[x];
+    return (e_ph > e_vr) ? e_ph : e_vr;
+  endfunction
+
+  // Bit flips of the word presented on lane x in this cycle.
+  function automatic logic [W-1:0] eye_flips(int x);
+    int p_milli;
+    logic [W-1:0] flips;
+    flips = '0;
+    if (eye_settle_left[x] > 0) begin
+      p_milli = 500;
+    end else begin
+      p_milli = eye_excess(x, int'($signed(afe_rx_phase_ofs[x*5+:5])),
+                           int'($signed(afe_rx_vref_ofs[x*5+:5]))) * knobs.eye_slope_permille;
+      if (p_milli > 1000) p_milli = 1000;
+    end
+    if (p_milli > 0) begin
+      for (int b = 0; b < W; b++) flips[b] = (int'($urandom_range(999)) < p_milli);
+      if (flips != '0) knobs.eye_flipped_words[x]++;
+    end
+    return flips;
+  endfunction
+
   // Receive side: read the line per module, forwarded-clock lock, strobes and words.
   always @(posedge rx_clk) begin
     int latency;
@@ -301,6 +348,18 @@ module dnb_afe_lane_channel #(
     int slot;
     bit lock;
     bit present;
+    // Receive eye: an offset change (seen at this edge) starts the lane's settle time.
+    for (int x = 0; x < RX_NL; x++) begin
+      if (afe_rx_phase_ofs[x*5+:5] != eye_phase_prev[x*5+:5] ||
+          afe_rx_vref_ofs[x*5+:5] != eye_vref_prev[x*5+:5]) begin
+        eye_settle_left[x] = knobs.eye_settle_cycles;
+        knobs.eye_ofs_changes[x]++;
+      end else if (eye_settle_left[x] > 0) begin
+        eye_settle_left[x]--;
+      end
+    end
+    eye_phase_prev = afe_rx_phase_ofs;
+    eye_vref_prev = afe_rx_vref_ofs;
     latency = knobs.latency_cycles;
     if (latency < 1) latency = 1;
     if (latency > MAX_LATENCY) latency = MAX_LATENCY;
@@ -328,7 +387,7 @@ module dnb_afe_lane_channel #(
         for (int a = 0; a < RX_P; a++) begin
           int x;
           x = m * RX_P + a;
-          afe_rx_data[x*W+:W] <= afe_rx_lane_en[x] ? line_word[slot][x] : '0;
+          afe_rx_data[x*W+:W] <= afe_rx_lane_en[x] ? (line_word[slot][x] ^ eye_flips(x)) : '0;
         end
         afe_rx_valid[m*W+:W] <= line_word[slot][RX_NL+m];
         afe_rx_track[m*W+:W] <= line_word[slot][RX_NL+RX_NM+m];

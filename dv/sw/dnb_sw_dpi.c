@@ -46,7 +46,11 @@ enum {
   DNB_SW_REMOTE_WRITE = 6,
   DNB_SW_IRQ_SERVICE = 7,
   DNB_SW_FIRST_ERROR = 8,
-  DNB_SW_LANE_ERRORS = 9
+  DNB_SW_LANE_ERRORS = 9,
+  DNB_SW_MARGIN_SWEEP = 10,
+  DNB_SW_MARGIN_TX_PRBS = 11,
+  DNB_SW_HEALTH = 12,
+  DNB_SW_HEALTH_CLEAR = 13
 };
 
 struct dnb_sw_host {
@@ -99,6 +103,37 @@ static void run_bring_up(struct dnb_sw_host *h)
   cfg.irq_enable = (uint32_t)h->arg[0];
   cfg.lane_err_limit = (uint32_t)h->arg[1];
   h->result[0] = dnb_link_bring_up(&h->dev, &cfg);
+}
+
+/* Margin sweep: a0 = module | phase_steps << 8 | vref_steps << 12, a1 = lane mask of lanes
+ * 0-31. Results: 0 return code, 1 MARGIN_STATUS, then per lane of the mask (ascending, at most
+ * 9) its four summary words (left, right, down, up). */
+static void run_margin_sweep(struct dnb_sw_host *h)
+{
+  struct dnb_margin_cfg cfg;
+  struct dnb_margin_lane lane;
+  uint32_t status = 0;
+  uint32_t mask = (uint32_t)h->arg[1];
+  uint32_t l;
+  int k = 2;
+  int dir;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.module = (uint32_t)h->arg[0] & 0x3u;
+  cfg.phase_steps = ((uint32_t)h->arg[0] >> 8) & 0xFu;
+  cfg.vref_steps = ((uint32_t)h->arg[0] >> 12) & 0xFu;
+  cfg.lane_mask[0] = mask;
+  cfg.poll_limit = 20000u;
+  h->result[0] = dnb_margin_sweep(&h->dev, &cfg, &status);
+  h->result[1] = (int32_t)status;
+  for (l = 0; l < 32u && k + 4 <= DNB_SW_RESULTS; l++) {
+    if ((mask >> l) & 1u) {
+      dnb_margin_read_lane(&h->dev, l, &lane);
+      for (dir = 0; dir < 4; dir++) {
+        h->result[k++] = (int32_t)(lane.margin[dir] | (lane.measured[dir] << 15) |
+                                   (lane.no_edge[dir] << 14) | (lane.skipped[dir] << 13));
+      }
+    }
+  }
 }
 
 static void run_status(struct dnb_sw_host *h)
@@ -187,6 +222,28 @@ static void run_op(struct dnb_sw_host *h)
       dnb_read_first_error(&h->dev, &fe);
       h->result[0] = DNB_OK;
       run_first_error(h, &fe, 1);
+      break;
+    case DNB_SW_MARGIN_SWEEP:
+      run_margin_sweep(h);
+      break;
+    case DNB_SW_MARGIN_TX_PRBS:
+      dnb_margin_tx_prbs(&h->dev, h->arg[0] != 0);
+      h->result[0] = DNB_OK;
+      break;
+    case DNB_SW_HEALTH: {
+      struct dnb_health_status hs;
+      dnb_health_config(&h->dev, h->arg[0] & 1, (h->arg[0] >> 1) & 1,
+                        ((uint32_t)h->arg[0] >> 8) & 0xFu, (uint32_t)h->arg[1]);
+      dnb_health_read(&h->dev, &hs);
+      h->result[0] = DNB_OK;
+      h->result[1] = (int32_t)hs.degraded;
+      h->result[2] = (int32_t)hs.module;
+      h->result[3] = (int32_t)hs.lane;
+      break;
+    }
+    case DNB_SW_HEALTH_CLEAR:
+      dnb_health_clear(&h->dev);
+      h->result[0] = DNB_OK;
       break;
     case DNB_SW_LANE_ERRORS:
       h->result[0] = DNB_OK;

@@ -42,6 +42,12 @@ class dnb_sw_host;
   localparam int SW_FIRST_ERROR = 8;  // dnb_read_first_error: 1 valid, 2 more, 3 code,
                                       // 4 source, 5 context, 6 state
   localparam int SW_LANE_ERRORS = 9;  // dnb_read_lane_errors(a0 module, a1 lane): 1 count
+  localparam int SW_MARGIN_SWEEP = 10;  // dnb_margin_sweep (a0 module | phase << 8 | vref << 12,
+                                        // a1 lanes 0-31): 1 status, 2.. four summaries per lane
+  localparam int SW_MARGIN_TX_PRBS = 11;  // dnb_margin_tx_prbs(a0)
+  localparam int SW_HEALTH = 12;  // dnb_health_config (a0 en | auto << 1 | min << 8, a1
+                                  // threshold), then dnb_health_read: 1 degraded, 2 module, 3 lane
+  localparam int SW_HEALTH_CLEAR = 13;  // dnb_health_clear
   // Driver return codes (sw/dnb_drv.h)
   localparam int DNB_OK = 0;
   localparam int DNB_ETIMEDOUT = -2;

@@ -41,7 +41,10 @@ module dnb_tb_die
     input  logic                                                            afe_pll_lock,
     output logic            [                        CFG.num_modules*4-1:0] afe_tx_eq_preset,
     output logic            [                        CFG.num_modules*4-1:0] afe_rx_eq_preset,
-    output logic            [                        CFG.num_modules*2-1:0] afe_mb_power
+    output logic            [                        CFG.num_modules*2-1:0] afe_mb_power,
+    // AFE: receiver margin offsets
+    output logic            [ CFG.num_modules*(CFG.lanes+CFG.spares)*5-1:0] afe_rx_phase_ofs,
+    output logic            [ CFG.num_modules*(CFG.lanes+CFG.spares)*5-1:0] afe_rx_vref_ofs
 );
 
   // The die's widths (chapter "Top-level ports")

@@ -146,4 +146,6 @@
     .afe_pll_lock      (afe_pll_lock), \
     .afe_tx_eq_preset  (afe_tx_eq_preset), \
     .afe_rx_eq_preset  (afe_rx_eq_preset), \
-    .afe_mb_power      (afe_mb_power)
+    .afe_mb_power      (afe_mb_power), \
+    .afe_rx_phase_ofs  (afe_rx_phase_ofs), \
+    .afe_rx_vref_ofs   (afe_rx_vref_ofs)

@@ -148,6 +148,8 @@ module dnb_tb_top
   logic [              NM_A*4-1:0] a_tx_eq_preset;
   logic [              NM_A*4-1:0] a_rx_eq_preset;
   logic [              NM_A*2-1:0] a_mb_power;
+  logic [          NM_A*P_A*5-1:0] a_rx_phase_ofs;
+  logic [          NM_A*P_A*5-1:0] a_rx_vref_ofs;
   // Die B
   logic [         NM_B*P_B*16-1:0] b_tx_data;
   logic [             NM_B*16-1:0] b_tx_valid;
@@ -168,6 +170,8 @@ module dnb_tb_top
   logic [              NM_B*4-1:0] b_tx_eq_preset;
   logic [              NM_B*4-1:0] b_rx_eq_preset;
   logic [              NM_B*2-1:0] b_mb_power;
+  logic [          NM_B*P_B*5-1:0] b_rx_phase_ofs;
+  logic [          NM_B*P_B*5-1:0] b_rx_vref_ofs;
 
   // ---------------------------------------------------------------------------------------------
   // The dies
@@ -199,7 +203,9 @@ module dnb_tb_top
       .afe_pll_lock      (a_pll_lock),
       .afe_tx_eq_preset  (a_tx_eq_preset),
       .afe_rx_eq_preset  (a_rx_eq_preset),
-      .afe_mb_power      (a_mb_power)
+      .afe_mb_power      (a_mb_power),
+      .afe_rx_phase_ofs  (a_rx_phase_ofs),
+      .afe_rx_vref_ofs   (a_rx_vref_ofs)
   );
 
   dnb_tb_die #(
@@ -229,7 +235,9 @@ module dnb_tb_top
       .afe_pll_lock      (b_pll_lock),
       .afe_tx_eq_preset  (b_tx_eq_preset),
       .afe_rx_eq_preset  (b_rx_eq_preset),
-      .afe_mb_power      (b_mb_power)
+      .afe_mb_power      (b_mb_power),
+      .afe_rx_phase_ofs  (b_rx_phase_ofs),
+      .afe_rx_vref_ofs   (b_rx_vref_ofs)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -257,6 +265,8 @@ module dnb_tb_top
       .rx_sbclk          (u_clk_b.sbclk),
       .afe_rx_lane_en    (b_rx_lane_en),
       .afe_rx_eq_preset  (b_rx_eq_preset),
+      .afe_rx_phase_ofs  (b_rx_phase_ofs),
+      .afe_rx_vref_ofs   (b_rx_vref_ofs),
       .afe_rx_data       (b_rx_data),
       .afe_rx_valid      (b_rx_valid),
       .afe_rx_track      (b_rx_track),
@@ -288,6 +298,8 @@ module dnb_tb_top
       .rx_sbclk          (u_clk_a.sbclk),
       .afe_rx_lane_en    (a_rx_lane_en),
       .afe_rx_eq_preset  (a_rx_eq_preset),
+      .afe_rx_phase_ofs  (a_rx_phase_ofs),
+      .afe_rx_vref_ofs   (a_rx_vref_ofs),
       .afe_rx_data       (a_rx_data),
       .afe_rx_valid      (a_rx_valid),
       .afe_rx_track      (a_rx_track),

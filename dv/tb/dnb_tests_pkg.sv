@@ -118,6 +118,10 @@ package dnb_tests_pkg;
   `include "dv/tests/top/wconv_perf_rfctl/dnb_wconv_perf_rfctl_test.svh"
   `include "dv/tests/top/err_nop_idle_f68/dnb_err_nop_idle_f68_test.svh"
   `include "dv/tests/top/err_nop_idle_f256/dnb_err_nop_idle_f256_test.svh"
+  // Margin sweeps and link health
+  `include "dv/tests/top/margin_active_rfctl/dnb_margin_active_test.svh"
+  `include "dv/tests/top/link_health_rfctl/dnb_link_health_rfctl_test.svh"
+  `include "dv/tests/top/margin_sw/dnb_margin_sw_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -532,6 +536,19 @@ package dnb_tests_pkg;
         dnb_err_nop_idle_f256_test t = new();
         test = t;
       end
+      // Margin sweeps and link health (margin_active_rfctl and margin_active_bbdfe share a class)
+      "margin_active_rfctl", "margin_active_bbdfe": begin
+        dnb_margin_active_test t = new();
+        test = t;
+      end
+      "link_health_rfctl": begin
+        dnb_link_health_rfctl_test t = new();
+        test = t;
+      end
+      "margin_sw": begin
+        dnb_margin_sw_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -566,7 +583,8 @@ package dnb_tests_pkg;
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
       " f68_zero_word sb_corrupt die_reset pm_lost_ack",
       " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
-      " err_nop_idle_f68 err_nop_idle_f256"
+      " err_nop_idle_f68 err_nop_idle_f256",
+      " margin_active_rfctl margin_active_bbdfe link_health_rfctl margin_sw"
     };
   endfunction
 

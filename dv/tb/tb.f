@@ -21,6 +21,7 @@ dv/env/dnb_env_pkg.sv
 dv/tb/dnb_tests_pkg.sv
 dv/coverage/dnb_fdi_probe.sv
 dv/coverage/dnb_cov_credit.sv
+dv/coverage/dnb_cov_margin.sv
 dv/coverage/dnb_cov_bind.sv
 dv/models/dnb_afe_pll.sv
 dv/models/dnb_afe_lane_channel.sv

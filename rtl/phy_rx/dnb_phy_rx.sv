@@ -7,7 +7,9 @@
 //   output stage (dnb_phy_rx_frame) descrambles, frames, de-stripes and rebuilds the RDI word
 //   over G strobes. dnb_phy_rx_scr_sync finds the end of ALIGN; dnb_phy_rx_cmp runs the compares
 //   with the per-physical-lane error counters of dnb_phy_rx_err_cnt. Near-end loopback takes the
-//   transmit unit's lane words and strobe in place of the AFE (lock taken as 1).
+//   transmit unit's lane words and strobe in place of the AFE (lock taken as 1). In mission mode
+//   the margin engine (dnb_phy_rx_margin) sweeps lanes that carry no data through the receiver
+//   offsets and the PRBS compare; dnb_phy_rx_health runs the error-rate windows on those lanes.
 // Latency: 2 cycles from the latest lane's receive strobe to pl_valid with G = 1: the latest
 //   lane is read in the cycle of its strobe through the FIFO write bypass (read and unmap into
 //   the read register), then descramble, de-stripe and the output register. Earlier lanes wait
@@ -21,31 +23,37 @@ module dnb_phy_rx #(
     localparam int W = CFG.word_w
 ) (
     // Clock and reset
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
+    input logic clk,
+    input logic rst_n,
     // RDI receive words (pl_valid, pl_data, pl_frame_err out)
-           dnb_rdi_if.phy_rx                                       rdi,
+    dnb_rdi_if.phy_rx rdi,
     // Control from and status to the LTSM
-           dnb_phy_ctrl_if.phy_rx                                  ctrl,
+    dnb_phy_ctrl_if.phy_rx ctrl,
     // AFE receive: lane words, valid and track lanes, strobes, forwarded-clock lock, enables
-    input  logic                     [                 NM*P*W-1:0] afe_rx_data,
-    input  logic                     [                   NM*W-1:0] afe_rx_valid,
-    input  logic                     [                   NM*W-1:0] afe_rx_track,
-    input  logic                     [                     NM-1:0] afe_rx_strobe,
-    input  logic                     [                     NM-1:0] afe_rx_clk_lock,
-    output logic                     [                   NM*P-1:0] afe_rx_lane_en,
+    input logic [NM*P*W-1:0] afe_rx_data,
+    input logic [NM*W-1:0] afe_rx_valid,
+    input logic [NM*W-1:0] afe_rx_track,
+    input logic [NM-1:0] afe_rx_strobe,
+    input logic [NM-1:0] afe_rx_clk_lock,
+    output logic [NM*P-1:0] afe_rx_lane_en,
     // Near-end loopback (LINK_CTRL.LOOPBACK, static while LINK_EN = 0): the transmit unit's lanes
-    input  logic                                                   loopback,
-    input  logic                     [                 NM*P*W-1:0] lb_tx_data,
-    input  logic                     [                   NM*W-1:0] lb_tx_valid,
-    input  logic                     [                   NM*W-1:0] lb_tx_track,
-    input  logic                                                   lb_tx_strobe,
+    input logic loopback,
+    input logic [NM*P*W-1:0] lb_tx_data,
+    input logic [NM*W-1:0] lb_tx_valid,
+    input logic [NM*W-1:0] lb_tx_track,
+    input logic lb_tx_strobe,
     // Per-lane error counters: select and clear (LANE_SEL, CNT_CTRL.CLEAR_LANE), selected count
-    input  dnb_reg_pkg::ctrl_lane_t                                lane_ctrl,
-    output logic                     [dnb_reg_pkg::LANE_ERR_W-1:0] lane_err_count,
+    input dnb_reg_pkg::ctrl_lane_t lane_ctrl,
+    output logic [dnb_reg_pkg::LANE_ERR_W-1:0] lane_err_count,
     // Events and error reports
-    output logic                                                   evt_framing_error,
-    output dnb_reg_pkg::err_report_t                               err_report
+    output logic evt_framing_error,
+    output dnb_reg_pkg::err_report_t err_report,
+    // Margin sweeps and link health: register controls, status and events, receiver offsets
+    input dnb_margin_pkg::margin_ctrl_t margin_ctrl,
+    output dnb_margin_pkg::margin_status_t margin_status,
+    output dnb_margin_pkg::margin_events_t margin_events,
+    output logic [NM*P*dnb_margin_pkg::MARGIN_OFS_W-1:0] afe_rx_phase_ofs,
+    output logic [NM*P*dnb_margin_pkg::MARGIN_OFS_W-1:0] afe_rx_vref_ofs
 );
 
   import dnb_pkg::*;
@@ -378,6 +386,11 @@ module dnb_phy_rx #(
       .cmp_length     (ctrl.cmp_length),
       .cmp_err_limit  (ctrl.cmp_err_limit),
       .module_active  (ctrl.module_active),
+      .mgn_start      (mgn_cmp_start),
+      .mgn_length     (mgn_cmp_length),
+      .mgn_accept     (mgn_cmp_accept),
+      .mgn_done       (mgn_cmp_done),
+      .force_fail     (degraded_lanes),
       .rd_stb         (rd_stb),
       .align_finished (align_finished),
       .align_failed   (align_failed),
@@ -409,7 +422,7 @@ module dnb_phy_rx #(
   ) u_err_cnt (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (ctrl.cmp_start),
+      .clear         (ctrl.cmp_start || mgn_cmp_accept),
       .count_laneid  (count_laneid),
       .count_prbs    (count_prbs),
       .err_limit     (ctrl.cmp_err_limit),
@@ -421,7 +434,10 @@ module dnb_phy_rx #(
       .id_over       (id_over),
       .mirror_over   (mirror_over),
       .lane_ctrl     (lane_ctrl),
-      .lane_err_count(lane_err_count)
+      .lane_err_count(lane_err_count),
+      .mgn_sel_module(dnb_reg_pkg::MODULE_IDX_W'(mgn_sel_module)),
+      .mgn_sel_lane  (dnb_reg_pkg::LANE_IDX_W'(mgn_sel_lane)),
+      .mgn_err_count (mgn_err_count)
   );
 
   dnb_phy_rx_err_report #(
@@ -436,8 +452,167 @@ module dnb_phy_rx #(
       .err_report     (err_report)
   );
 
+  // Margin sweeps and link health (mission mode). The engine sweeps only lanes that carry no
+  // data (idle_lanes); a start outside mission mode, a retrain or MARGIN_CMD.ABORT ends the sweep.
+  // MARGIN_TRAIN sweeps need the training substate MBTRAIN.MARGIN, which the LTSM does not have
+  // yet: such a start sweeps nothing (every lane of the mask SKIPPED, REFUSED).
+  localparam int MLANE_W = (P > 1) ? $clog2(P) : 1;
+
+  logic                                            mission;
+  logic [                           NM-1:0][P-1:0] idle_lanes;
+  logic [                           NM-1:0][P-1:0] sweep_lanes;
+  logic [                           NM-1:0][P-1:0] under_margin;
+  logic [                           NM-1:0][P-1:0] degraded_lanes;
+  logic                                            monitor_idle;
+  logic                                            mgn_busy;
+  logic                                            mgn_done_evt;
+  logic                                            mgn_aborted;
+  logic                                            mgn_aborted_q;
+  logic                                            mgn_ended_q;  // MARGIN_STATUS.DONE
+  logic                                            mgn_refused;
+  logic                                            mgn_abort;
+  logic [                      MLANE_W-1:0]        mgn_cur_lane;
+  logic                                            mgn_cmp_start;
+  logic [ dnb_margin_pkg::MARGIN_LEN_W-1:0]        mgn_cmp_length;
+  logic                                            mgn_cmp_accept;
+  logic                                            mgn_cmp_done;
+  logic [             PHY_MODULE_IDX_W-1:0]        mgn_sel_module;
+  logic [                      MLANE_W-1:0]        mgn_sel_lane;
+  logic [      dnb_reg_pkg::LANE_ERR_W-1:0]        mgn_err_count;
+  logic                                            sum_valid;
+  logic [dnb_margin_pkg::MARGIN_STEP_W-1:0]        sum_margin;
+  logic [ dnb_margin_pkg::MARGIN_CNT_W-1:0]        res_data;
+  logic                                            res_valid;
+  logic                                            res_out_q;  // selected lane outside the module
+  logic                                            res_out_d2_q;
+  logic                                            health_degraded;
+  logic [ dnb_margin_pkg::MARGIN_MOD_W-1:0]        health_mod;
+  logic [dnb_margin_pkg::MARGIN_LANE_W-1:0]        health_lane;
+  logic                                            health_event;
+
+  assign mission = ctrl.rx_frame_en;
+  assign mgn_abort = margin_ctrl.sweep_abort || (mgn_busy && !mission);
+  assign monitor_idle = mgn_busy || margin_ctrl.health_en;
+
+  always_comb begin
+    for (int m = 0; m < NM; m++) begin
+      for (int x = 0; x < P; x++) begin
+        idle_lanes[m][x] = ctrl.module_active[m] && !map_used[m][x];
+        sweep_lanes[m][x] = idle_lanes[m][x] && mission &&
+            (margin_ctrl.mode == dnb_margin_pkg::MARGIN_ACTIVE);
+      end
+    end
+  end
+
+  dnb_phy_rx_margin #(
+      .CFG(CFG)
+  ) u_margin (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (margin_ctrl.start),
+      .sweep_abort     (mgn_abort),
+      .mode            (dnb_margin_pkg::MARGIN_ACTIVE),
+      .module_sel      (PHY_MODULE_IDX_W'(margin_ctrl.module_sel)),
+      .lane_mask       (margin_ctrl.lane_mask[P-1:0]),
+      .phase_steps     (margin_ctrl.phase_steps),
+      .vref_steps      (margin_ctrl.vref_steps),
+      .err_limit       (margin_ctrl.err_limit),
+      .words           (margin_ctrl.words),
+      .settle          (margin_ctrl.settle),
+      .idle_lanes      (sweep_lanes),
+      .busy            (mgn_busy),
+      .done            (mgn_done_evt),
+      .aborted         (mgn_aborted),
+      .refused         (mgn_refused),
+      .cur_lane        (mgn_cur_lane),
+      .under_margin    (under_margin),
+      .sum_valid       (sum_valid),
+      .sum_margin      (sum_margin),
+      .afe_rx_phase_ofs(afe_rx_phase_ofs),
+      .afe_rx_vref_ofs (afe_rx_vref_ofs),
+      .cmp_start       (mgn_cmp_start),
+      .cmp_length      (mgn_cmp_length),
+      .cmp_sel_module  (mgn_sel_module),
+      .cmp_sel_lane    (mgn_sel_lane),
+      .cmp_done        (mgn_cmp_done),
+      .cmp_err_count   (mgn_err_count),
+      .res_rd          (margin_ctrl.res_rd),
+      .res_lane        (MLANE_W'(margin_ctrl.res_lane)),
+      .res_dir         (margin_ctrl.res_dir),
+      .res_step        (margin_ctrl.res_step),
+      .res_valid       (res_valid),
+      .res_data        (res_data)
+  );
+
+  dnb_phy_rx_health #(
+      .CFG(CFG)
+  ) u_health (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .en            (margin_ctrl.health_en && mission),
+      .window        (margin_ctrl.health_window),
+      .threshold     (margin_ctrl.health_threshold),
+      .min_margin    (margin_ctrl.min_margin),
+      .clear         (margin_ctrl.health_clear),
+      .chk_valid     (chk_valid),
+      .prbs_err      (prbs_err),
+      .idle          (idle_lanes),
+      .under_margin  (under_margin),
+      .sum_valid     (sum_valid),
+      .sum_margin    (sum_margin),
+      .sum_module    (dnb_margin_pkg::MARGIN_MOD_W'(mgn_sel_module)),
+      .sum_lane      (dnb_margin_pkg::MARGIN_LANE_W'(mgn_cur_lane)),
+      .degraded_lanes(degraded_lanes),
+      .degraded      (health_degraded),
+      .deg_module    (health_mod),
+      .deg_lane      (health_lane),
+      .lane_degraded (health_event)
+  );
+
+  // Results of a lane the module does not have read 0 (the RAM address has only MLANE_W bits).
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_out_q     <= 1'b0;
+      res_out_d2_q  <= 1'b0;
+      mgn_aborted_q <= 1'b0;
+      mgn_ended_q   <= 1'b0;
+    end else begin
+      if (mgn_done_evt) begin
+        mgn_ended_q <= 1'b1;
+      end else if ((margin_ctrl.start && !mgn_busy) || mgn_aborted) begin
+        mgn_ended_q <= 1'b0;
+      end
+      if (margin_ctrl.res_rd) res_out_q <= (int'(margin_ctrl.res_lane) >= P);
+      res_out_d2_q  <= res_out_q;
+      mgn_aborted_q <= mgn_aborted;
+    end
+  end
+
+  // The results RAM word is taken from the engine's held output register; the transmit-side
+  // control and the mask bits above the module's lanes are not used here.
+  (* maybe_unused *) logic unused_margin;
+  assign unused_margin = res_valid || margin_ctrl.tx_prbs || (|margin_ctrl.lane_mask);
+
+  always_comb begin
+    margin_status               = '0;
+    margin_status.busy          = mgn_busy;
+    margin_status.done          = mgn_ended_q;
+    margin_status.aborted       = mgn_aborted;
+    margin_status.refused       = mgn_refused;
+    margin_status.lane          = dnb_margin_pkg::MARGIN_LANE_W'(mgn_cur_lane);
+    margin_status.res_data      = res_out_d2_q ? '0 : res_data;
+    margin_status.degraded      = health_degraded;
+    margin_status.deg_module    = health_mod;
+    margin_status.deg_lane      = health_lane;
+    margin_events               = '0;
+    margin_events.sweep_done    = mgn_done_evt;
+    margin_events.sweep_aborted = mgn_aborted && !mgn_aborted_q;
+    margin_events.lane_degraded = health_event;
+  end
+
   // Receiver enables: every lane of the active modules in training, the mapped lanes in
-  // mission mode (receive framing on).
+  // mission mode (receive framing on), and also the lanes that carry no data while a margin
+  // sweep or the link-health monitor uses them (monitor_idle).
   logic [NM-1:0][P-1:0] lane_en_q;
 
   always_ff @(posedge clk) begin
@@ -446,7 +621,8 @@ module dnb_phy_rx #(
     end else begin
       for (int m = 0; m < NM; m++) begin
         for (int x = 0; x < P; x++) begin
-          lane_en_q[m][x] <= ctrl.module_active[m] && (!ctrl.rx_frame_en || map_used[m][x]);
+          lane_en_q[m][x] <= ctrl.module_active[m] &&
+              (!ctrl.rx_frame_en || map_used[m][x] || monitor_idle);
         end
       end
     end

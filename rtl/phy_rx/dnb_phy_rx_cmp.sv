@@ -12,9 +12,12 @@
 //   pulses with the results, which hold until the next cmp_start. The track lane check
 //   (CMP_TRACK) is here: per module the track word must be TRACK_WORD or TRACK_WORD_ALT and equal
 //   to the previous one, and every cycle without afe_rx_clk_lock counts as an error word; the
-//   module fails above cmp_err_limit error words. Results of inactive modules are 0.
-// Latency: cmp_done CMP_DRAIN_CYCLES + 1 cycles after the window (or the alignment) ends.
-// Handshakes: cmp_start and cmp_done are one-cycle pulses (dnb_phy_ctrl_if).
+//   module fails above cmp_err_limit error words. Results of inactive modules are 0. Margin
+//   engine CMP_PRBS windows (mgn_start, mgn_accept clears the counters) answer on mgn_done only,
+//   not on the LTSM's results; an LTSM start ends one. force_fail lanes fail the LTSM's PRBS
+//   compares. Latency: cmp_done CMP_DRAIN_CYCLES + 1 cycles after the window (or alignment) end.
+// Handshakes: cmp_start/cmp_done and mgn_start/mgn_done are one-cycle pulses; a mgn_start while
+//   an LTSM compare runs is answered by mgn_done in the next cycle without a window.
 module dnb_phy_rx_cmp #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int NM = CFG.num_modules,
@@ -32,6 +35,12 @@ module dnb_phy_rx_cmp #(
     input  logic                   [LEN_W-1:0]        cmp_length,
     input  logic                   [ERR_W-1:0]        cmp_err_limit,
     input  logic                   [   NM-1:0]        module_active,
+    // PRBS compare requests of the margin engine, and the lanes the LTSM's PRBS compares fail
+    input  logic                                      mgn_start,
+    input  logic                   [LEN_W-1:0]        mgn_length,
+    output logic                                      mgn_accept,
+    output logic                                      mgn_done,
+    input  logic                   [   NM-1:0][P-1:0] force_fail,
     // Alignment and scrambler synchronization status
     input  logic                                      rd_stb,
     input  logic                                      align_finished,
@@ -84,6 +93,19 @@ module dnb_phy_rx_cmp #(
 
   assign is_prbs_mode = (mode_q == CMP_PRBS) || (mode_q == CMP_ALIGN_PRBS);
 
+  // Owner of the compare in progress: the LTSM (0) or the margin engine (1). A margin request
+  // while an LTSM compare runs is refused (answered at once); an LTSM start ends a margin
+  // compare (answered at once).
+  logic owner_q;
+  logic mgn_go;
+  logic mgn_refuse;
+  logic mgn_preempt;
+
+  assign mgn_refuse  = mgn_start && !cmp_start && !owner_q && (state_q != CS_IDLE);
+  assign mgn_go      = mgn_start && !cmp_start && !mgn_refuse;
+  assign mgn_preempt = cmp_start && owner_q && (state_q != CS_IDLE);
+  assign mgn_accept  = mgn_go;
+
   // Compare sequence
   always_comb begin
     state_d = state_q;
@@ -119,16 +141,19 @@ module dnb_phy_rx_cmp #(
         CMP_NONE: state_d = CS_DRAIN;
         default: state_d = CS_DRAIN;
       endcase
+    end else if (mgn_go) begin
+      state_d = CS_RUN;
     end
   end
 
-  assign run_entry = (state_d == CS_RUN) && (state_q != CS_RUN || cmp_start);
-  assign done_now  = (state_q == CS_DRAIN) && (drain_q == DRAIN_LAST) && !cmp_start;
+  assign run_entry = (state_d == CS_RUN) && (state_q != CS_RUN || cmp_start || mgn_go);
+  assign done_now  = (state_q == CS_DRAIN) && (drain_q == DRAIN_LAST) && !cmp_start && !mgn_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q  <= CS_IDLE;
       mode_q   <= CMP_NONE;
+      owner_q  <= 1'b0;
       timer_q  <= '0;
       drain_q  <= '0;
       gap_q    <= 1'b0;
@@ -136,14 +161,18 @@ module dnb_phy_rx_cmp #(
     end else begin
       state_q <= state_d;
       if (cmp_start) begin
-        mode_q <= cmp_mode;
+        mode_q  <= cmp_mode;
+        owner_q <= 1'b0;
+      end else if (mgn_go) begin
+        mode_q  <= CMP_PRBS;
+        owner_q <= 1'b1;
       end
       if (run_entry) begin
-        timer_q <= cmp_length;
+        timer_q <= mgn_go ? mgn_length : cmp_length;
       end else if (state_q == CS_RUN) begin
         timer_q <= timer_q - 1'b1;
       end
-      if (state_q != CS_DRAIN || cmp_start) begin
+      if (state_q != CS_DRAIN || cmp_start || mgn_go) begin
         drain_q <= '0;
       end else begin
         drain_q <= drain_q + 1'b1;
@@ -210,6 +239,7 @@ module dnb_phy_rx_cmp #(
 
   // Results, latched at the end of the drain and held until the next start
   logic                 done_q;
+  logic                 mgn_done_q;
   logic [NM-1:0][P-1:0] lane_fail_q;
   logic [NM-1:0][P-1:0] lane_mirror_q;
   logic [NM-1:0][P-1:0] lane_skew_q;
@@ -228,9 +258,9 @@ module dnb_phy_rx_cmp #(
       for (int x = 0; x < P; x++) begin
         case (mode_q)
           CMP_ALIGN: lane_fail_d[m][x] = !recorded[m][x];
-          CMP_ALIGN_PRBS: lane_fail_d[m][x] = !recorded[m][x] || err_over[m][x];
+          CMP_ALIGN_PRBS: lane_fail_d[m][x] = !recorded[m][x] || err_over[m][x] || force_fail[m][x];
           CMP_LANEID: lane_fail_d[m][x] = id_over[m][x];
-          CMP_PRBS: lane_fail_d[m][x] = err_over[m][x];
+          CMP_PRBS: lane_fail_d[m][x] = err_over[m][x] || force_fail[m][x];
           CMP_NONE, CMP_TRACK: lane_fail_d[m][x] = 1'b0;
           default: lane_fail_d[m][x] = 1'b0;
         endcase
@@ -246,20 +276,22 @@ module dnb_phy_rx_cmp #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_q        <= 1'b0;
+      mgn_done_q    <= 1'b0;
       lane_fail_q   <= '0;
       lane_mirror_q <= '0;
       lane_skew_q   <= '0;
       valid_fail_q  <= '0;
       track_fail_q  <= '0;
     end else begin
-      done_q <= done_now;
+      done_q <= done_now && !owner_q;
+      mgn_done_q <= (done_now && owner_q) || mgn_refuse || mgn_preempt;
       if (cmp_start) begin
         lane_fail_q   <= '0;
         lane_mirror_q <= '0;
         lane_skew_q   <= '0;
         valid_fail_q  <= '0;
         track_fail_q  <= '0;
-      end else if (done_now) begin
+      end else if (done_now && !owner_q) begin
         lane_fail_q   <= lane_fail_d;
         lane_mirror_q <= lane_mirror_d;
         lane_skew_q   <= lane_skew_d;
@@ -270,6 +302,7 @@ module dnb_phy_rx_cmp #(
   end
 
   assign cmp_done        = done_q;
+  assign mgn_done        = mgn_done_q;
   assign cmp_lane_fail   = lane_fail_q;
   assign cmp_lane_mirror = lane_mirror_q;
   assign cmp_lane_skew   = lane_skew_q;

@@ -9,6 +9,7 @@
 //   results RAM (dnb_ram_1r1w) keeps per {lane, direction, step} the error count and at step 0
 //   the direction's summary (dnb_margin_pkg). In MARGIN_ACTIVE a lane not in idle_lanes is
 //   skipped (summaries SKIPPED, refused). sweep_abort or reset returns every offset to 0 at once.
+//   under_margin marks the lane under margin; sum_valid pulses with each measured summary.
 // Latency: per step settle + compare window + cmp_done + 6 cycles; per direction one settle more;
 //   res_data 2 cycles after res_rd.
 // Handshakes: start (ignored while busy, which includes a compare still running after an
@@ -50,6 +51,11 @@ module dnb_phy_rx_margin #(
     output logic                                                 aborted,
     output logic                                                 refused,
     output logic                         [    LANE_W-1:0]        cur_lane,
+    // Lane under margin (one-hot while busy) and the summary of a measured direction (pulse
+    // sum_valid with its margin, lane cur_lane of module cmp_sel_module)
+    output logic                         [        NM-1:0][P-1:0] under_margin,
+    output logic                                                 sum_valid,
+    output logic                         [    STEP_W-1:0]        sum_margin,
     // Receiver offsets toward the AFE (chapter "Analog front-end ports"), signed steps
     output logic                         [NM*P*OFS_W-1:0]        afe_rx_phase_ofs,
     output logic                         [NM*P*OFS_W-1:0]        afe_rx_vref_ofs,
@@ -311,6 +317,9 @@ module dnb_phy_rx_margin #(
 
   assign afe_rx_phase_ofs = phase_q;
   assign afe_rx_vref_ofs  = vref_q;
+  assign under_margin     = hot_q & {(NM * P) {busy}};
+  assign sum_valid        = (state_q == MS_SUM) && !sweep_abort;
+  assign sum_margin       = margin_q;
 
   // Results RAM: step counts at MS_JUDGE, summaries at MS_SUM and MS_SKIP
   logic              ram_we;

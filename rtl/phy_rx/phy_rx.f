@@ -11,4 +11,6 @@ rtl/phy_rx/dnb_phy_rx_frame.sv
 rtl/phy_rx/dnb_phy_rx_cmp.sv
 rtl/phy_rx/dnb_phy_rx_err_cnt.sv
 rtl/phy_rx/dnb_phy_rx_err_report.sv
+rtl/phy_rx/dnb_phy_rx_margin.sv
+rtl/phy_rx/dnb_phy_rx_health.sv
 rtl/phy_rx/dnb_phy_rx.sv

@@ -9,7 +9,8 @@
 //   patterns, valid-lane code, lane enables, output registers (dnb_phy_tx_lane_map). One LFSR bank
 //   (dnb_phy_lfsr_bank, a 23-bit LFSR per physical lane) serves both the scrambler and PAT_PRBS:
 //   the PRBS word of lane a is the word of LFSR (m, a), which runs in PRBS strobes even while
-//   scr_init holds the others at their seeds.
+//   scr_init holds the others at their seeds. With idle_prbs, a lane that carries no data in
+//   PAT_DATA sends the word of its LFSR (m, a) with its enable set (margin sweeps in ACTIVE).
 // Latency: an RDI word accepted in strobe cycle t has its first slice on afe_tx_data from the
 //   first strobe after t (1 lclk cycle at 8 GT/s, 1 strobe period at 4 and 2 GT/s).
 // Handshakes: RDI transmit lp_valid/pl_trdy; pl_trdy is combinational from afe_tx_strobe,
@@ -32,7 +33,9 @@ module dnb_phy_tx #(
     output logic                  [  NM*W-1:0] afe_tx_valid,
     output logic                  [  NM*W-1:0] afe_tx_track,
     input  logic                               afe_tx_strobe,
-    output logic                  [  NM*P-1:0] afe_tx_lane_en
+    output logic                  [  NM*P-1:0] afe_tx_lane_en,
+    // Margin: PAT_PRBS on the lanes that carry no data in PAT_DATA (MARGIN_CTRL.TX_PRBS)
+    input  logic                               idle_prbs
 );
 
   import dnb_pkg::*;
@@ -174,6 +177,8 @@ module dnb_phy_tx #(
       .hsel          (map_hsel),
       .tx_reversed   (ctrl.tx_reversed),
       .module_active (ctrl.module_active),
+      .prbs_word     (scr_seq),
+      .idle_prbs     (idle_prbs),
       .afe_tx_data   (afe_tx_data),
       .afe_tx_valid  (afe_tx_valid),
       .afe_tx_track  (afe_tx_track),

@@ -8,7 +8,8 @@
 //   with their enable low. The training patterns then replace the mapped words per physical lane
 //   (they bypass the map): ALIGN (MARK, SPACE, FILL by position) on data, spare and valid lanes,
 //   the lane ID word of the transmit lane, and in PAT_PRBS the stripe word of the same lane index
-//   a (the word of LFSR (m, a) of the lane bank, unmapped). The valid lane carries the framing
+//   a (the word of LFSR (m, a) of the lane bank, unmapped); in PAT_DATA with idle_prbs a lane
+//   that carries no logical lane sends that word (enabled). The valid lane carries the framing
 //   code in PAT_DATA; the track lane TRACK_WORD in every pattern but PAT_QUIET. Modules outside
 //   module_active send 0 with every enable low.
 // Latency: one strobe (the output registers, enabled by the strobe): with the striping before it,
@@ -42,6 +43,9 @@ module dnb_phy_tx_lane_map #(
     input  logic                        [                      NM-1:0][  2:0]        hsel,
     input  logic                        [                      NM-1:0]               tx_reversed,
     input  logic                        [                      NM-1:0]               module_active,
+    // PRBS word of every physical lane (LFSR (m, a)) and its use on idle lanes in PAT_DATA
+    input  logic                        [                      NM-1:0][P-1:0][W-1:0] prbs_word,
+    input  logic                                                                     idle_prbs,
     // AFE transmit lanes
     output logic                        [                  NM*P*W-1:0]               afe_tx_data,
     output logic                        [                    NM*W-1:0]               afe_tx_valid,
@@ -132,7 +136,7 @@ module dnb_phy_tx_lane_map #(
       assign mapped_used = tx_reversed[m] ? used[m][P-1-a] : used[m][a];
       always_comb begin
         case (pat_strobe)
-          PAT_DATA: data_d[m][a] = mapped;
+          PAT_DATA: data_d[m][a] = mapped | ({W{idle_prbs && !mapped_used}} & prbs_word[m][a]);
           PAT_ALIGN: data_d[m][a] = align_word;
           PAT_LANEID: data_d[m][a] = LANE_ID;
           PAT_PRBS: data_d[m][a] = lane_word[m][a];
@@ -142,7 +146,8 @@ module dnb_phy_tx_lane_map #(
         if (!module_active[m]) begin
           data_d[m][a] = '0;
         end
-        lane_en_d[m][a] = module_active[m] && ((pat_strobe != PAT_DATA) || mapped_used);
+        lane_en_d[m][a] = module_active[m] &&
+            ((pat_strobe != PAT_DATA) || mapped_used || idle_prbs);
       end
     end
 

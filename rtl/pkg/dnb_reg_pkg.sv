@@ -149,6 +149,22 @@ package dnb_reg_pkg;
   localparam reg_addr_t ADDR_MBOX_FIRST = 16'h0700;
   localparam reg_addr_t ADDR_MBOX_LAST = 16'h07FF;
 
+  // Margin region: margin sweeps and link health (0x900 - 0x9FF; fields in dnb_margin_pkg)
+  localparam reg_addr_t ADDR_MARGIN_CTRL = 16'h0900;
+  localparam reg_addr_t ADDR_MARGIN_LANES0 = 16'h0904;
+  localparam reg_addr_t ADDR_MARGIN_LANES1 = 16'h0908;
+  localparam reg_addr_t ADDR_MARGIN_LANES2 = 16'h090C;
+  localparam reg_addr_t ADDR_MARGIN_WORDS = 16'h0910;
+  localparam reg_addr_t ADDR_MARGIN_SETTLE = 16'h0914;
+  localparam reg_addr_t ADDR_MARGIN_CMD = 16'h0918;
+  localparam reg_addr_t ADDR_MARGIN_STATUS = 16'h091C;
+  localparam reg_addr_t ADDR_MARGIN_RES_SEL = 16'h0920;
+  localparam reg_addr_t ADDR_MARGIN_RES = 16'h0924;
+  localparam reg_addr_t ADDR_HEALTH_CTRL = 16'h0930;
+  localparam reg_addr_t ADDR_HEALTH_WINDOW = 16'h0934;
+  localparam reg_addr_t ADDR_HEALTH_THRESHOLD = 16'h0938;
+  localparam reg_addr_t ADDR_HEALTH_STATUS = 16'h0940;
+
   // ---------------------------------------------------------------------------------------------
   // Fields: <REGISTER>_<FIELD>_LSB and _W. Bits not listed are reserved: read 0, writes ignored.
   // ---------------------------------------------------------------------------------------------
@@ -412,10 +428,15 @@ package dnb_reg_pkg;
     CNT_STREAM_DROP = 5'd16,
     CNT_PM_ABORT = 5'd17,
     CNT_PM_RESEND = 5'd18,
-    CNT_PARTNER_RESET = 5'd20
+    CNT_PARTNER_RESET = 5'd20,
+    // Margin sweeps and link health
+    CNT_MARGIN_SWEEP = 5'd28,  // sweeps ended normally
+    CNT_MARGIN_ABORT = 5'd29,  // sweeps ended by an abort
+    CNT_HEALTH_DEGRADE = 5'd30,  // events that marked one or more lanes degrading
+    CNT_HEALTH_RETRAIN = 5'd31  // retrains asked by HEALTH_CTRL.AUTO_RETRAIN
   } cnt_idx_e;
 
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 32;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // LANE_SEL (RW) and LANE_ERR (RO)
@@ -462,11 +483,14 @@ package dnb_reg_pkg;
     IRQ_PM_ENTRY = 4'd8,
     IRQ_PM_EXIT = 4'd9,
     IRQ_FIRST_ERROR = 4'd10,
-    IRQ_WIDTH_MISMATCH = 4'd11
+    IRQ_WIDTH_MISMATCH = 4'd11,
+    // Margin sweeps and link health
+    IRQ_LINK_HEALTH = 4'd13,  // a lane marked degrading (HEALTH_STATUS)
+    IRQ_MARGIN_DONE = 4'd14  // a margin sweep ended
   } irq_cause_e;
 
-  localparam int NUM_IRQ = 12;
-  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_0FFF;
+  localparam int NUM_IRQ = 15;
+  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_6FFF;
   localparam logic [REG_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h0000_0000;
 
   // MBOX_ADDR (RW)
@@ -924,6 +948,14 @@ package dnb_reg_pkg;
       ADDR_MBOX_CMD: return ACC_W1S;
       ADDR_MBOX_STATUS: return ACC_W1C;
       ADDR_MBOX_RDATA: return ACC_RO;
+      // Margin region
+      ADDR_MARGIN_CTRL, ADDR_MARGIN_LANES0, ADDR_MARGIN_LANES1, ADDR_MARGIN_LANES2,
+          ADDR_MARGIN_WORDS, ADDR_MARGIN_SETTLE, ADDR_MARGIN_RES_SEL, ADDR_HEALTH_CTRL,
+          ADDR_HEALTH_WINDOW, ADDR_HEALTH_THRESHOLD:
+      return ACC_RW;
+      ADDR_MARGIN_CMD: return ACC_W1S;
+      ADDR_MARGIN_STATUS, ADDR_MARGIN_RES: return ACC_RO;
+      ADDR_HEALTH_STATUS: return ACC_W1C;
       default: return ACC_NONE;
     endcase
   endfunction

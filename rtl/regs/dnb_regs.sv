@@ -1,6 +1,7 @@
 // dnb_regs: register block of the Danube-D2D link controller: APB4 completer, register access
 // crossing, register file with capabilities, control, timers, status, link counters, first-error
-// capture, interrupts and the remote register access mailbox (chapter "Register map").
+// capture, interrupts, the remote register access mailbox and the margin region (chapter
+// "Register map").
 //
 // Function: APB accesses cross from pclk to lclk (dnb_regs_apb) and share the register file with
 //   the partner's remote accesses (remote, from the sideband controller), one access at a time,
@@ -18,41 +19,45 @@ module dnb_regs #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
     // pclk domain: clock, domain reset, crossing reset (p_rst_n & l_rst_n synchronized into pclk)
-    input  logic                                                     pclk,
-    input  logic                                                     p_rst_n,
-    input  logic                                                     px_rst_n,
+    input  logic                                                         pclk,
+    input  logic                                                         p_rst_n,
+    input  logic                                                         px_rst_n,
     // APB4 completer (pclk); byte addresses, 32-bit data
-    input  logic                                                     apb_psel,
-    input  logic                                                     apb_penable,
-    input  logic                                                     apb_pwrite,
-    input  logic                       [    dnb_pkg::REG_ADDR_W-1:0] apb_paddr,
-    input  logic                       [    dnb_pkg::REG_DATA_W-1:0] apb_pwdata,
-    input  logic                       [dnb_reg_pkg::REG_STRB_W-1:0] apb_pstrb,
-    input  logic                       [                        2:0] apb_pprot,
-    output logic                                                     apb_pready,
-    output logic                       [    dnb_pkg::REG_DATA_W-1:0] apb_prdata,
-    output logic                                                     apb_pslverr,
+    input  logic                                                         apb_psel,
+    input  logic                                                         apb_penable,
+    input  logic                                                         apb_pwrite,
+    input  logic                           [    dnb_pkg::REG_ADDR_W-1:0] apb_paddr,
+    input  logic                           [    dnb_pkg::REG_DATA_W-1:0] apb_pwdata,
+    input  logic                           [dnb_reg_pkg::REG_STRB_W-1:0] apb_pstrb,
+    input  logic                           [                        2:0] apb_pprot,
+    output logic                                                         apb_pready,
+    output logic                           [    dnb_pkg::REG_DATA_W-1:0] apb_prdata,
+    output logic                                                         apb_pslverr,
     // Interrupt output (pclk flop)
-    output logic                                                     irq,
+    output logic                                                         irq,
     // lclk domain: clock, domain reset, crossing reset (p_rst_n & l_rst_n synchronized into lclk)
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     lx_rst_n,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         lx_rst_n,
     // The partner's remote accesses from the sideband controller (second host)
-           dnb_reg_if.dev                                            remote,
+           dnb_reg_if.dev                                                remote,
     // Effective control values toward the units
-    output dnb_reg_pkg::ctrl_t                                       ctrl,
+    output dnb_reg_pkg::ctrl_t                                           ctrl,
     // Status levels, counter events and error reports from the units
-    input  dnb_reg_pkg::status_t                                     status,
-    input  dnb_reg_pkg::events_t                                     events,
-    input  dnb_reg_pkg::err_reports_t                                err_reports,
+    input  dnb_reg_pkg::status_t                                         status,
+    input  dnb_reg_pkg::events_t                                         events,
+    input  dnb_reg_pkg::err_reports_t                                    err_reports,
     // Per source group: a second report of the group in the same cycle (not in err_reports)
-    input  dnb_reg_pkg::err_src_mask_t                               err_coincident,
+    input  dnb_reg_pkg::err_src_mask_t                                   err_coincident,
+    // Margin region: controls toward, status and events from the logical PHY receive unit
+    output dnb_margin_pkg::margin_ctrl_t                                 margin_ctrl,
+    input  dnb_margin_pkg::margin_status_t                               margin_status,
+    input  dnb_margin_pkg::margin_events_t                               margin_events,
     // Local mailbox toward the sideband controller
-    output logic                                                     mbox_go,
-    output dnb_reg_pkg::mbox_req_t                                   mbox_req,
-    input  logic                                                     mbox_done,
-    input  dnb_reg_pkg::mbox_rsp_t                                   mbox_rsp
+    output logic                                                         mbox_go,
+    output dnb_reg_pkg::mbox_req_t                                       mbox_req,
+    input  logic                                                         mbox_done,
+    input  dnb_reg_pkg::mbox_rsp_t                                       mbox_rsp
 );
 
   import dnb_regs_pkg::*;
@@ -180,6 +185,8 @@ module dnb_regs #(
   // ---------------------------------------------------------------------------------------------
 
   logic              cnt_clear;
+  logic              retrain_ask;
+  logic              test_timers_en;
   word_t             crc_threshold;
   word_t             rd_link_ctrl;
   word_t             rd_link_cfg;
@@ -208,7 +215,9 @@ module dnb_regs #(
       .rd_timers       (rd_timers),
       .rd_arb_weight   (rd_arb_weight),
       .rd_eq_preset    (rd_eq_preset),
-      .rd_lane_sel     (rd_lane_sel)
+      .rd_lane_sel     (rd_lane_sel),
+      .retrain_ask     (retrain_ask),
+      .test_timers_en  (test_timers_en)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -263,6 +272,57 @@ module dnb_regs #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Margin region: margin sweeps and link health
+  // ---------------------------------------------------------------------------------------------
+
+  logic        irq_margin_done;
+  logic        irq_link_health;
+  logic  [3:0] margin_cnt_ev;
+  word_t       rd_margin_ctrl;
+  word_t       rd_margin_lanes0;
+  word_t       rd_margin_lanes1;
+  word_t       rd_margin_lanes2;
+  word_t       rd_margin_words;
+  word_t       rd_margin_settle;
+  word_t       rd_margin_status;
+  word_t       rd_margin_res_sel;
+  word_t       rd_margin_res;
+  word_t       rd_health_ctrl;
+  word_t       rd_health_window;
+  word_t       rd_health_threshold;
+  word_t       rd_health_status;
+
+  dnb_regs_margin u_margin (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr                 (wr),
+      .test_timers        (test_timers_en),
+      .ctrl               (margin_ctrl),
+      .status             (margin_status),
+      .events             (margin_events),
+      .irq_margin_done    (irq_margin_done),
+      .irq_link_health    (irq_link_health),
+      .cnt_sweep          (margin_cnt_ev[0]),
+      .cnt_abort          (margin_cnt_ev[1]),
+      .cnt_degrade        (margin_cnt_ev[2]),
+      .cnt_retrain        (margin_cnt_ev[3]),
+      .retrain_ask        (retrain_ask),
+      .rd_ctrl            (rd_margin_ctrl),
+      .rd_lanes0          (rd_margin_lanes0),
+      .rd_lanes1          (rd_margin_lanes1),
+      .rd_lanes2          (rd_margin_lanes2),
+      .rd_words           (rd_margin_words),
+      .rd_settle          (rd_margin_settle),
+      .rd_status          (rd_margin_status),
+      .rd_res_sel         (rd_margin_res_sel),
+      .rd_res             (rd_margin_res),
+      .rd_health_ctrl     (rd_health_ctrl),
+      .rd_health_window   (rd_health_window),
+      .rd_health_threshold(rd_health_threshold),
+      .rd_health_status   (rd_health_status)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Counters and TIME
   // ---------------------------------------------------------------------------------------------
 
@@ -284,6 +344,7 @@ module dnb_regs #(
       .clk          (clk),
       .rst_n        (rst_n),
       .ev           (ev_q),
+      .margin_ev    (margin_cnt_ev),
       .cnt_clear    (cnt_clear),
       .crc_threshold(crc_threshold),
       .crc_event    (crc_event),
@@ -380,6 +441,8 @@ module dnb_regs #(
     irq_cause[dnb_reg_pkg::IRQ_PM_EXIT]           = ev_q.adapter.pm_exit;
     irq_cause[dnb_reg_pkg::IRQ_FIRST_ERROR]       = ferr_capture;
     irq_cause[dnb_reg_pkg::IRQ_WIDTH_MISMATCH]    = width_mismatch_rise;
+    irq_cause[dnb_reg_pkg::IRQ_LINK_HEALTH]       = irq_link_health;
+    irq_cause[dnb_reg_pkg::IRQ_MARGIN_DONE]       = irq_margin_done;
   end
 
   dnb_regs_irq u_irq (
@@ -476,6 +539,20 @@ module dnb_regs #(
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_WDATA)] = rd_mbox_wdata;
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_STATUS)] = rd_mbox_status;
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_RDATA)] = rd_mbox_rdata;
+    // Margin region (MARGIN_CMD is W1S and reads 0)
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_CTRL)] = rd_margin_ctrl;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_LANES0)] = rd_margin_lanes0;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_LANES1)] = rd_margin_lanes1;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_LANES2)] = rd_margin_lanes2;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_WORDS)] = rd_margin_words;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_SETTLE)] = rd_margin_settle;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_STATUS)] = rd_margin_status;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_RES_SEL)] = rd_margin_res_sel;
+    rd_words[word_of(dnb_reg_pkg::ADDR_MARGIN_RES)] = rd_margin_res;
+    rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_CTRL)] = rd_health_ctrl;
+    rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_WINDOW)] = rd_health_window;
+    rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_THRESHOLD)] = rd_health_threshold;
+    rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_STATUS)] = rd_health_status;
   end
 
 endmodule

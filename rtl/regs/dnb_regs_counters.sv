@@ -1,4 +1,4 @@
-// dnb_regs_counters: the 18 saturating 32-bit link counters, the 64-bit free-running TIME
+// dnb_regs_counters: the saturating 32-bit link counters, the 64-bit free-running TIME
 // counter and the CRC-threshold interrupt event.
 //
 // Function: each counter adds its event count of the cycle (ev, registered by the caller:
@@ -20,6 +20,9 @@ module dnb_regs_counters (
     input logic rst_n,
     // Registered counter events and the clear command (CNT_CTRL.CLEAR, write cycle)
     input dnb_reg_pkg::events_t ev,
+    // Margin and link-health events (registered by dnb_regs_margin): sweep ended, sweep aborted,
+    // lanes marked degrading, retrain asked
+    input logic [3:0] margin_ev,
     input logic cnt_clear,
     // CRC error threshold and its interrupt event
     input dnb_regs_pkg::word_t crc_threshold,
@@ -65,6 +68,10 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_PM_ABORT] = inc_t'(ev.adapter.pm_abort);
     inc[dnb_reg_pkg::CNT_PM_RESEND] = inc_t'(ev.adapter.pm_resend);
     inc[dnb_reg_pkg::CNT_PARTNER_RESET] = inc_t'(ev.phy.partner_reset);
+    inc[dnb_reg_pkg::CNT_MARGIN_SWEEP] = inc_t'(margin_ev[0]);
+    inc[dnb_reg_pkg::CNT_MARGIN_ABORT] = inc_t'(margin_ev[1]);
+    inc[dnb_reg_pkg::CNT_HEALTH_DEGRADE] = inc_t'(margin_ev[2]);
+    inc[dnb_reg_pkg::CNT_HEALTH_RETRAIN] = inc_t'(margin_ev[3]);
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -11,7 +11,8 @@
 //   treat 0 as 1). Equalization presets of module slots the configuration lacks read 0.
 // Latency: a write at the end of cycle n changes the registers for cycle n + 1 and ctrl for
 //   cycle n + 2 (ctrl is registered); the command pulses (retrain_req, link_error_req,
-//   lane.err_clear) are high in cycle n + 2 for one cycle. cnt_clear is high in cycle n
+//   lane.err_clear) are high in cycle n + 2 for one cycle; retrain_ask of cycle n gives
+//   retrain_req in cycle n + 1. cnt_clear is high in cycle n
 //   (combinational from the write bus).
 // Handshakes: none.
 module dnb_regs_ctrl #(
@@ -36,7 +37,11 @@ module dnb_regs_ctrl #(
     output dnb_regs_pkg::timers_t                                     rd_timers,
     output dnb_regs_pkg::word_t                                       rd_arb_weight,
     output dnb_regs_pkg::word_t   [dnb_reg_pkg::NUM_MODULE_SLOTS-1:0] rd_eq_preset,
-    output dnb_regs_pkg::word_t                                       rd_lane_sel
+    output dnb_regs_pkg::word_t                                       rd_lane_sel,
+    // Link health: retrain asked by HEALTH_CTRL.AUTO_RETRAIN (pulse, joins LINK_CMD.RETRAIN);
+    // LINK_CTRL.TEST_TIMERS toward the margin region
+    input  logic                                                      retrain_ask,
+    output logic                                                      test_timers_en
 );
 
   import dnb_regs_pkg::*;
@@ -186,7 +191,7 @@ module dnb_regs_ctrl #(
     ctrl_d = '0;
     // Link
     ctrl_d.link.link_en = link_ctrl_q[dnb_reg_pkg::LINK_CTRL_LINK_EN_LSB];
-    ctrl_d.link.retrain_req = link_cmd_bits[dnb_reg_pkg::LINK_CMD_RETRAIN_LSB];
+    ctrl_d.link.retrain_req = link_cmd_bits[dnb_reg_pkg::LINK_CMD_RETRAIN_LSB] || retrain_ask;
     ctrl_d.link.link_error_req = link_cmd_bits[dnb_reg_pkg::LINK_CMD_LINK_ERROR_LSB];
     ctrl_d.link.pm_req = (pm_req == dnb_reg_pkg::PM_REQ_RSVD) ? dnb_reg_pkg::PM_REQ_NONE :
         dnb_reg_pkg::pm_req_e'(pm_req);
@@ -268,5 +273,6 @@ module dnb_regs_ctrl #(
   assign rd_arb_weight    = arb_weight_q;
   assign rd_eq_preset     = eq_q;
   assign rd_lane_sel      = lane_sel_q;
+  assign test_timers_en   = test_timers;
 
 endmodule

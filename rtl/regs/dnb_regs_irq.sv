@@ -29,6 +29,8 @@ module dnb_regs_irq (
   import dnb_regs_pkg::*;
 
   localparam int NI = dnb_reg_pkg::NUM_IRQ;
+  // Causes without a source in this configuration of the map (IRQ_MASK 0) stay 0.
+  localparam logic [NI-1:0] CAUSE_MASK = dnb_reg_pkg::IRQ_MASK[NI-1:0];
 
   logic [NI-1:0] status_q;
   logic [NI-1:0] enable_q;
@@ -37,9 +39,9 @@ module dnb_regs_irq (
   logic [NI-1:0] pending;
   logic          irq_level_q;
 
-  assign status_set = cause | (wr_hit(
+  assign status_set = (cause | (wr_hit(
       wr_sel, dnb_reg_pkg::ADDR_IRQ_SET
-  ) ? (wr_data & wr_mask) : '0);
+  ) ? (wr_data & wr_mask) : '0)) & CAUSE_MASK;
   assign status_clear = wr_hit(wr_sel, dnb_reg_pkg::ADDR_IRQ_STATUS) ? (wr_data & wr_mask) : '0;
   assign pending = status_q & enable_q;
 
@@ -52,7 +54,7 @@ module dnb_regs_irq (
       status_q    <= (status_q & ~status_clear) | status_set;
       irq_level_q <= (pending != '0);
       if (wr_hit(wr_sel, dnb_reg_pkg::ADDR_IRQ_ENABLE)) begin
-        enable_q <= (enable_q & ~wr_mask) | (wr_data & wr_mask);
+        enable_q <= ((enable_q & ~wr_mask) | (wr_data & wr_mask)) & CAUSE_MASK;
       end
     end
   end

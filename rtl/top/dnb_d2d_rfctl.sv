@@ -182,7 +182,10 @@ module dnb_d2d_rfctl #(
     input  logic                afe_pll_lock,
     output logic [    NM*4-1:0] afe_tx_eq_preset,
     output logic [    NM*4-1:0] afe_rx_eq_preset,
-    output logic [    NM*2-1:0] afe_mb_power
+    output logic [    NM*2-1:0] afe_mb_power,
+    // AFE receiver margin offsets (lclk): lane p of module m in [(m*NP+p)*5 +: 5], signed steps
+    output logic [ NM*NP*5-1:0] afe_rx_phase_ofs,
+    output logic [ NM*NP*5-1:0] afe_rx_vref_ofs
 );
 
   dnb_d2d_top #(
@@ -331,7 +334,9 @@ module dnb_d2d_rfctl #(
       .afe_pll_lock      (afe_pll_lock),
       .afe_tx_eq_preset  (afe_tx_eq_preset),
       .afe_rx_eq_preset  (afe_rx_eq_preset),
-      .afe_mb_power      (afe_mb_power)
+      .afe_mb_power      (afe_mb_power),
+      .afe_rx_phase_ofs  (afe_rx_phase_ofs),
+      .afe_rx_vref_ofs   (afe_rx_vref_ofs)
   );
 
 endmodule

@@ -189,7 +189,10 @@ module dnb_d2d_top #(
     input  logic                afe_pll_lock,
     output logic [    NM*4-1:0] afe_tx_eq_preset,
     output logic [    NM*4-1:0] afe_rx_eq_preset,
-    output logic [    NM*2-1:0] afe_mb_power
+    output logic [    NM*2-1:0] afe_mb_power,
+    // AFE receiver margin offsets (lclk): lane p of module m in [(m*NP+p)*5 +: 5], signed steps
+    output logic [ NM*NP*5-1:0] afe_rx_phase_ofs,
+    output logic [ NM*NP*5-1:0] afe_rx_vref_ofs
 );
 
   if (dnb_pkg::cfg_error(CFG) != 0) begin : g_bad_cfg
@@ -583,6 +586,12 @@ module dnb_d2d_top #(
   // ---------------------------------------------------------------------------------------------
   // Logical PHY
   // ---------------------------------------------------------------------------------------------
+
+  // Margin sweeps and link health: register block to the logical PHY and back
+  dnb_margin_pkg::margin_ctrl_t   margin_ctrl;
+  dnb_margin_pkg::margin_status_t margin_status;
+  dnb_margin_pkg::margin_events_t margin_events;
+
   dnb_phy_tx #(
       .CFG(CFG)
   ) u_phy_tx (
@@ -594,7 +603,8 @@ module dnb_d2d_top #(
       .afe_tx_valid  (lb_tx_valid),
       .afe_tx_track  (lb_tx_track),
       .afe_tx_strobe (afe_tx_strobe),
-      .afe_tx_lane_en(afe_tx_lane_en)
+      .afe_tx_lane_en(afe_tx_lane_en),
+      .idle_prbs     (margin_ctrl.tx_prbs)
   );
 
   assign afe_tx_data  = lb_tx_data;
@@ -622,7 +632,12 @@ module dnb_d2d_top #(
       .lane_ctrl        (ctrl.lane),
       .lane_err_count   (lane_err_count),
       .evt_framing_error(phy_rx_framing_error),
-      .err_report       (phy_rx_err)
+      .err_report       (phy_rx_err),
+      .margin_ctrl      (margin_ctrl),
+      .margin_status    (margin_status),
+      .margin_events    (margin_events),
+      .afe_rx_phase_ofs (afe_rx_phase_ofs),
+      .afe_rx_vref_ofs  (afe_rx_vref_ofs)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -782,7 +797,10 @@ module dnb_d2d_top #(
       .mbox_go       (mbox_go),
       .mbox_req      (mbox_req),
       .mbox_done     (mbox_done),
-      .mbox_rsp      (mbox_rsp)
+      .mbox_rsp      (mbox_rsp),
+      .margin_ctrl   (margin_ctrl),
+      .margin_status (margin_status),
+      .margin_events (margin_events)
   );
 
 endmodule

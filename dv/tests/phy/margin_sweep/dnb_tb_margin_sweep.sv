@@ -131,6 +131,11 @@ module dnb_tb_margin_sweep #(
       .err_count(cmp_err_count)
   );
 
+  // Outputs for the logical PHY's link-health monitor (not used by this bench)
+  (* maybe_unused *) logic [NM-1:0][P-1:0] under_margin;
+  (* maybe_unused *) logic sum_valid;
+  (* maybe_unused *) logic [MARGIN_STEP_W-1:0] sum_margin;
+
   dnb_phy_rx_margin #(
       .CFG(CFG)
   ) u_dut (
@@ -152,6 +157,9 @@ module dnb_tb_margin_sweep #(
       .aborted(aborted),
       .refused(refused),
       .cur_lane(cur_lane),
+      .under_margin(under_margin),
+      .sum_valid(sum_valid),
+      .sum_margin(sum_margin),
       .afe_rx_phase_ofs(phase_ofs),
       .afe_rx_vref_ofs(vref_ofs),
       .cmp_start(cmp_start),

@@ -140,7 +140,8 @@ module dnb_tb_phy_pair_skew #(
       .afe_tx_valid  (afe_tx_valid),
       .afe_tx_track  (afe_tx_track),
       .afe_tx_strobe (afe_tx_strobe),
-      .afe_tx_lane_en(afe_tx_lane_en)
+      .afe_tx_lane_en(afe_tx_lane_en),
+      .idle_prbs     (1'b0)
   );
 
   dnb_phy_chan_model #(
@@ -161,6 +162,12 @@ module dnb_tb_phy_pair_skew #(
       .rx_track (afe_rx_track),
       .rx_strobe(afe_rx_strobe)
   );
+
+  // Margin sweeps and link health are off in this bench (controls 0); their outputs are unused.
+  (* maybe_unused *) dnb_margin_pkg::margin_status_t margin_status;
+  (* maybe_unused *) dnb_margin_pkg::margin_events_t margin_events;
+  (* maybe_unused *) logic [NM*P*dnb_margin_pkg::MARGIN_OFS_W-1:0] afe_rx_phase_ofs;
+  (* maybe_unused *) logic [NM*P*dnb_margin_pkg::MARGIN_OFS_W-1:0] afe_rx_vref_ofs;
 
   dnb_phy_rx #(
       .CFG(CFG)
@@ -183,7 +190,12 @@ module dnb_tb_phy_pair_skew #(
       .lane_ctrl        (lane_ctrl),
       .lane_err_count   (lane_err_count),
       .evt_framing_error(evt_framing_error),
-      .err_report       (err_report)
+      .err_report       (err_report),
+      .margin_ctrl      ('0),
+      .margin_status    (margin_status),
+      .margin_events    (margin_events),
+      .afe_rx_phase_ofs (afe_rx_phase_ofs),
+      .afe_rx_vref_ofs  (afe_rx_vref_ofs)
   );
 
   dnb_phy_tx_port_mon #(
@@ -253,7 +265,9 @@ module dnb_tb_phy_pair_skew #(
       .pl_valid        (rdi_b.pl_valid),
       .afe_rx_lane_en  (afe_rx_lane_en),
       .rx_sel          (u_rx.map_sel),
-      .rx_hsel         (u_rx.map_hsel)
+      .rx_hsel         (u_rx.map_hsel),
+      .tx_idle_prbs    (1'b0),
+      .rx_monitor_idle (u_rx.monitor_idle)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -11,6 +11,8 @@
 //   counters under random events, CNT_CTRL.CLEAR idle and while counting, CRC threshold;
 //   first-error capture (code, source, context, time, state, MORE, re-arm);
 //   interrupts: every cause, W1C, IRQ_SET, IRQ_ENABLE, IRQ_PENDING, the irq level and its fall;
+//   margin region: command pulses, control fields and test-length timers, status words, events
+//   into MARGIN_DONE, LINK_HEALTH, counters 28 to 31 and the AUTO_RETRAIN retrain request;
 //   mailbox: mbox_go and its request, BUSY refusals, completion, status, data, interrupts;
 //   remote host: the same rules, the mailbox range refused, accesses interleaved with APB, atomic
 //   32-bit reads across hosts;
@@ -218,7 +220,7 @@ class dnb_regs_apb_test;
                         pif.irq,
                         model.irq_level(),
                         model.irq_status,
-                        model.rw[16'h0604][11:0]
+                        model.rw[16'h0604][14:0]
                         ));
   endtask
 
@@ -327,8 +329,6 @@ class dnb_regs_apb_test;
         16'h2FC,
         16'h338,
         16'h3FC,
-        16'h454,
-        16'h47C,
         16'h488,
         16'h4FC,
         16'h51C,
@@ -338,6 +338,11 @@ class dnb_regs_apb_test;
         16'h714,
         16'h7FC,
         16'h800,
+        16'h8FC,
+        16'h928,
+        16'h93C,
+        16'h944,
+        16'h9FC,
         16'hA00,
         16'hFFC
     };
@@ -1114,6 +1119,172 @@ class dnb_regs_apb_test;
     check_irq_pin(" (after the reset)");
   endtask
 
+  // Margin region toward the logical PHY (chapter "Register map", "Margin region"): the command
+  // pulses on margin_ctrl, its fields and the test-length timer values, the status words from
+  // margin_status, and the events into IRQ_STATUS (MARGIN_DONE, LINK_HEALTH), the counters 28 to
+  // 31 and, with HEALTH_CTRL.AUTO_RETRAIN, one retrain request.
+  int n_mstart;
+  int n_mabort;
+  int n_mres_rd;
+  int n_hclear;
+  bit count_margin_pulses;
+
+  task automatic count_margin();
+    logic p_start = 0;
+    logic p_abort = 0;
+    logic p_res = 0;
+    logic p_clear = 0;
+    while (count_margin_pulses) begin
+      @(negedge lif.clk);
+      if (lif.margin_ctrl.start === 1'b1 && !p_start) n_mstart++;
+      if (lif.margin_ctrl.sweep_abort === 1'b1 && !p_abort) n_mabort++;
+      if (lif.margin_ctrl.res_rd === 1'b1 && !p_res) n_mres_rd++;
+      if (lif.margin_ctrl.health_clear === 1'b1 && !p_clear) n_hclear++;
+      p_start = lif.margin_ctrl.start;
+      p_abort = lif.margin_ctrl.sweep_abort;
+      p_res   = lif.margin_ctrl.res_rd;
+      p_clear = lif.margin_ctrl.health_clear;
+    end
+  endtask
+
+  task automatic raw_read(bit [15:0] a, output bit [31:0] v);
+    bit e;
+    bit ok;
+    longint unsigned t0;
+    longint unsigned t1;
+    apb.access(0, a, 0, 4'hF, v, e, t0, t1, ok);
+    dnb_regs_log::check(ok && !e, $sformatf("%s: read of 0x%03h failed", phase, a));
+  endtask
+
+  // One cycle of a margin event (after a falling edge), then the model's expected effects.
+  task automatic margin_event(int kind);
+    @(negedge lif.clk);
+    lif.margin_events = '0;
+    case (kind)
+      0: lif.margin_events.sweep_done = 1'b1;
+      1: lif.margin_events.sweep_aborted = 1'b1;
+      default: lif.margin_events.lane_degraded = 1'b1;
+    endcase
+    @(negedge lif.clk);
+    lif.margin_events = '0;
+    agent.wait_cycles(4);
+    case (kind)
+      0: begin
+        model.irq_status[14] = 1'b1;
+        model.cnt_add(28, 1);
+      end
+      1: begin
+        model.irq_status[14] = 1'b1;
+        model.cnt_add(29, 1);
+      end
+      default: begin
+        model.irq_status[13] = 1'b1;
+        model.cnt_add(30, 1);
+        if (model.rw[16'h0930][1]) begin
+          model.cnt_add(31, 1);
+          model.exp_retrain++;
+        end
+      end
+    endcase
+  endtask
+
+  task automatic t_margin();
+    bit [31:0] v;
+    dnb_margin_pkg::margin_status_t ms;
+    phase = "margin region pulses";
+    n_mstart = 0;
+    n_mabort = 0;
+    n_mres_rd = 0;
+    n_hclear = 0;
+    count_margin_pulses = 1;
+    fork
+      count_margin();
+    join_none
+    wr(16'h0918, 32'h1);
+    wr(16'h0918, 32'h2);
+    wr(16'h0918, 32'h3);
+    wr(16'h0918, 32'h3, 4'h0);  // no strobe: no pulse
+    wr(16'h0920, 32'h0000_2A05);
+    wr(16'h0940, 32'h1);
+    wr(16'h0940, 32'h0);
+    agent.wait_cycles(6);
+    count_margin_pulses = 0;
+    agent.wait_cycles(2);
+    dnb_regs_log::check(n_mstart == 2 && n_mabort == 2 && n_mres_rd == 1 && n_hclear == 1,
+                        $sformatf(
+                        "%s: start %0d abort %0d res_rd %0d clear %0d, expected 2 2 1 1",
+                        phase,
+                        n_mstart,
+                        n_mabort,
+                        n_mres_rd,
+                        n_hclear
+                        ));
+    phase = "margin region controls";
+    wr(16'h0900, 32'h1234_A70F);
+    wr(16'h0904, 32'hDEAD_BEEF);
+    wr(16'h0908, 32'h0123_4567);
+    wr(16'h090C, 32'h89AB_CDEF);
+    wr(16'h0910, 32'h00AB_CDEF);
+    wr(16'h0914, 32'h0000_4321);
+    wr(16'h0930, 32'h0000_0703);
+    wr(16'h0934, 32'h0012_3456);
+    wr(16'h0938, 32'h0000_0077);
+    agent.wait_cycles(4);
+    check_field("margin mode", longint'(lif.margin_ctrl.mode), 1);
+    check_field("margin tx_prbs", longint'(lif.margin_ctrl.tx_prbs), 1);
+    check_field("margin module_sel", longint'(lif.margin_ctrl.module_sel), 3);
+    check_field("margin phase_steps", longint'(lif.margin_ctrl.phase_steps), 7);
+    check_field("margin vref_steps", longint'(lif.margin_ctrl.vref_steps), 'hA);
+    check_field("margin err_limit", longint'(lif.margin_ctrl.err_limit), 'h1234);
+    check_field("margin lane_mask", longint'(lif.margin_ctrl.lane_mask[63:0]),
+                64'h0123_4567_DEAD_BEEF);
+    check_field("margin lane_mask hi", longint'(lif.margin_ctrl.lane_mask[95:64]), 'h89AB_CDEF);
+    check_field("margin res_lane", longint'(lif.margin_ctrl.res_lane), 5);
+    check_field("margin res_dir", longint'(lif.margin_ctrl.res_dir), 2);
+    check_field("margin res_step", longint'(lif.margin_ctrl.res_step), 'hA);
+    check_field("health_en", longint'(lif.margin_ctrl.health_en), 1);
+    check_field("min_margin", longint'(lif.margin_ctrl.min_margin), 7);
+    check_field("health_threshold", longint'(lif.margin_ctrl.health_threshold), 'h77);
+    // Timer values: the register's while TEST_TIMERS is 0, the test length while it is 1
+    check_field("margin words", longint'(lif.margin_ctrl.words),
+                model.rw[16'h0040][1] ? 64 : 'hAB_CDEF);
+    check_field("margin settle", longint'(lif.margin_ctrl.settle),
+                model.rw[16'h0040][1] ? 8 : 'h4321);
+    check_field("health_window", longint'(lif.margin_ctrl.health_window),
+                model.rw[16'h0040][1] ? 1024 : 'h12_3456);
+    phase = "margin region status";
+    ms = dnb_margin_pkg::margin_status_t'({$urandom, $urandom, $urandom});
+    @(negedge lif.clk);
+    lif.margin_status = ms;
+    agent.wait_cycles(4);
+    raw_read(16'h091C, v);
+    dnb_regs_log::check(
+        v == (32'(ms.busy) | (32'(ms.done) << 1) | (32'(ms.aborted) << 2) | (32'(ms.refused) << 3) |
+              (32'(ms.lane) << 8)),
+        $sformatf("%s: MARGIN_STATUS 0x%08h for %p", phase, v, ms));
+    raw_read(16'h0924, v);
+    dnb_regs_log::check(v == 32'(ms.res_data), $sformatf(
+                        "%s: MARGIN_RES 0x%08h, expected 0x%04h", phase, v, ms.res_data));
+    raw_read(16'h0940, v);
+    dnb_regs_log::check(
+        v == (32'(ms.degraded) | (32'(ms.deg_module) << 8) | (32'(ms.deg_lane) << 16)), $sformatf(
+        "%s: HEALTH_STATUS 0x%08h for %p", phase, v, ms));
+    @(negedge lif.clk);
+    lif.margin_status = '0;
+    agent.wait_cycles(4);
+    phase = "margin region events";
+    wr(16'h0600, 32'h6FFF);
+    margin_event(0);
+    margin_event(1);
+    margin_event(2);  // AUTO_RETRAIN is 1: one retrain request
+    wr(16'h0930, 32'h0000_0201);
+    margin_event(2);  // AUTO_RETRAIN 0: no retrain request
+    rd(16'h0600);
+    for (int i = 28; i < 32; i++) rd(16'('h400 + 4 * i));
+    check_pulses();
+    check_all();
+  endtask
+
   task automatic run();
     agent.start();
     power_up();
@@ -1128,6 +1299,7 @@ class dnb_regs_apb_test;
     t_counters();
     t_ferr();
     t_irq();
+    t_margin();
     t_mbox();
     t_remote();
     t_resets();

@@ -97,7 +97,10 @@ module dnb_regs_harness #(
       .mbox_go       (u_l_if.mbox_go),
       .mbox_req      (u_l_if.mbox_req),
       .mbox_done     (u_l_if.mbox_done),
-      .mbox_rsp      (u_l_if.mbox_rsp)
+      .mbox_rsp      (u_l_if.mbox_rsp),
+      .margin_ctrl   (u_l_if.margin_ctrl),
+      .margin_status (u_l_if.margin_status),
+      .margin_events (u_l_if.margin_events)
   );
 
   // Every input is driven from time 0; the resets are asserted until the test releases them.

@@ -28,7 +28,7 @@ class dnb_regs_model;
   // State
   bit [31:0] rw[bit [15:0]];  // RW registers
   longint unsigned cnt[NUM_CNT];
-  bit [11:0] irq_status;
+  bit [14:0] irq_status;
   bit ferr_any;  // a capture happened since reset
   bit ferr_valid;
   bit ferr_more;
@@ -172,9 +172,9 @@ class dnb_regs_model;
     add("FERR_STATE", 'h514, ACC_RO, 0, 0);
     add("FERR_MORE_COUNT", 'h518, ACC_RO, 0, 0);
     // Interrupts
-    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_0FFF);
-    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_0FFF);
-    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_0FFF);
+    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_6FFF);
+    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_6FFF);
+    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_6FFF);
     add("IRQ_PENDING", 'h60C, ACC_RO, 0, 0);
     // Mailbox (MBOX_STATUS: BUSY and ERR_CODE are RO fields of a W1C register)
     add("MBOX_ADDR", 'h700, ACC_RW, 32'h000F_0000, 32'h000F_FFFC);
@@ -182,6 +182,22 @@ class dnb_regs_model;
     add("MBOX_CMD", 'h708, ACC_W1S, 0, 32'h0000_0003);
     add("MBOX_STATUS", 'h70C, ACC_W1C, 0, 32'h0000_0006);
     add("MBOX_RDATA", 'h710, ACC_RO, 0, 0);
+    // Margin region (chapter "Register map", "Margin region"); the status words read the
+    // logical PHY's status record, which this bench drives to 0
+    add("MARGIN_CTRL", 'h900, ACC_RW, 32'h0000_8800, 32'hFFFF_FF0F);
+    add("MARGIN_LANES0", 'h904, ACC_RW, 0, 32'hFFFF_FFFF);
+    add("MARGIN_LANES1", 'h908, ACC_RW, 0, 32'hFFFF_FFFF);
+    add("MARGIN_LANES2", 'h90C, ACC_RW, 0, 32'hFFFF_FFFF);
+    add("MARGIN_WORDS", 'h910, ACC_RW, 1024, 32'h00FF_FFFF);
+    add("MARGIN_SETTLE", 'h914, ACC_RW, 64, 32'h0000_FFFF);
+    add("MARGIN_CMD", 'h918, ACC_W1S, 0, 32'h0000_0003);
+    add("MARGIN_STATUS", 'h91C, ACC_RO, 0, 0);
+    add("MARGIN_RES_SEL", 'h920, ACC_RW, 0, 32'h0000_3F7F);
+    add("MARGIN_RES", 'h924, ACC_RO, 0, 0);
+    add("HEALTH_CTRL", 'h930, ACC_RW, 32'h0000_0200, 32'h0000_0F03);
+    add("HEALTH_WINDOW", 'h934, ACC_RW, 1_000_000, 32'h00FF_FFFF);
+    add("HEALTH_THRESHOLD", 'h938, ACC_RW, 16, 32'h0000_FFFF);
+    add("HEALTH_STATUS", 'h940, ACC_W1C, 0, 32'h0000_0001);
   endfunction
 
   static function string cnt_name(int i);
@@ -206,7 +222,18 @@ class dnb_regs_model;
         "CNT_PM_ABORT",
         "CNT_PM_RESEND",
         "CNT_19",
-        "CNT_PARTNER_RESET"
+        "CNT_PARTNER_RESET",
+        "CNT_21",
+        "CNT_22",
+        "CNT_23",
+        "CNT_24",
+        "CNT_25",
+        "CNT_26",
+        "CNT_27",
+        "CNT_MARGIN_SWEEP",
+        "CNT_MARGIN_ABORT",
+        "CNT_HEALTH_DEGRADE",
+        "CNT_HEALTH_RETRAIN"
     };
     return n[i];
   endfunction
@@ -321,7 +348,7 @@ class dnb_regs_model;
             end
             exp_lane_clear += int'(ones[1]);
           end
-          16'h0608: irq_status |= ones[11:0];
+          16'h0608: irq_status |= ones[14:0];
           16'h0708: begin
             if (ones[1:0] == 2'b01 || ones[1:0] == 2'b10) begin
               mbox_busy = 1;
@@ -350,7 +377,7 @@ class dnb_regs_model;
               ferr_more_cnt = 0;
             end
           end
-          16'h0600: irq_status &= ~ones[11:0];
+          16'h0600: irq_status &= ~ones[14:0];
           16'h070C: begin
             if (ones[1]) mbox_done = 0;
             if (ones[2]) mbox_error = 0;
@@ -464,7 +491,7 @@ class dnb_regs_model;
   endfunction
 
   function bit irq_level();
-    return |(irq_status & rw[16'h0604][11:0]);
+    return |(irq_status & rw[16'h0604][14:0]);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
@@ -552,7 +579,7 @@ class dnb_regs_model;
             16'h0514: v = ferr_state;
             16'h0518: v = unsigned'(ferr_more_cnt);
             16'h0600: v = 32'(irq_status);
-            16'h060C: v = 32'(irq_status & rw[16'h0604][11:0]);
+            16'h060C: v = 32'(irq_status & rw[16'h0604][14:0]);
             16'h070C:
             v = put(int'(mbox_busy), 0) | put(int'(mbox_done), 1) | put(int'(mbox_error), 2) |
                 put(int'(mbox_err_code), 4);

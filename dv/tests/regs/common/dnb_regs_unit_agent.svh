@@ -70,6 +70,8 @@ class dnb_regs_unit_agent;
   function void drive_idle();
     vif.status = cur_status;
     vif.events = '0;
+    vif.margin_status = '0;
+    vif.margin_events = '0;
     vif.err_reports = '0;
     vif.err_coincident = '0;
     vif.mbox_done = 1'b0;
