@@ -395,6 +395,35 @@ Top level
        against the other die, ``dnb_clear_counters``, ``dnb_remote_write`` and
        ``dnb_remote_read`` (data, ``DNB_EREMOTE`` for an unmapped address, ``ERR_REMOTE_ERROR``
        here and ``ERR_REMOTE_REJECT`` at the refusing die).
+   * - ``margin_active_rfctl``, ``margin_active_bbdfe``
+     - Margin sweep in ACTIVE (chapter "Logical PHY", "Margin engine") on die B's receiver: the
+       spare lanes of the last module and one data lane, under link-bound writes from A; die A's
+       ``MARGIN_CTRL.TX_PRBS`` set through the mailbox; random eyes of 2 to 7 steps per direction
+       on the spares (one direction wider than the 8-step limit) in the channel model. Seeds
+       1 2 3 (RF-control), 1 2 (Baseband-DFE).
+     - ``MARGIN_STATUS`` DONE and REFUSED, ``IRQ_STATUS.MARGIN_DONE``, ``CNT_MARGIN_SWEEP`` = 1;
+       each spare's summaries MEASURED, margin within one step of the eye (``NO_EDGE`` and 8
+       where the eye is wider), step counts 0 up to the margin; the data lane's summaries
+       SKIPPED; no offset change on any data lane; no CRC error; every write checked; the W
+       rate over the sweep within 5 % of the rate before it.
+   * - ``link_health_rfctl``
+     - Link health (chapter "Logical PHY", "Link health"), RF-control pair with writes both
+       ways: clean windows; random errors on spare lane 16 of die B's receiver with
+       ``HEALTH_CTRL.AUTO_RETRAIN``; then lane 16 clean, the marks cleared, a 1-step left eye on
+       spare lane 17 swept with ``AUTO_RETRAIN`` off, then a retrain asked by software. Seeds
+       1 2 3.
+     - Nothing marked on the clean channel; ``HEALTH_STATUS`` names lane 16, then 17;
+       ``LINK_HEALTH`` each time; ``CNT_HEALTH_DEGRADE`` and ``CNT_HEALTH_RETRAIN``; the automatic
+       retrain (``CNT_RETRAIN``) and none without ``AUTO_RETRAIN``; ``REPAIR_MAP_M0`` lists 16
+       after the first retrain and 16, 17 after the second; lane 17's left margin 1; no
+       ``LINK_DOWN``; every write checked.
+   * - ``margin_sw``
+     - The C driver's margin and health functions through DPI-C (``dnb_margin_tx_prbs``,
+       ``dnb_health_config``, ``dnb_health_read``, ``dnb_margin_sweep``,
+       ``dnb_margin_read_lane``, ``dnb_read_counters``), RF-control pair, random eyes on the
+       spares, writes both ways. Seeds 1 2 3.
+     - ``DNB_OK``, status DONE and REFUSED; margins within one step of the eye; data lane 0
+       SKIPPED; nothing marked on the clean channel; ``CNT_MARGIN_SWEEP`` = 1, no CRC error.
    * - ``regs_loopback``
      - Each RF-control die in near-end loopback (``LINK_CTRL.LOOPBACK``). Seeds 1 2 3.
      - Link up, LTSM and LSM ACTIVE, own top rate, full width, module mask, lanes and format;

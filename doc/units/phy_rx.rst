@@ -333,11 +333,17 @@ after ``rx_frame_en`` rose. In one cycle ``ERR_DESKEW`` wins and the framing rep
 Margin engine
 -------------
 
-``dnb_phy_rx_margin`` (chapter "Logical PHY", "Margin engine") is a unit module of this folder that
-is not yet instantiated in ``dnb_phy_rx``: its ports toward the compare (``cmp_start``,
-``cmp_length``, ``cmp_sel_module``, ``cmp_sel_lane``, ``cmp_done``, ``cmp_err_count``), toward the
-front end (``afe_rx_phase_ofs``, ``afe_rx_vref_ofs``) and toward the registers (sweep control,
-status, results read) are wired at integration.
+``dnb_phy_rx_margin`` (chapter "Logical PHY", "Margin engine") is instantiated in ``dnb_phy_rx``
+(``u_margin``). Its compare requests go to ``dnb_phy_rx_cmp`` (``mgn_start``, ``mgn_length``,
+answered on ``mgn_done``; ``mgn_accept`` clears the error counters), its counter read to the
+second select of ``dnb_phy_rx_err_cnt`` (``mgn_sel_module``, ``mgn_sel_lane``,
+``mgn_err_count``), its offsets to the ports ``afe_rx_phase_ofs`` and ``afe_rx_vref_ofs``, and its
+controls, status and results to the register block through ``dnb_margin_pkg::margin_ctrl_t`` and
+``margin_status_t``. The glue in ``dnb_phy_rx`` gives it the mode ``MARGIN_ACTIVE`` always and, as
+``idle_lanes``, the lanes of the active modules that the receive lane map does not use, only in
+mission mode and only when ``MARGIN_CTRL.MODE`` is ``MARGIN_ACTIVE`` (a ``MARGIN_TRAIN`` start
+therefore skips every lane); it aborts a sweep when receive framing goes off, reads results of a
+lane outside the module as 0, and keeps ``MARGIN_STATUS.DONE`` until the next start.
 
 **Stages.** One state machine steps lane, direction and step (``MS_SCAN``, ``MS_CHECK``,
 ``MS_SET``, ``MS_SETTLE``, ``MS_CMP``, ``MS_READ``, ``MS_JUDGE``, ``MS_NEXT``, ``MS_SUM``,
@@ -373,9 +379,25 @@ ACTIVE-mode skip of data lanes, abort and reset mid-sweep, the bound checker
 ``dnb_phy_rx_margin_sva`` and covergroups over modes, directions and outcomes (100% in every seed).
 ``make test TESTS=margin_sweep``: 6 of 6 seeds pass (44 and 52 direction results checked per
 seed). A scratch copy with the engine's settle time
-(2 cycles) below the eye model's (6) failed every seed (margins 0 where the eye gives 2 to 10). The
-engine is not yet run against the PHY's own compare (``dnb_phy_rx_cmp``, ``dnb_phy_rx_err_cnt``);
-that comes with the integration.
+(2 cycles) below the eye model's (6) failed every seed (margins 0 where the eye gives 2 to 10). At the
+top level the engine runs against the PHY's own compare and counters: ``margin_active_rfctl``,
+``margin_active_bbdfe``, ``link_health_rfctl`` and ``margin_sw`` (test plan).
+
+Link-health monitor
+-------------------
+
+``dnb_phy_rx_health`` (chapter "Logical PHY", "Link health"): per lane one 16-bit saturating
+window counter of PRBS error words (``prbs_err`` of the lane checks, counted in the cycle after
+``chk_valid``) for lanes in ``idle`` and not ``under_margin``; a window timer (``HS_RUN``), one
+cycle for the last counts (``HS_HOLD``), the registered above-threshold compares (``HS_FLAGS``),
+then a shift-register scan that takes one lane per cycle (``HS_SCAN``, no priority encoder). A
+sweep summary below ``min_margin`` takes its cycle first and holds the scan. Marks are decoded
+per lane into ``degraded_lanes`` (to ``force_fail`` of the compare), the first lane since the
+clear is kept for ``HEALTH_STATUS``, and ``lane_degraded`` pulses one cycle after a new mark.
+Flops: Baseband-DFE ``136 x 17`` for the counters and flags plus the ``136``-bit scan register
+and mask; RF-control ``18 x 17`` plus ``2 x 18``. Timing: the counter increment, a 16-bit
+compare into a register, and the lane decode (module and lane compare) into the mask register,
+each one stage.
 
 RAMs and crossings
 ------------------
