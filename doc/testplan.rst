@@ -417,7 +417,7 @@ Top level
        retrain (``CNT_RETRAIN``) and none without ``AUTO_RETRAIN``; ``REPAIR_MAP_M0`` lists 16
        after the first retrain and 16, 17 after the second; lane 17's left margin 1; no
        ``LINK_DOWN``; every write checked.
-   * - ``margin_sw``
+   * - ``sw_margin``
      - The C driver's margin and health functions through DPI-C (``dnb_margin_tx_prbs``,
        ``dnb_health_config``, ``dnb_health_read``, ``dnb_margin_sweep``,
        ``dnb_margin_read_lane``, ``dnb_read_counters``), RF-control pair, random eyes on the

@@ -381,7 +381,7 @@ ACTIVE-mode skip of data lanes, abort and reset mid-sweep, the bound checker
 seed). A scratch copy with the engine's settle time
 (2 cycles) below the eye model's (6) failed every seed (margins 0 where the eye gives 2 to 10). At the
 top level the engine runs against the PHY's own compare and counters: ``margin_active_rfctl``,
-``margin_active_bbdfe``, ``link_health_rfctl`` and ``margin_sw`` (test plan).
+``margin_active_bbdfe``, ``link_health_rfctl`` and ``sw_margin`` (test plan).
 
 Link-health monitor
 -------------------

@@ -121,7 +121,7 @@ package dnb_tests_pkg;
   // Margin sweeps and link health
   `include "dv/tests/top/margin_active_rfctl/dnb_margin_active_test.svh"
   `include "dv/tests/top/link_health_rfctl/dnb_link_health_rfctl_test.svh"
-  `include "dv/tests/top/margin_sw/dnb_margin_sw_test.svh"
+  `include "dv/tests/top/sw_margin/dnb_sw_margin_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -545,8 +545,8 @@ package dnb_tests_pkg;
         dnb_link_health_rfctl_test t = new();
         test = t;
       end
-      "margin_sw": begin
-        dnb_margin_sw_test t = new();
+      "sw_margin": begin
+        dnb_sw_margin_test t = new();
         test = t;
       end
       default: test = null;
@@ -584,7 +584,7 @@ package dnb_tests_pkg;
       " f68_zero_word sb_corrupt die_reset pm_lost_ack",
       " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
       " err_nop_idle_f68 err_nop_idle_f256",
-      " margin_active_rfctl margin_active_bbdfe link_health_rfctl margin_sw"
+      " margin_active_rfctl margin_active_bbdfe link_health_rfctl sw_margin"
     };
   endfunction
 

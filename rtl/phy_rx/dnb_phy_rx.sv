@@ -369,12 +369,48 @@ module dnb_phy_rx #(
       .mismatch_module  (mismatch_module)
   );
 
+  // Margin engine and link-health monitor signals (the units are instantiated below)
+  localparam int MLANE_W = (P > 1) ? $clog2(P) : 1;
+
+  logic                                            mission;
+  logic [                           NM-1:0][P-1:0] idle_lanes;
+  logic [                           NM-1:0][P-1:0] sweep_lanes;
+  logic [                           NM-1:0][P-1:0] under_margin;
+  logic [                           NM-1:0][P-1:0] degraded_lanes;
+  logic                                            monitor_idle;
+  logic                                            mgn_busy;
+  logic                                            mgn_done_evt;
+  logic                                            mgn_aborted;
+  logic                                            mgn_aborted_q;
+  logic                                            mgn_ended_q;  // MARGIN_STATUS.DONE
+  logic                                            mgn_refused;
+  logic                                            mgn_abort;
+  logic [                      MLANE_W-1:0]        mgn_cur_lane;
+  logic                                            mgn_cmp_start;
+  logic [ dnb_margin_pkg::MARGIN_LEN_W-1:0]        mgn_cmp_length;
+  logic                                            mgn_cmp_accept;
+  logic                                            mgn_cmp_done;
+  logic [             PHY_MODULE_IDX_W-1:0]        mgn_sel_module;
+  logic [                      MLANE_W-1:0]        mgn_sel_lane;
+  logic [      dnb_reg_pkg::LANE_ERR_W-1:0]        mgn_err_count;
+  logic                                            sum_valid;
+  logic [dnb_margin_pkg::MARGIN_STEP_W-1:0]        sum_margin;
+  logic [ dnb_margin_pkg::MARGIN_CNT_W-1:0]        res_data;
+  logic                                            res_valid;
+  logic                                            res_out_q;  // selected lane outside the module
+  logic                                            res_out_d2_q;
+  logic                                            health_degraded;
+  logic [ dnb_margin_pkg::MARGIN_MOD_W-1:0]        health_mod;
+  logic [dnb_margin_pkg::MARGIN_LANE_W-1:0]        health_lane;
+  logic                                            health_event;
+
+
   // Compare and per-lane error counters
-  logic                 count_laneid;
-  logic [NM-1:0]        count_prbs;
-  logic [NM-1:0][P-1:0] err_over;
-  logic [NM-1:0][P-1:0] id_over;
-  logic [NM-1:0][P-1:0] mirror_over;
+  logic                                            count_laneid;
+  logic [                           NM-1:0]        count_prbs;
+  logic [                           NM-1:0][P-1:0] err_over;
+  logic [                           NM-1:0][P-1:0] id_over;
+  logic [                           NM-1:0][P-1:0] mirror_over;
 
   dnb_phy_rx_cmp #(
       .CFG(CFG)
@@ -456,40 +492,6 @@ module dnb_phy_rx #(
   // data (idle_lanes); a start outside mission mode, a retrain or MARGIN_CMD.ABORT ends the sweep.
   // MARGIN_TRAIN sweeps need the training substate MBTRAIN.MARGIN, which the LTSM does not have
   // yet: such a start sweeps nothing (every lane of the mask SKIPPED, REFUSED).
-  localparam int MLANE_W = (P > 1) ? $clog2(P) : 1;
-
-  logic                                            mission;
-  logic [                           NM-1:0][P-1:0] idle_lanes;
-  logic [                           NM-1:0][P-1:0] sweep_lanes;
-  logic [                           NM-1:0][P-1:0] under_margin;
-  logic [                           NM-1:0][P-1:0] degraded_lanes;
-  logic                                            monitor_idle;
-  logic                                            mgn_busy;
-  logic                                            mgn_done_evt;
-  logic                                            mgn_aborted;
-  logic                                            mgn_aborted_q;
-  logic                                            mgn_ended_q;  // MARGIN_STATUS.DONE
-  logic                                            mgn_refused;
-  logic                                            mgn_abort;
-  logic [                      MLANE_W-1:0]        mgn_cur_lane;
-  logic                                            mgn_cmp_start;
-  logic [ dnb_margin_pkg::MARGIN_LEN_W-1:0]        mgn_cmp_length;
-  logic                                            mgn_cmp_accept;
-  logic                                            mgn_cmp_done;
-  logic [             PHY_MODULE_IDX_W-1:0]        mgn_sel_module;
-  logic [                      MLANE_W-1:0]        mgn_sel_lane;
-  logic [      dnb_reg_pkg::LANE_ERR_W-1:0]        mgn_err_count;
-  logic                                            sum_valid;
-  logic [dnb_margin_pkg::MARGIN_STEP_W-1:0]        sum_margin;
-  logic [ dnb_margin_pkg::MARGIN_CNT_W-1:0]        res_data;
-  logic                                            res_valid;
-  logic                                            res_out_q;  // selected lane outside the module
-  logic                                            res_out_d2_q;
-  logic                                            health_degraded;
-  logic [ dnb_margin_pkg::MARGIN_MOD_W-1:0]        health_mod;
-  logic [dnb_margin_pkg::MARGIN_LANE_W-1:0]        health_lane;
-  logic                                            health_event;
-
   assign mission = ctrl.rx_frame_en;
   assign mgn_abort = margin_ctrl.sweep_abort || (mgn_busy && !mission);
   assign monitor_idle = mgn_busy || margin_ctrl.health_en;
@@ -595,7 +597,8 @@ module dnb_phy_rx #(
 
   always_comb begin
     margin_status               = '0;
-    margin_status.busy          = mgn_busy;
+    // BUSY covers the cycle of the engine's done pulse, so that BUSY falls with DONE rising.
+    margin_status.busy          = mgn_busy || mgn_done_evt;
     margin_status.done          = mgn_ended_q;
     margin_status.aborted       = mgn_aborted;
     margin_status.refused       = mgn_refused;

@@ -191,7 +191,7 @@ module dnb_phy_rx_health #(
       first_mod_q  <= '0;
       first_lane_q <= '0;
     end else begin
-      deg_q <= (clear ? '0 : deg_q) | mark_hot;
+      deg_q <= clear ? mark_hot : (deg_q | mark_hot);
       new_q <= ((mark_hot & ~deg_q) != '0) || (clear && mark_valid);
       if (mark_valid && (clear || !captured_q)) begin
         captured_q   <= 1'b1;

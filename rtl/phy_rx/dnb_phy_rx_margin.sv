@@ -317,7 +317,7 @@ module dnb_phy_rx_margin #(
 
   assign afe_rx_phase_ofs = phase_q;
   assign afe_rx_vref_ofs  = vref_q;
-  assign under_margin     = hot_q & {(NM * P) {busy}};
+  assign under_margin     = busy ? hot_q : '0;
   assign sum_valid        = (state_q == MS_SUM) && !sweep_abort;
   assign sum_margin       = margin_q;
 

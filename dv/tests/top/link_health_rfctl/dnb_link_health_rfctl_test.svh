@@ -77,7 +77,7 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
          0);
   endtask
 
-  // Wait until CNT_RETRAIN of die B passes cnt_before and die B's LSM is ACTIVE again.
+  // Wait until CNT_RETRAIN of die B passes cnt_before and die B's LSM and LTSM are ACTIVE again.
   task wait_retrained(longint cnt_before, longint max_cycles, string what);
     longint now;
     int lsm;
@@ -89,7 +89,8 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
       read_counter(DIE_B, CNT_RETRAIN, now);
       read_lsm(DIE_B, lsm, ltsm, up);
       if (!up) fail($sformatf("%s: link down", what));
-      if (now > cnt_before && lsm == LSM_ACTIVE) break;
+      // The count shows the LTSM's entry into RETRAIN; the LTSM is back in ACTIVE after training.
+      if (now > cnt_before && lsm == LSM_ACTIVE && ltsm == LTSM_ACTIVE) break;
       if (die[DIE_B].cycles() > deadline) fail($sformatf("%s: no retrain", what));
       die[DIE_B].wait_lclk(100);
     end
@@ -126,8 +127,7 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
     xa = die[DIE_B].afe_rx.data_lane(0, LANE_A);
     xb = die[DIE_B].afe_rx.data_lane(0, LANE_B);
     // 1.
-    expect_remote(DIE_B, 1'b1, R_MARGIN_CTRL, 32'h0000_8802, MBOX_OK,
-                  "MARGIN_CTRL.TX_PRBS of die A");
+    expect_remote(DIE_B, 1'b1, R_MARGIN_CTRL, 32'h0000_8802, MBOX_OK);
     die[DIE_B].apb.write(R_HEALTH_THRESHOLD, 32'd16);
     read_counter(DIE_B, CNT_RETRAIN, retrains);
     die[DIE_B].apb.write(REG_IRQ_STATUS, (32'(1) << IRQ_LINK_HEALTH) | (32'(1) << IRQ_MARGIN_DONE));
@@ -178,7 +178,8 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
     die[DIE_B].wait_lclk(20_000);
     read_counter(DIE_B, CNT_RETRAIN, retrains2);
     if (retrains2 != retrains) fail("a retrain without AUTO_RETRAIN");
-    retrain(die[DIE_B], 60_000);
+    die[DIE_B].apb.write(REG_LINK_CMD, 32'(1) << LINK_CMD_RETRAIN);
+    wait_retrained(retrains, 60_000, "retrain asked by software");
     expect_repair_map('{LANE_A, LANE_B}, "after the retrain asked by software");
     stop_feed = 1'b1;
     wait_masters_idle(100_000);

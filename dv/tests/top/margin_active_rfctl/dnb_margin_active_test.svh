@@ -76,9 +76,9 @@ class dnb_margin_active_test extends dnb_regs_top_test_base;
       int x;
       int wide;
       x = die[DIE_B].afe_rx.data_lane(swept_module, spare_lanes[i]);
-      wide = $urandom_range(3, 0);
+      wide = int'($urandom_range(3, 0));
       for (int dir = 0; dir < 4; dir++) begin
-        eye[spare_lanes[i]][dir] = (dir == wide) ? STEPS + 4 : $urandom_range(7, 2);
+        eye[spare_lanes[i]][dir] = (dir == wide) ? STEPS + 4 : int'($urandom_range(7, 2));
       end
       die[DIE_B].afe_rx.eye_left[x]  = eye[spare_lanes[i]][0];
       die[DIE_B].afe_rx.eye_right[x] = eye[spare_lanes[i]][1];
@@ -178,7 +178,6 @@ class dnb_margin_active_test extends dnb_regs_top_test_base;
   endtask
 
   virtual task body();
-    int err_code;
     reg_data_t st;
     reg_data_t ctrl;
     longint t0;
@@ -191,8 +190,7 @@ class dnb_margin_active_test extends dnb_regs_top_test_base;
     int lanes[$];
     int ofs_changes[int];  // per data lane of the swept module, before the sweep
     // 1. die A's idle-lane PRBS, set by die B through the mailbox
-    expect_remote(DIE_B, 1'b1, R_MARGIN_CTRL, 32'h0000_8800 | MCTRL_TX_PRBS, MBOX_OK,
-                  "MARGIN_CTRL.TX_PRBS of die A");
+    expect_remote(DIE_B, 1'b1, R_MARGIN_CTRL, 32'h0000_8800 | MCTRL_TX_PRBS, MBOX_OK);
     foreach (die[d]) read_counter(d, CNT_CRC_ERR, crc_before[d]);
     // 2. rate before the sweep
     fork

@@ -1,4 +1,4 @@
-// margin_sw: the shipped C driver's margin and link-health functions (sw/dnb_drv.c, run through
+// sw_margin: the shipped C driver's margin and link-health functions (sw/dnb_drv.c, run through
 // DPI-C by dnb_sw_host) on an RF-control pair in ACTIVE, under AXI4 write traffic.
 //   1. Bring-up by the driver; dnb_margin_tx_prbs(1) on die A; random eyes (2 to 7 steps) on the
 //      spare lanes of die B's receiver (channel knobs eye_*).
@@ -10,7 +10,7 @@
 //   4. The sweep and the windows ran while writes went on in both directions: the scoreboard
 //      checks every write; the link never went down; the counters read by the driver show one
 //      sweep (MARGIN_SWEEP) and no CRC error.
-class dnb_margin_sw_test extends dnb_regs_top_test_base;
+class dnb_sw_margin_test extends dnb_regs_top_test_base;
 
   localparam int STEPS = 8;
   localparam int CNT_MARGIN_SWEEP = 28;
@@ -21,7 +21,7 @@ class dnb_margin_sw_test extends dnb_regs_top_test_base;
   endfunction
 
   virtual function string name();
-    return "margin_sw";
+    return "sw_margin";
   endfunction
 
   virtual task configure();
@@ -30,7 +30,7 @@ class dnb_margin_sw_test extends dnb_regs_top_test_base;
     foreach (spare_lanes[i]) begin
       int x;
       x = die[DIE_B].afe_rx.data_lane(0, spare_lanes[i]);
-      for (int dir = 0; dir < 4; dir++) eye[spare_lanes[i]][dir] = $urandom_range(7, 2);
+      for (int dir = 0; dir < 4; dir++) eye[spare_lanes[i]][dir] = int'($urandom_range(7, 2));
       die[DIE_B].afe_rx.eye_left[x]  = eye[spare_lanes[i]][0];
       die[DIE_B].afe_rx.eye_right[x] = eye[spare_lanes[i]][1];
       die[DIE_B].afe_rx.eye_down[x]  = eye[spare_lanes[i]][2];
@@ -62,7 +62,7 @@ class dnb_margin_sw_test extends dnb_regs_top_test_base;
     if (sw[DIE_B].result(0) != dnb_sw_host::DNB_OK) begin
       fail($sformatf("dnb_margin_sweep returned %0d (status %h)", sw[DIE_B].result(0), status));
     end
-    if ((status & 'h2) == 0 || (status & 'h8) == 0) begin
+    if ((status & 2) == 0 || (status & 8) == 0) begin
       fail($sformatf("MARGIN_STATUS %h: expected DONE and REFUSED", status));
     end
     // Summaries in ascending lane order: lane 0, then the spares
@@ -70,7 +70,7 @@ class dnb_margin_sw_test extends dnb_regs_top_test_base;
     for (int dir = 0; dir < 4; dir++) begin
       int w;
       w = sw[DIE_B].result(k + dir);
-      if ((w & 'h2000) == 0 || (w & 'h8000) != 0) begin
+      if ((w & 32'sh2000) == 0 || (w & 32'sh8000) != 0) begin
         fail($sformatf("data lane 0 direction %0d: summary %h, expected SKIPPED", dir, w));
       end
     end
@@ -80,8 +80,8 @@ class dnb_margin_sw_test extends dnb_regs_top_test_base;
         int w;
         int m;
         w = sw[DIE_B].result(k + dir);
-        m = w & 'hF;
-        if ((w & 'h8000) == 0 || m < eye[spare_lanes[i]][dir] - 1 ||
+        m = w & 15;
+        if ((w & 32'sh8000) == 0 || m < eye[spare_lanes[i]][dir] - 1 ||
             m > eye[spare_lanes[i]][dir] + 1) begin
           fail($sformatf(
                "lane %0d direction %0d: summary %h, eye %0d",
