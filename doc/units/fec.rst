@@ -4,10 +4,12 @@ FEC unit
 The FEC unit (``rtl/fec/``) encodes and decodes the forward error correction code of the F256
 flit, chapter "Flit and message formats", section "F256 with FEC": four interleaved RS(64,62)
 codewords over GF(2^8), two parity bytes each in bytes 248..255, one symbol error corrected per
-codeword. Both modules take one 256-byte flit per cycle with a valid bit and no backpressure.
-They are not yet instantiated: the adapter integration (FEC in the retry engine's transmit path
-after the CRC generator, the decoder before the CRC checker, the register and the parameter
-exchange bit) is a later step, and ``rtl/fec/fec.f`` is in no shipped file list.
+codeword. Both modules take one 256-byte flit per cycle with a valid bit; the encoder stalls with
+an ``advance`` input, the decoder has no backpressure. The adapter (``dnb_adapter``) instantiates
+both in the configurations with F256 (chapter "Die-to-die adapter", section "FEC"): the encoder
+after the retry engine's CRC generator, the decoder before its CRC checker; ``rtl/fec/fec.f`` is in
+the Baseband-DFE file list ``rtl/dnb_d2d_bbdfe.f`` and not in RF-control's, which does not build
+them.
 
 Files: ``rtl/fec/dnb_fec_pkg.sv`` (constants, GF(2^8) arithmetic and the mask functions, all
 evaluated at elaboration), ``dnb_fec_enc.sv``, ``dnb_fec_dec.sv`` and the file list
@@ -26,6 +28,10 @@ Ports
      - ``clk``, ``rst_n``
      - lclk and its synchronous reset (clears the valid bits only; the data registers load only
        with a valid flit and are never reset)
+   * - encoder
+     - ``advance``, ``flush``
+     - ``advance`` low holds both stages (the transmit gearbox's backpressure); ``flush`` drops the
+       flits of both stages and wins over ``advance`` (the link stops; the retry engine replays)
    * - both
      - ``in_valid``, ``in_flit[2047:0]``
      - one flit; the encoder ignores bytes 248..255
@@ -60,7 +66,7 @@ the four partials are combined in the next stage (2 levels).
 Encoder pipeline
 ----------------
 
-Two stages, latency two cycles:
+Two stages, latency two advancing cycles (both stages move together when ``advance`` is high):
 
 1. E1: the 64 parity bits as partials over the four quarters (256 registers) and bytes 0..247 of
    the flit.
@@ -107,6 +113,11 @@ positions corrected back to the codeword; random flits (clean, one error in each
 double errors in one codeword, up to three errors in each codeword, random bytes); double errors
 never taken for clean and miscorrected at the specified rate (62/255, checked within 0.18..0.31);
 one flit per cycle through both units back to back, random gaps, a reset under traffic.
-The bound checkers ``dv/assertions/dnb_fec_enc_sva.sv`` and ``dnb_fec_dec_sva.sv`` (list
-``dv/assertions/fec_sva.f``) check the latencies in both directions, that no codeword is both
-corrected and flagged, the flit flag and the count.
+The unit test ties ``advance`` high and ``flush`` low; the stall and the flush are exercised in
+the adapter by the top-level FEC tests (``dv/tests/top/fec_*``), where the wire checker
+``dv/assertions/dnb_adapter_fec_sva.sv`` compares every transmitted flit's parity and CRC with the
+reference model. ``dnb_fec_ref_pkg`` is in ``dv/model``. The bound checkers
+``dv/assertions/dnb_fec_enc_sva.sv`` and ``dnb_fec_dec_sva.sv`` (list
+``dv/assertions/fec_sva.f``) check the latencies (the encoder's in advancing cycles, with flush,
+and that its output holds while stalled), that no codeword is both corrected and flagged, the flit
+flag and the count.

@@ -6,12 +6,17 @@
 //   the flit bits of a constant mask (dnb_fec_pkg::check_mask). Stage 1 registers partial
 //   reductions over the four 64-byte quarters of the flit (at most 128 inputs each: a codeword has
 //   16 bytes per quarter); stage 2 combines the four partials and registers the flit.
-// Latency: two cycles, in_valid to out_valid; one flit per cycle.
-// Handshakes: in_valid/out_valid, no backpressure. Reset clears the valid bits only.
+// Latency: two advancing cycles, in_valid to out_valid; one flit per cycle while advance is high.
+// Handshakes: in_valid/out_valid; advance moves both stages at once (tie high for a free-running
+//   pipeline; low holds every register, the transmit path's backpressure); flush drops the flits
+//   of both stages (wins over advance). Reset clears the valid bits only.
 module dnb_fec_enc (
     // Clock and reset
     input  logic                           clk,
     input  logic                           rst_n,
+    // Pipeline control
+    input  logic                           advance,
+    input  logic                           flush,
     // Input flit (bytes 248..255 ignored)
     input  logic                           in_valid,
     input  logic [dnb_fec_pkg::FLIT_W-1:0] in_flit,
@@ -45,13 +50,15 @@ module dnb_fec_enc (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else begin
+    end else if (flush) begin
+      s1_valid <= 1'b0;
+    end else if (advance) begin
       s1_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
+    if (advance && in_valid) begin
       s1_partial <= partial;
       s1_data    <= in_flit[PARITY_LSB-1:0];
     end
@@ -80,13 +87,15 @@ module dnb_fec_enc (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-    end else begin
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
       out_valid_q <= s1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
+    if (advance && s1_valid) begin
       out_flit_q <= {parity_bytes, s1_data};
     end
   end

@@ -79,6 +79,8 @@ module dnb_tb_fec_random;
   dnb_fec_enc u_enc (
       .clk      (clk),
       .rst_n    (rst_n),
+      .advance  (1'b1),
+      .flush    (1'b0),
       .in_valid (e_iv),
       .in_flit  (e_if),
       .out_valid(e_ov),
