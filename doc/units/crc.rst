@@ -79,7 +79,26 @@ checker's tag. This removes one CRC-16 tree and its partial registers (five grou
 per die; the flit pipeline width (``pipe_bytes``) is unchanged, so the receive latency is too.
 
 Ports beyond the fixed list of the unit interface: ``flush`` and ``advance`` on the generator (the
-transmit pipeline stalls with the gearbox and is dropped at a link stop) and ``out_fmt`` on both.
+transmit pipeline stalls with the gearbox and is dropped at a link stop), ``out_fmt`` on both, and
+``in_fec`` on both (``out_fec`` on the generator): the F256 layout with FEC (next section).
+
+F256 with FEC
+-------------
+
+With ``in_fec`` (chapter "Flit and message formats", section "F256 with FEC") the CRC covers bytes
+0..243 and sits in bytes 244..247 (the generator's caller places it there, the checker reads it
+there). The pipeline keeps its F256 XOR trees over bytes 0..251 and reads bytes 244..251 as zero
+(an AND in front of the last group). The CRC over bytes 0..243 then follows from the CRC over the
+252 bytes with eight zero bytes at the end: those zero bytes only step the register 64 times with
+zero input, a linear map ``L`` that is invertible (the polynomial has its constant term), so
+``CRC_244 = L^-1 (CRC_252)``. ``dnb_crc_pkg::fec_unshift_row`` computes the rows of the constant 32
+x 32 matrix ``L^-1`` at elaboration (``unstep32`` takes one zero step back: bit 0 of the register
+tells whether the polynomial was added). Stage 2 applies it after the XOR of the partials when the
+flit's ``fec`` bit (registered in stage 1) is set: one more XOR level of up to 32 inputs (5
+levels of 2-input XOR), so stage 2 is about 9 levels in the generator and 14 in the checker. No
+second set of XOR trees or partial registers is needed. The top-level FEC tests check every
+transmitted CRC against a bit-serial CRC over bytes 0..243 (``dnb_adapter_fec_sva``); the unit
+test ``crc_random`` runs with ``in_fec`` 0 only.
 
 Only the low ``pipe_bytes(CFG)`` bytes of the flit are registered: the widest of F256 (256 bytes),
 F68 (68 bytes) and the Raw beat (``fdi_bytes``) among the configuration's formats, so 256 bytes in

@@ -5,7 +5,8 @@
 //   byte 252 .. crc[7:0] in byte 255; F68: crc[15:8] in byte 66, crc[7:0] in byte 67). out_ok is
 //   1 when they match, for Raw flits, which have no CRC, and for flits of a format outside
 //   CHECK_FORMATS (default: every format of CFG), whose CRC was checked upstream and whose result
-//   travels in the tag. The flit, its format and a user tag
+//   travels in the tag. in_fec selects the F256 layout with FEC (CRC over bytes 0..243 against
+//   bytes 244..247, section "F256 with FEC"). The flit, its format and a user tag
 //   pass alongside; only the low dnb_crc_pkg::pipe_bytes() bytes of the flit are carried, the rest
 //   of out_flit is zero. Stage 1 registers partial XOR reductions over 16-byte groups
 //   (dnb_crc_stage1), stage 2 combines them, compares and registers the outcome.
@@ -22,6 +23,7 @@ module dnb_crc_chk #(
     // Received flit
     input  logic                                         in_valid,
     input  dnb_pkg::flit_fmt_e                           in_fmt,
+    input  logic                                         in_fec,
     input  logic               [dnb_crc_pkg::FLIT_W-1:0] in_flit,
     input  logic               [              TAG_W-1:0] in_tag,
     // Result: flit, format and tag with the check outcome
@@ -41,6 +43,7 @@ module dnb_crc_chk #(
 
   logic                    s1_valid;
   flit_fmt_e               s1_fmt;
+  logic                    s1_fec;
   logic      [ PIPE_W-1:0] s1_flit;
   logic      [  TAG_W-1:0] s1_tag;
   logic      [CRC32_W-1:0] crc32;
@@ -65,20 +68,23 @@ module dnb_crc_chk #(
       .advance (1'b1),
       .in_valid(in_valid),
       .in_fmt  (in_fmt),
+      .in_fec  (in_fec),
       .in_flit (in_flit),
       .in_tag  (in_tag),
       .s1_valid(s1_valid),
       .s1_fmt  (s1_fmt),
+      .s1_fec  (s1_fec),
       .s1_flit (s1_flit),
       .s1_tag  (s1_tag),
       .crc32   (crc32),
       .crc16   (crc16)
   );
 
-  // Check bytes carried by the flit, most significant byte first.
+  // Check bytes carried by the flit, most significant byte first (FEC layout: bytes 244..247).
   for (genvar k = 0; k < F256_CRC_BYTES; k++) begin : g_rx_crc32
     if (HAS_F256) begin : g_byte
-      assign rx_crc32[CRC32_W-1-8*k-:8] = s1_flit[F256_CRC_LSB+8*k+:8];
+      assign rx_crc32[CRC32_W-1-8*k-:8] = s1_fec ? s1_flit[F256_FEC_CRC_LSB+8*k+:8] :
+          s1_flit[F256_CRC_LSB+8*k+:8];
     end else begin : g_none
       assign rx_crc32[CRC32_W-1-8*k-:8] = '0;
     end

@@ -3,7 +3,9 @@
 // Function: computes the CRC over the covered bytes of in_flit (F256: bytes 0..251, F68: bytes
 //   0..65) as the chapter "Flit and message formats" defines it, for the transmitter, which places
 //   out_crc into the check bytes (F256: crc[31:24] in byte 252 .. crc[7:0] in byte 255; F68:
-//   crc[15:8] in byte 66, crc[7:0] in byte 67). Raw flits pass with out_crc 0. The flit, its
+//   crc[15:8] in byte 66, crc[7:0] in byte 67). in_fec selects the F256 layout with FEC: CRC over
+//   bytes 0..243 for bytes 244..247 (section "F256 with FEC"); out_fec carries it. Raw flits pass
+//   with out_crc 0. The flit, its
 //   format and a user tag pass alongside; only the low dnb_crc_pkg::pipe_bytes() bytes of the flit
 //   are carried, the rest of out_flit is zero. Stage 1 registers partial XOR reductions over
 //   16-byte groups (dnb_crc_stage1), stage 2 combines them and registers the result.
@@ -24,11 +26,13 @@ module dnb_crc_gen #(
     // Input flit (check bytes ignored)
     input  logic                                            in_valid,
     input  dnb_pkg::flit_fmt_e                              in_fmt,
+    input  logic                                            in_fec,
     input  logic               [   dnb_crc_pkg::FLIT_W-1:0] in_flit,
     input  logic               [                 TAG_W-1:0] in_tag,
     // Output: flit, format and tag with the CRC (F68: low 16 bits)
     output logic                                            out_valid,
     output dnb_pkg::flit_fmt_e                              out_fmt,
+    output logic                                            out_fec,
     output logic               [dnb_crc_pkg::CRC_MAX_W-1:0] out_crc,
     output logic               [   dnb_crc_pkg::FLIT_W-1:0] out_flit,
     output logic               [                 TAG_W-1:0] out_tag
@@ -41,6 +45,7 @@ module dnb_crc_gen #(
 
   logic                      s1_valid;
   flit_fmt_e                 s1_fmt;
+  logic                      s1_fec;
   logic      [   PIPE_W-1:0] s1_flit;
   logic      [    TAG_W-1:0] s1_tag;
   logic      [  CRC32_W-1:0] crc32;
@@ -48,6 +53,7 @@ module dnb_crc_gen #(
   logic      [CRC_MAX_W-1:0] crc_d;
   logic                      out_valid_q;
   flit_fmt_e                 out_fmt_q;
+  logic                      out_fec_q;
   logic      [    TAG_W-1:0] out_tag_q;
   logic      [   PIPE_W-1:0] out_flit_q;
   logic      [CRC_MAX_W-1:0] out_crc_q;
@@ -62,10 +68,12 @@ module dnb_crc_gen #(
       .advance (advance),
       .in_valid(in_valid),
       .in_fmt  (in_fmt),
+      .in_fec  (in_fec),
       .in_flit (in_flit),
       .in_tag  (in_tag),
       .s1_valid(s1_valid),
       .s1_fmt  (s1_fmt),
+      .s1_fec  (s1_fec),
       .s1_flit (s1_flit),
       .s1_tag  (s1_tag),
       .crc32   (crc32),
@@ -95,6 +103,7 @@ module dnb_crc_gen #(
   always_ff @(posedge clk) begin
     if (advance && s1_valid) begin
       out_fmt_q  <= s1_fmt;
+      out_fec_q  <= s1_fec;
       out_tag_q  <= s1_tag;
       out_flit_q <= s1_flit;
       out_crc_q  <= crc_d;
@@ -103,6 +112,7 @@ module dnb_crc_gen #(
 
   assign out_valid = out_valid_q;
   assign out_fmt = out_fmt_q;
+  assign out_fec = out_fec_q;
   assign out_tag = out_tag_q;
   assign out_crc = out_crc_q;
   assign out_flit[PIPE_W-1:0] = out_flit_q;

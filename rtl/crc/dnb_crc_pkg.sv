@@ -22,6 +22,16 @@ package dnb_crc_pkg;
   localparam int F256_CRC_LSB = F256_COVER_BYTES * 8;
   localparam int F68_CRC_LSB = F68_COVER_BYTES * 8;
 
+  // F256 with FEC (chapter "Flit and message formats", section "F256 with FEC"): the CRC covers
+  // bytes 0..243 and sits in bytes 244..247; bytes 244..251 (check bytes and the first four FEC
+  // parity bytes) are outside the covered range, and the pipeline reads them as zero. The CRC
+  // over bytes 0..243 is the CRC over bytes 0..251 of the same flit with bytes 244..251 zero,
+  // taken back through FEC_SHIFT_BITS zero bits: CRC_244(m) = U(CRC_252(m, 0)), with U the
+  // inverse of FEC_SHIFT_BITS zero steps (a constant 32 x 32 matrix, fec_unshift_row).
+  localparam int F256_FEC_COVER_BYTES = 244;
+  localparam int F256_FEC_CRC_LSB = F256_FEC_COVER_BYTES * 8;
+  localparam int FEC_SHIFT_BITS = (F256_COVER_BYTES - F256_FEC_COVER_BYTES) * 8;
+
   // Bytes of the widest flit a configuration carries through the CRC pipeline: F256, F68 and the
   // Raw beat (one FDI beat). Stages are that wide; the rest of the flit vector is zero.
   function automatic int pipe_bytes(logic [dnb_pkg::FMT_MASK_W-1:0] formats, int fdi_bytes);
@@ -83,6 +93,31 @@ package dnb_crc_pkg;
       crc = zero_step(crc, width, poly);
     end
     return crc;
+  endfunction
+
+  // One zero step taken back (CRC-32C): a step shifts left and adds POLY when the top bit was
+  // set; POLY has bit 0 set, so bit 0 of the result tells whether it was.
+  function automatic logic [dnb_pkg::CRC32_W-1:0] unstep32(logic [dnb_pkg::CRC32_W-1:0] crc);
+    logic [dnb_pkg::CRC32_W-1:0] prev;
+    if (crc[0]) begin
+      prev = ((crc ^ dnb_pkg::CRC32_POLY) >> 1) | (32'h1 << (dnb_pkg::CRC32_W - 1));
+    end else begin
+      prev = crc >> 1;
+    end
+    return prev;
+  endfunction
+
+  // Row out_bit of U: bit j is set when bit out_bit of U(crc) depends on crc bit j.
+  function automatic logic [dnb_pkg::CRC32_W-1:0] fec_unshift_row(int out_bit);
+    logic [dnb_pkg::CRC32_W-1:0] row;
+    logic [dnb_pkg::CRC32_W-1:0] col;
+    row = '0;
+    for (int j = 0; j < dnb_pkg::CRC32_W; j++) begin
+      col = dnb_pkg::CRC32_W'(1) << j;
+      for (int n = 0; n < FEC_SHIFT_BITS; n++) col = unstep32(col);
+      row[j] = col[out_bit];
+    end
+    return row;
   endfunction
 
 endpackage

@@ -6,7 +6,10 @@
 //   initial-value term into crc32 and crc16 (combinational from the stage registers; the caller
 //   registers its stage-2 result). Only the partials of the flit's own format load. Only the low
 //   pipe_bytes() bytes of the flit are carried. CHECK_FORMATS selects the formats whose CRC is
-//   computed (default: every format of CFG); the other formats only pass through.
+//   computed (default: every format of CFG); the other formats only pass through. in_fec selects
+//   the F256 layout with FEC (bytes 244..251 read as zero, CRC over bytes 0..243 through the
+//   constant matrix of dnb_crc_pkg::fec_unshift_row, which adds one XOR level of up to 32 inputs
+//   behind the stage registers); s1_fec carries it.
 // Latency: one advancing cycle to the stage registers; crc32 and crc16 follow them.
 // Handshakes: advance moves the stage; with advance low every register holds; flush empties it.
 module dnb_crc_stage1 #(
@@ -24,6 +27,7 @@ module dnb_crc_stage1 #(
     // Input flit. Bits above the widest flit of the configuration are zero by the format rules.
     input  logic                                         in_valid,
     input  dnb_pkg::flit_fmt_e                           in_fmt,
+    input  logic                                         in_fec,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic               [dnb_crc_pkg::FLIT_W-1:0] in_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,6 +35,7 @@ module dnb_crc_stage1 #(
     // Stage registers
     output logic                                         s1_valid,
     output dnb_pkg::flit_fmt_e                           s1_fmt,
+    output logic                                         s1_fec,
     output logic               [             PIPE_W-1:0] s1_flit,
     output logic               [              TAG_W-1:0] s1_tag,
     // Combined check values of the flit in the stage (valid for its own format)
@@ -80,21 +85,34 @@ module dnb_crc_stage1 #(
   always_ff @(posedge clk) begin
     if (load) begin
       s1_fmt  <= in_fmt;
+      s1_fec  <= in_fec;
       s1_tag  <= in_tag;
       s1_flit <= in_flit[PIPE_W-1:0];
     end
   end
 
   if (HAS_F256) begin : g_f256
-    logic [F256_GROUPS-1:0][CRC32_W-1:0] part_d;
-    logic [F256_GROUPS-1:0][CRC32_W-1:0] part_q;
+    localparam int ZERO_LSB = F256_FEC_CRC_LSB;
+    localparam int ZERO_W = F256_CRC_LSB - F256_FEC_CRC_LSB;
+    logic [F256_GROUPS*GROUP_W-1:0]              covered;
+    logic [        F256_GROUPS-1:0][CRC32_W-1:0] part_d;
+    logic [        F256_GROUPS-1:0][CRC32_W-1:0] part_q;
+    logic [            CRC32_W-1:0]              crc_full;
+
+    // FEC layout: the check bytes and the first parity bytes are not covered.
+    always_comb begin
+      covered = in_flit[F256_GROUPS*GROUP_W-1:0];
+      if (in_fec) begin
+        covered[ZERO_LSB+:ZERO_W] = '0;
+      end
+    end
 
     dnb_crc_xor_groups #(
         .WIDTH      (CRC32_W),
         .POLY       (CRC32_POLY),
         .COVER_BYTES(F256_COVER_BYTES)
     ) u_groups (
-        .flit   (in_flit[F256_GROUPS*GROUP_W-1:0]),
+        .flit   (covered),
         .partial(part_d)
     );
 
@@ -105,10 +123,16 @@ module dnb_crc_stage1 #(
     end
 
     always_comb begin
-      crc32 = F256_INIT_TERM[CRC32_W-1:0];
+      crc_full = F256_INIT_TERM[CRC32_W-1:0];
       for (int g = 0; g < F256_GROUPS; g++) begin
-        crc32 = crc32 ^ part_q[g];
+        crc_full = crc_full ^ part_q[g];
       end
+    end
+
+    // CRC over bytes 0..243 (FEC layout): the constant matrix U applied to crc_full.
+    for (genvar i = 0; i < CRC32_W; i++) begin : g_unshift
+      localparam logic [CRC32_W-1:0] ROW = fec_unshift_row(i);
+      assign crc32[i] = s1_fec ? ^(crc_full & ROW) : crc_full[i];
     end
   end else begin : g_no_f256
     assign crc32 = '0;

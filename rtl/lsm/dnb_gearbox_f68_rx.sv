@@ -210,6 +210,7 @@ module dnb_gearbox_f68_rx #(
       .rst_n    (rst_n),
       .in_valid (c_valid_q),
       .in_fmt   (FMT_F68),
+      .in_fec   (1'b0),
       .in_flit  ({{(dnb_crc_pkg::FLIT_W - F68_W) {1'b0}}, c_flit_q}),
       .in_tag   (1'b0),
       .out_valid(chk_valid),
