@@ -90,10 +90,17 @@ Ports
      - whole flits from the gearbox, with the framing-error flag of their words
    * - ``rx_flit_crc_bad``
      - in
-     - with ``rx_flit_valid``: the F68 flit failed the gearbox's CRC-16 check (0 in F256 and Raw)
+     - with ``rx_flit_valid``: the F68 flit failed the gearbox's CRC-16 check, or the F256 flit
+       with FEC is uncorrectable (from the adapter's FEC decoder); 0 otherwise
    * - ``flit_fmt``
      - in
      - selected format; a format the configuration lacks, and ``FMT_NONE``, carry nothing
+   * - ``fec``
+     - in
+     - F256 with FEC (static while the link is up): payload unit 30 sent zero and delivered zero,
+       CRC over bytes 0..243 in bytes 244..247 (generator and checker ``in_fec``). The FEC parity
+       is added and checked outside, in the adapter; an uncorrectable flit arrives with
+       ``rx_flit_crc_bad`` set and is a flit error
    * - ``link_active``
      - in
      - flits may flow (ACTIVE); low during RETRAIN, L1, L2 and link down

@@ -153,6 +153,9 @@ package dnb_pkg;
   localparam int F256_HDR_BYTES = 4;
   localparam int F256_CRC_BYTES = 4;
   localparam int F256_PAYLOAD_UNITS = 31;
+  // F256 with FEC: unit 30 of the FDI beat is zero like unit 31 (bytes 244..255 carry the CRC and
+  // the FEC parity).
+  localparam int F256_FEC_PAYLOAD_UNITS = 30;
   localparam int F68_BYTES = 68;
   localparam int F68_HDR_BYTES = 2;
   localparam int F68_CRC_BYTES = 2;

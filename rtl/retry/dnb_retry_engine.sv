@@ -9,7 +9,8 @@
 //   received acks to the transmitter (dnb_retry_rx); a nak with nothing to replay is answered with
 //   a NOP carrying next_seq, which ends the partner's NAK_SENT. Repeated recovery without progress
 //   escalates to retrain, then link error (dnb_retry_escalation). Raw beats pass both ways
-//   unchanged. The rules are those of the chapter "Die-to-die adapter".
+//   unchanged. fec selects the F256 layout with FEC (30 payload units, CRC in bytes 244..247);
+//   the FEC encoder and decoder sit outside, in the adapter. Rules: chapter "Die-to-die adapter".
 // Latency: FDI transfer to tx_flit_valid 2 cycles; rx_flit_valid to FDI pl_valid 2 cycles; a nak
 //   decoded in cycle t starts the replay in t+1, its first read in t+2, its first flit leaves at
 //   tx_flit_valid in t+5.
@@ -36,6 +37,7 @@ module dnb_retry_engine #(
     input  logic                                                 rx_flit_crc_bad,
     // Control from the adapter LSM
     input  dnb_pkg::flit_fmt_e                                   flit_fmt,
+    input  logic                                                 fec,
     input  logic                                                 link_active,
     input  logic                                                 tx_hold,
     input  logic                                                 link_reset,
@@ -192,6 +194,7 @@ module dnb_retry_engine #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .fmt                 (fmt),
+      .fec                 (fec),
       .link_active         (link_active),
       .tx_hold             (tx_hold),
       .link_reset          (link_reset),
@@ -234,6 +237,7 @@ module dnb_retry_engine #(
       .clk                      (clk),
       .rst_n                    (rst_n),
       .fmt                      (fmt),
+      .fec                      (fec),
       .link_active              (link_active),
       .link_reset               (link_reset),
       .local_stack_id           (local_stack_id),

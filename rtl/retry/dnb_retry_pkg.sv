@@ -17,6 +17,9 @@ package dnb_retry_pkg;
   // Check bytes: F256 crc[31:24] in byte 252 .. crc[7:0] in byte 255; F68 crc[15:8] in byte 66.
   localparam int F256_CRC_LSB = F256_HDR_W + F256_PAYLOAD_W;
   localparam int F68_CRC_LSB = F68_HDR_W + F68_PAYLOAD_W;
+  // F256 with FEC: 30 payload units, crc[31:24] in byte 244 .. crc[7:0] in byte 247.
+  localparam int F256_FEC_PAYLOAD_W = dnb_pkg::F256_FEC_PAYLOAD_UNITS * dnb_pkg::UNIT_W;
+  localparam int F256_FEC_CRC_LSB = F256_HDR_W + F256_FEC_PAYLOAD_W;
 
   // A number s with (s - expected) mod 256 below this is ahead of the expected one (a gap);
   // from it on it is behind (a duplicate). Half the sequence space; windows are at most 128.

@@ -1,5 +1,4 @@
 // dnb_retry_rx: receive side of the retry engine.
-//
 // Function: checks the CRC of every received F256 flit (dnb_crc_chk; F68 flits come checked by the
 //   receive gearbox, whose result is rx_flit_crc_bad) and, in the second check stage,
 //   decodes its header and applies the rules of the chapter "Die-to-die adapter" (RF1..RF3,
@@ -14,6 +13,8 @@
 //   while NAK_SENT; a return to ACTIVE ends NAK_SENT (the partner's resumption replay covers any
 //   flit still missing). Raw beats are delivered unchanged with protocol ID 0 and the local stack
 //   ID. Nothing is processed while link_active is low.
+// fec (F256 with FEC): CRC of bytes 0..243 read from bytes 244..247, unit 30 delivered zero; an
+//   uncorrectable flit (adapter's FEC decoder) arrives with rx_flit_crc_bad, a CRC error.
 // Latency: rx_flit_valid to pl_valid two cycles (CRC stages; the decision is combinational from
 //   the second stage registers). Ack events, status and reports one cycle later.
 // Handshakes: none; one flit per cycle, no backpressure.
@@ -26,6 +27,7 @@ module dnb_retry_rx #(
     input  logic                                                 rst_n,
     // Link control
     input  dnb_pkg::flit_fmt_e                                   fmt,
+    input  logic                                                 fec,
     input  logic                                                 link_active,
     input  logic                                                 link_reset,
     input  logic                                                 local_stack_id,
@@ -88,6 +90,7 @@ module dnb_retry_rx #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      r_err;
   logic                      r_crc_bad;
+  logic                      r_fec;
 
   // Decode of the flit in the second check stage
   logic                      go;
@@ -156,20 +159,21 @@ module dnb_retry_rx #(
 
   dnb_crc_chk #(
       .CFG          (CFG),
-      .TAG_W        (2),
+      .TAG_W        (3),
       .CHECK_FORMATS(CHECK_FORMATS)
   ) u_crc_chk (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rx_flit_valid),
       .in_fmt   (fmt),
+      .in_fec   (fec),
       .in_flit  (rx_flit),
-      .in_tag   ({rx_flit_crc_bad, rx_flit_err}),
+      .in_tag   ({fec, rx_flit_crc_bad, rx_flit_err}),
       .out_valid(r_valid),
       .out_fmt  (r_fmt),
       .out_ok   (r_ok),
       .out_flit (r_flit),
-      .out_tag  ({r_crc_bad, r_err})
+      .out_tag  ({r_fec, r_crc_bad, r_err})
   );
 
   // -------------------------------------------------------------------------------------------
@@ -251,6 +255,9 @@ module dnb_retry_rx #(
     always_comb begin
       data256 = '0;
       data256[F256_PAYLOAD_W-1:0] = r_flit[F256_PAYLOAD_LSB+:F256_PAYLOAD_W];
+      if (r_fec) begin
+        data256[F256_PAYLOAD_W-1:F256_FEC_PAYLOAD_W] = '0;
+      end
     end
   end else begin : g_no_data256
     assign data256 = '0;

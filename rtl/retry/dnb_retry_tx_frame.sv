@@ -9,7 +9,9 @@
 //   (F256: sequence field; F68: command SEQ, sent at once after a nak with nothing to replay,
 //   nak_answer). Raw beats pass unchanged. The skid register catches the one flit that arrives
 //   while the pipeline stalls, so pl_trdy and the buffer read are decided from registers only.
-//   Also packs buffer entries.
+//   Also packs buffer entries. fec (F256 with FEC, static while the link is up): payload unit 30
+//   is sent zero and the CRC covers bytes 0..243 and sits in bytes 244..247; the FEC parity is
+//   added after this framer.
 // Latency: two cycles from a taken FDI beat (or a buffer read result) to tx_flit_valid when the
 //   gearbox does not stall; a stall holds the whole pipeline.
 // Handshakes: tx_flit_valid/tx_flit_ready (valid and data hold until the transfer, except that
@@ -27,6 +29,7 @@ module dnb_retry_tx_frame #(
     input  logic                                           rst_n,
     // Link control
     input  dnb_pkg::flit_fmt_e                             fmt,
+    input  logic                                           fec,
     input  logic                                           link_active,
     input  logic                                           tx_hold,
     input  logic                                           link_reset,
@@ -154,6 +157,7 @@ module dnb_retry_tx_frame #(
   // CRC generator output
   logic                                   out_valid;
   flit_fmt_e                              out_fmt;
+  logic                                   out_fec;
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits 31:16 are unused in a configuration without F256.
   logic      [dnb_crc_pkg::CRC_MAX_W-1:0] out_crc;
@@ -321,6 +325,10 @@ module dnb_retry_tx_frame #(
       flit256 = '0;
       flit256[F256_HDR_W-1:0] = hdr256;
       flit256[F256_PAYLOAD_LSB+:F256_PAYLOAD_W] = payload[F256_PAYLOAD_W-1:0];
+      // FEC layout: unit 30 is zero, the check bytes follow unit 29.
+      if (fec) begin
+        flit256[F256_FEC_CRC_LSB+:F256_PAYLOAD_W-F256_FEC_PAYLOAD_W] = '0;
+      end
     end
   end else begin : g_no_flit256
     assign flit256 = '0;
@@ -436,10 +444,12 @@ module dnb_retry_tx_frame #(
       .advance  (advance),
       .in_valid (gen_valid),
       .in_fmt   (fmt),
+      .in_fec   (is_f256 && fec),
       .in_flit  (gen_flit),
       .in_tag   (granule_start),
       .out_valid(out_valid),
       .out_fmt  (out_fmt),
+      .out_fec  (out_fec),
       .out_crc  (out_crc),
       .out_flit (out_flit),
       .out_tag  (out_replay_start)
@@ -447,7 +457,11 @@ module dnb_retry_tx_frame #(
 
   always_comb begin
     tx_flit = out_flit;
-    if (HAS_F256 && (out_fmt == FMT_F256)) begin
+    if (HAS_F256 && (out_fmt == FMT_F256) && out_fec) begin
+      tx_flit[F256_FEC_CRC_LSB+:CRC32_W] = {
+        out_crc[7:0], out_crc[15:8], out_crc[23:16], out_crc[31:24]
+      };
+    end else if (HAS_F256 && (out_fmt == FMT_F256)) begin
       tx_flit[F256_CRC_LSB+:CRC32_W] = {
         out_crc[7:0], out_crc[15:8], out_crc[23:16], out_crc[31:24]
       };

@@ -62,6 +62,7 @@ module tb_retry_f256_lossy;
       .rx_flit_err              (tbif.rx_flit_err),
       .rx_flit_crc_bad          (1'b0),
       .flit_fmt                 (tbif.flit_fmt),
+      .fec                      (1'b0),
       .link_active              (tbif.link_active),
       .tx_hold                  (tbif.tx_hold),
       .link_reset               (tbif.link_reset),
