@@ -77,6 +77,10 @@ the one fixed for the unit, no port was added.
    * - ``flit_fmt``
      - in
      - negotiated format, stable while ``link_up``
+   * - ``fec``
+     - in
+     - F256 with FEC (``dnb_link_if.fec``): payload 30 units, units 30 and 31 zero, stable while
+       ``link_up``
    * - ``link_up``
      - in
      - low: nothing taken, unit stream and output flit discarded
@@ -196,10 +200,13 @@ The buffer is a ring of ``NSLOT`` = 4 slots of ``S = fdi_bytes / 8`` units (32 i
 in F256 and Raw one flit is one slot, in F68 on the 256-byte FDI a slot holds four 8-unit flits,
 which therefore lie contiguously. The flit address has one more bit than the ring needs (wrap bit)
 so that a full ring is told from an empty one. The F256 payload is 31 units: the last unit of each
-slot is never written and reads as zero.
+slot is never written and reads as zero. With FEC (input ``fec``, registered with the format,
+``is_fec``; chapter "Die-to-die adapter", section "FEC") the payload is 30 units and the last two
+units of each slot are never written.
 
 The tail (flit under construction) is a flit address and a unit offset ``off`` in 0..P-1 (P the
-payload units of the format: 31, 8 or S). The head is the next flit to cut. Flits from the head up
+payload units of the format: 31, 30 with FEC, 8 or S). The head is the next flit to cut. Flits from
+the head up
 to the one before the tail are complete (closed); the tail flit is partly filled when ``off`` is
 not 0.
 
@@ -214,6 +221,10 @@ the number of flit boundaries it crosses and the new offset follow from ``x`` wi
 * F256 (P = S - 1 = 31): ``x >= 31`` exactly when ``x + 1 >= 32`` and ``x >= 62`` when
   ``x + 2 >= 64``; ``x + 1`` and ``x + 2`` are computed in parallel with ``x``, and the offset is
   the low five bits of ``x``, ``x + 1`` or ``x + 2``.
+* F256 with FEC (P = S - 2 = 30): the same with ``d = 2``: ``x >= 30`` exactly when ``x + 2 >= 32``
+  and ``x >= 60`` when ``x + 4 >= 64``. The candidate adders add ``d`` and ``2d`` (a constant
+  selected by the static ``is_fec``) instead of 1 and 2, so the adder depth is unchanged; the
+  space thresholds come from a third constant table (P = 30).
 
 Because the grant arrives late in the cycle, every candidate is computed in parallel from the
 registered tail and the ``num_units`` of the four inputs: ``off + a`` for each class, ``a`` alone
@@ -227,8 +238,9 @@ Start slot, start unit and end unit (exclusive, relative to the start slot) of e
 registered for stage 2. The second message starts where the first ends (offset ``off + a``,
 possibly in the next flit).
 
-Stage 2 rotates each message by its start unit inside a ring of S units (S-1 in F256, where the
-wrapping outputs of each rotator stage take their source one unit lower) and writes units
+Stage 2 rotates each message by its start unit inside a ring of S units (S-1 in F256, S-2 with
+FEC, where the wrapping outputs of each rotator stage take their source one or two units lower: a
+4:1 select there) and writes units
 ``start .. min(end, R) - 1`` of the start slot and units ``0 .. end - R - 1`` of the following slot
 (R the ring). A message of at most S-1 units therefore touches at most two slots.
 

@@ -74,6 +74,10 @@ the one fixed for the unit plus ``narrow_log2`` for the data-width conversion of
    * - ``flit_fmt``
      - in
      - negotiated format (payload 31, 8 or ``fdi_bytes/8`` units), stable while ``link_up``
+   * - ``fec``
+     - in
+     - F256 with FEC (``dnb_link_if.fec``): payload 30 units (unit 30 is not read), stable while
+       ``link_up``
    * - ``link_up``
      - in
      - low: flits ignored, the message in progress discarded, outputs idle

@@ -30,6 +30,7 @@ module dnb_flit_packer_sva #(
     input logic                                                 rst_n,
     input logic                                                 run,
     input logic                                                 is_f256,
+    input logic                                                 is_fec,
     input logic                                                 is_f68,
     // Data-width ratio of a mixed pair (dnb_link_if.narrow_log2): message lengths on the link
     input logic [dnb_pkg::NARROW_LOG2_W-1:0]                    narrow_log2,
@@ -261,13 +262,14 @@ module dnb_flit_packer_sva #(
   bit      fit_waiting;  // a waiting REQ, RSP or STRM message needs no PAD
 
   always_comb begin
-    pay      = is_f256 ? F256_PAYLOAD_UNITS : (is_f68 ? F68_PAYLOAD_UNITS : S);
-    cls0     = cls_of(sel0);
-    cls1     = cls_of(sel1);
-    pad0     = needs_pad(tm_q, cls0, int'(msg_len[cls0]), pay);
+    pay = is_fec ?
+        F256_FEC_PAYLOAD_UNITS : (is_f256 ? F256_PAYLOAD_UNITS : (is_f68 ? F68_PAYLOAD_UNITS : S));
+    cls0 = cls_of(sel0);
+    cls1 = cls_of(sel1);
+    pad0 = needs_pad(tm_q, cls0, int'(msg_len[cls0]), pay);
     tm_first = take ? place(tm_q, cls0, int'(msg_len[cls0]), pay) : tm_q;
-    pad1     = needs_pad(tm_first, cls1, int'(msg_len[cls1]), pay);
-    tm_d     = dual ? place(tm_first, cls1, int'(msg_len[cls1]), pay) : tm_first;
+    pad1 = needs_pad(tm_first, cls1, int'(msg_len[cls1]), pay);
+    tm_d = dual ? place(tm_first, cls1, int'(msg_len[cls1]), pay) : tm_first;
     if (close_now) tm_d = tail_fresh();
     fit_waiting = 1'b0;
     for (int c = 0; c < NCLS; c++) begin
@@ -335,17 +337,18 @@ module dnb_flit_packer_sva #(
     int first_len;
   } walk_t;
 
-  function automatic walk_t walk(input logic [S-1:0][UW-1:0] flit, input bit f256, input bit f68,
-                                 input int carry_in, input int carry_cls_in, input int narrow);
+  function automatic walk_t walk(input logic [S-1:0][UW-1:0] flit, input bit f256, input bit fec,
+                                 input bit f68, input int carry_in, input int carry_cls_in,
+                                 input int narrow);
     walk_t w;
     int    p;
     int    pos;
-    p           = f256 ? F256_PAYLOAD_UNITS : (f68 ? F68_PAYLOAD_UNITS : S);
-    w.err       = 0;
-    w.carry     = 0;
+    p = fec ? F256_FEC_PAYLOAD_UNITS : (f256 ? F256_PAYLOAD_UNITS : (f68 ? F68_PAYLOAD_UNITS : S));
+    w.err = 0;
+    w.carry = 0;
     w.carry_cls = carry_cls_in;
-    w.hdrs      = 0;
-    w.creds     = 0;
+    w.hdrs = 0;
+    w.creds = 0;
     for (int c = 0; c < NCLS; c++) w.ends[c] = 0;
     w.partial    = 1'b0;
     w.free_units = 0;
@@ -420,7 +423,7 @@ module dnb_flit_packer_sva #(
   assign fire = run && lp_valid && pl_trdy;
 
   always_comb begin
-    cur           = walk(lp_data, is_f256, is_f68, carry_q, carry_cls_q, int'(narrow_log2));
+    cur           = walk(lp_data, is_f256, is_fec, is_f68, carry_q, carry_cls_q, int'(narrow_log2));
     pad_justified = 1'b1;
     if (pend_q && !pend_timeout_q) begin
       pad_justified = (pend_walk_q.hdrs >= MAX_HDRS_PER_FLIT);

@@ -5,7 +5,8 @@
 //   the FDI output register when it is complete (the tail has moved past it) or when stage 1
 //   closes it, and the output register is free or being emptied. The cut reads the buffer's next
 //   value, so a flit completed by this cycle's write leaves at once. Units never written (PAD, the
-//   F256 unit 31, F68 units 8 and up) read as zero through the valid bits. Each unit, message
+//   F256 unit 31, with FEC units 30 and 31, F68 units 8 and up) read as zero through the valid
+//   bits. Each unit, message
 //   register and the output register is clocked through its own dnb_clk_gate (no enable mux).
 // Latency: message taken in cycle t, written in t+1, lp_valid from t+2 (flit full or closed).
 // Handshakes: lp_valid/pl_trdy; lp_valid, lp_data and lp_stack_id hold until pl_trdy. run low
@@ -30,6 +31,7 @@ module dnb_flit_pack_buffer #(
     // Control: run low empties the buffer
     input  logic                                run,
     input  logic                                is_f256,
+    input  logic                                is_fec,
     input  logic                                is_f68,
     // Messages taken by stage 1 this cycle, with their placement
     input  logic [     1:0]                     load,
@@ -115,22 +117,25 @@ module dnb_flit_pack_buffer #(
     dnb_flit_pack_rotate #(
         .CFG(CFG)
     ) u_rotate (
-        .msg_units (msg_units_q[i]),
-        .amount    (msg_start_q[i]),
-        .ring_short(is_f256),
-        .slot_units(rot_units[i])
+        .msg_units  (msg_units_q[i]),
+        .amount     (msg_start_q[i]),
+        .ring_short (is_f256 && !is_fec),
+        .ring_short2(is_fec),
+        .slot_units (rot_units[i])
     );
 
     // The message covers units start .. end-1 of its start slot (below the ring end R) and
-    // units 0 .. end-R-1 of the next slot. R = S-1 in F256, S otherwise.
+    // units 0 .. end-R-1 of the next slot. R = S-1 in F256, S-2 with FEC, S otherwise.
     for (genvar k = 0; k < S; k++) begin : g_unit
       localparam logic [EDGE_W-1:0] K_EDGE = EDGE_W'(k);
       localparam logic [EDGE_W-1:0] K_NEXT_FULL = EDGE_W'(k + S);
       localparam logic [EDGE_W-1:0] K_NEXT_SHORT = EDGE_W'(k + S - 1);
+      localparam logic [EDGE_W-1:0] K_NEXT_SHORT2 = EDGE_W'(k + S - 2);
       localparam logic [OFF_W-1:0] K_OFF = OFF_W'(k);
       logic after_start;
       logic next_full;
       logic next_short;
+      logic next_short2;
       // Comparisons that are constant at the ends of the slot are written as constants.
       if (k == S - 1) begin : g_last
         assign after_start = 1'b1;
@@ -147,9 +152,21 @@ module dnb_flit_pack_buffer #(
       end else begin : g_short
         assign next_short = (K_NEXT_SHORT < msg_end_q[i]);
       end
+      if (k + S - 2 >= 2 * S - 1) begin : g_no_short2
+        assign next_short2 = 1'b0;
+      end else begin : g_short2
+        assign next_short2 = (K_NEXT_SHORT2 < msg_end_q[i]);
+      end
       always_comb begin
-        in_first[i][k]  = after_start && (K_EDGE < msg_end_q[i]) && !(is_f256 && (k == S - 1));
-        in_second[i][k] = is_f256 ? next_short : next_full;
+        in_first[i][k] = after_start && (K_EDGE < msg_end_q[i]) && !(is_f256 && (k == S - 1)) &&
+            !(is_fec && (k == S - 2));
+        if (is_fec) begin
+          in_second[i][k] = next_short2;
+        end else if (is_f256) begin
+          in_second[i][k] = next_short;
+        end else begin
+          in_second[i][k] = next_full;
+        end
       end
     end
   end
@@ -279,14 +296,14 @@ module dnb_flit_pack_buffer #(
       end else begin
         flit_units = head_units;
         flit_mask  = '1;
-        flit_full  = is_f256 ? head_vld[S-2] : head_vld[S-1];
+        flit_full  = is_fec ? head_vld[S-3] : (is_f256 ? head_vld[S-2] : head_vld[S-1]);
       end
     end
   end else begin : g_nosub
     always_comb begin
       flit_units = head_units;
       flit_mask  = '1;
-      flit_full  = is_f256 ? head_vld[S-2] : head_vld[S-1];
+      flit_full  = is_fec ? head_vld[S-3] : (is_f256 ? head_vld[S-2] : head_vld[S-1]);
     end
   end
 

@@ -32,6 +32,7 @@ module dnb_flit_pack_place #(
     // Control: run low flushes the state to empty
     input logic run,
     input logic is_f256,
+    input logic is_fec,  // F256 with FEC: 30 payload units (implies is_f256)
     input logic is_f68,
     input logic [dnb_reg_pkg::TIMER_W-1:0] partial_timeout,
     // Offered messages and the arbitration result of this cycle
@@ -67,12 +68,14 @@ module dnb_flit_pack_place #(
   localparam int X_W = OFF_W + 2;  // offset plus two messages: below 4*S
   localparam int SUB_SH = $clog2(SUBS);
   localparam int P_F256 = F256_PAYLOAD_UNITS;
+  localparam int P_FEC = F256_FEC_PAYLOAD_UNITS;
   localparam int P_F68 = F68_PAYLOAD_UNITS;
   localparam int P_RAW = S;
   localparam int NF_F68 = NSLOT * SUBS;
   localparam int NF_WIDE = NSLOT;
   // Two messages per cycle only where a message never spans more than one flit boundary.
   localparam bit DUAL_F256 = (M < P_F256);
+  localparam bit DUAL_FEC = (M < P_FEC);
   localparam bit DUAL_RAW = (M < P_RAW);
   localparam bit DUAL_F68 = (M < P_F68);
   localparam bit HAS_F256 = (CFG.formats & FMT_MASK_F256) != '0;
@@ -101,8 +104,15 @@ module dnb_flit_pack_place #(
           P_F68 - 1, P_F68
       ) < 0 || (HAS_F256 && NF_WIDE - 1 - hi_single(
           P_F256 - 1, P_F256
+      ) < 0) || (HAS_F256 && NF_WIDE - 1 - hi_single(
+          P_FEC - 1, P_FEC
       ) < 0)) begin : g_bad_ring
     $error("dnb_flit_pack_place: unit buffer too small for the longest message");
+  end
+  // A message after a PAD starts at unit 0 and must end inside the flit (sum_pad folds to no
+  // crossing), in both F256 layouts.
+  if (HAS_F256 && M >= P_FEC) begin : g_bad_fec_msg
+    $error("dnb_flit_pack_place: the longest message must be shorter than a FEC flit payload");
   end
   if (HAS_F256 && S != 32) begin : g_bad_f256
     $error("dnb_flit_pack_place: F256 needs a 32-unit FDI beat");
@@ -161,9 +171,10 @@ module dnb_flit_pack_place #(
   // Position arithmetic
   // -----------------------------------------------------------------------------------------
 
-  // Flits crossed and offset for a run ending at x (x1 = x + 1, x2 = x + 2 computed in parallel).
-  // F256 (P = S - 1): x >= P exactly when x + 1 >= S, x >= 2P when x + 2 >= 2S. F68 (P = 8) and
-  // Raw (P = S) are powers of two.
+  // Flits crossed and offset for a run ending at x (x1 = x + d, x2 = x + 2d computed in
+  // parallel, d = S - P). F256 (P = S - 1, d = 1) and F256 with FEC (P = S - 2, d = 2): x >= P
+  // exactly when x + d >= S, x >= 2P when x + 2d >= 2S. F68 (P = 8) and Raw (P = S) are powers of
+  // two.
   function automatic pos_t fold(input logic f256, input logic f68, input logic [X_W-1:0] x,
                                 input logic [X_W-1:0] x1, input logic [X_W-1:0] x2);
     pos_t p;
@@ -189,7 +200,7 @@ module dnb_flit_pack_place #(
     return p;
   endfunction
 
-  // x minus one flit (x known to be at least one flit).
+  // x minus one flit (x known to be at least one flit; x1 = x + d as in fold).
   function automatic logic [X_W-1:0] minus_flit(input logic f256, input logic f68,
                                                 input logic [X_W-1:0] x, input logic [X_W-1:0] x1);
     logic [X_W-1:0] r;
@@ -215,10 +226,17 @@ module dnb_flit_pack_place #(
   pos_t [NCLS-1:0]                    pos_pad;
   pos_t [NCLS-1:0][NCLS-1:0]          pos2;
 
+  // d of fold: the units after the payload in an F256 flit (1, or 2 with FEC).
+  logic [ X_W-1:0]                    d1;
+  logic [ X_W-1:0]                    d2;
+
+  assign d1 = is_fec ? X_W'(unsigned'(2)) : X_W'(unsigned'(1));
+  assign d2 = is_fec ? X_W'(unsigned'(4)) : X_W'(unsigned'(2));
+
   always_comb begin
     for (int c = 0; c < NCLS; c++) begin
       sum1[c]    = X_W'(off_q) + X_W'(num_units[c]);
-      sum1_p1[c] = X_W'(off_q) + X_W'(num_units[c]) + X_W'(unsigned'(1));
+      sum1_p1[c] = X_W'(off_q) + X_W'(num_units[c]) + d1;
       sum_pad[c] = X_W'(num_units[c]);
       pos1[c]    = fold(is_f256, is_f68, sum1[c], sum1_p1[c], '0);
       pos_pad[c] = fold(is_f256, is_f68, sum_pad[c], '0, '0);
@@ -233,10 +251,8 @@ module dnb_flit_pack_place #(
         sum2_p2[c][d] = '0;
         if (c < d) begin
           sum2[c][d] = X_W'(off_q) + X_W'(num_units[c]) + X_W'(num_units[d]);
-          sum2_p1[c][d] = X_W'(off_q) + X_W'(num_units[c]) + X_W'(num_units[d]) +
-              X_W'(unsigned'(1));
-          sum2_p2[c][d] = X_W'(off_q) + X_W'(num_units[c]) + X_W'(num_units[d]) +
-              X_W'(unsigned'(2));
+          sum2_p1[c][d] = X_W'(off_q) + X_W'(num_units[c]) + X_W'(num_units[d]) + d1;
+          sum2_p2[c][d] = X_W'(off_q) + X_W'(num_units[c]) + X_W'(num_units[d]) + d2;
         end
       end
     end
@@ -412,7 +428,10 @@ module dnb_flit_pack_place #(
     thr_dual   = -1;
     for (int o = 0; o < S; o++) begin
       if (int'(off_q) == o) begin
-        if (is_f256) begin
+        if (is_fec) begin
+          thr_single = NF_WIDE - 1 - hi_single(o, P_FEC);
+          thr_dual   = DUAL_FEC ? NF_WIDE - 1 - hi_dual(o, P_FEC) : -1;
+        end else if (is_f256) begin
           thr_single = NF_WIDE - 1 - hi_single(o, P_F256);
           thr_dual   = DUAL_F256 ? NF_WIDE - 1 - hi_dual(o, P_F256) : -1;
         end else if (is_f68) begin

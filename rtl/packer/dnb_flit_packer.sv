@@ -1,11 +1,12 @@
 // dnb_flit_packer: flit packer and arbiter of the transmit protocol layer.
 // Function: takes messages of the classes REQ, RSP, STRM and CRED, at most two per cycle and one
 //   per class (weighted round robin over the four classes, a credit return's wait bounded), appends
-//   them to the message unit stream and cuts it into FDI payloads of 31 (F256, unit 31 zero), 8
-//   (F68) or fdi_bytes/8 (Raw) units, enforcing the packing rules of the specification: at most 4
-//   headers, 2 message ends per class and 1 credit return per flit; PAD only where a header would
-//   start, the rest of the flit zero; a partly filled flit only when nothing waits and
-//   partial_timeout cycles have passed since the last message was taken, or when a rule forces it.
+//   them to the message unit stream and cuts it into FDI payloads of 31 (F256, unit 31 zero), 30
+//   (F256 with FEC, fec: units 30 and 31 zero), 8 (F68) or fdi_bytes/8 (Raw) units, enforcing the
+//   packing rules of the specification: at most 4 headers, 2 message ends per class and 1 credit
+//   return per flit; PAD only where a header would start, the rest of the flit zero; a partly
+//   filled flit only when nothing waits and partial_timeout cycles have passed since the last
+//   message was taken, or when a rule forces it.
 // Pipeline: stage 1 arbitration (dnb_flit_pack_arb) and unit placement (dnb_flit_pack_place);
 //   stage 2 rotation into a 4-flit unit buffer and flit cut into the FDI output register
 //   (dnb_flit_pack_buffer).
@@ -31,6 +32,7 @@ module dnb_flit_packer #(
            dnb_fdi_if.proto_tx                                 fdi,
     // Control
     input  dnb_pkg::flit_fmt_e                                 flit_fmt,
+    input  logic                                               fec,
     input  logic                                               link_up,
     input  logic                                               stack_id,
     input  logic               [                     3:0][7:0] class_weight,
@@ -81,8 +83,10 @@ module dnb_flit_packer #(
   logic      run_q;
   logic      run;
   flit_fmt_e fmt_q;
+  logic      fec_q;
   logic      fmt_supported;
   logic      is_f256;
+  logic      is_fec;
   logic      is_f68;
 
   always_comb begin
@@ -99,14 +103,17 @@ module dnb_flit_packer #(
     if (!rst_n) begin
       run_q <= 1'b0;
       fmt_q <= FMT_NONE;
+      fec_q <= 1'b0;
     end else begin
       run_q <= link_up && fmt_supported;
       fmt_q <= flit_fmt;
+      fec_q <= fec;
     end
   end
 
   assign run     = run_q && link_up;
   assign is_f256 = HAS_F256 && (fmt_q == FMT_F256);
+  assign is_fec  = is_f256 && fec_q;
   assign is_f68  = (fmt_q == FMT_F68);
 
   // -----------------------------------------------------------------------------------------
@@ -181,6 +188,7 @@ module dnb_flit_packer #(
       .rst_n          (rst_n),
       .run            (run),
       .is_f256        (is_f256),
+      .is_fec         (is_fec),
       .is_f68         (is_f68),
       .partial_timeout(partial_timeout),
       .num_units      (msg_len),
@@ -226,6 +234,7 @@ module dnb_flit_packer #(
       .rst_n           (rst_n),
       .run             (run),
       .is_f256         (is_f256),
+      .is_fec          (is_fec),
       .is_f68          (is_f68),
       .load            ({dual, take}),
       .load_units      (load_units),

@@ -30,6 +30,7 @@ module dnb_flit_unpack_decode #(
     // Control
     input logic run,
     input logic is_f256,
+    input logic is_fec,  // F256 with FEC: 30 payload units (implies is_f256)
     input logic is_f68,
     input logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2,  // registered, fixed while up
     input logic stack_id,
@@ -58,6 +59,7 @@ module dnb_flit_unpack_decode #(
   localparam int AXI_DATA_W_MIN = 256;
   localparam int NARROW_N = $clog2(CFG.axi_data_w / AXI_DATA_W_MIN) + 1;
   localparam int P_F256 = F256_PAYLOAD_UNITS;
+  localparam int P_FEC = F256_FEC_PAYLOAD_UNITS;
   localparam int P_F68 = F68_PAYLOAD_UNITS;
   localparam int P_RAW = S;
 
@@ -181,7 +183,9 @@ module dnb_flit_unpack_decode #(
           int sum;
           int p;
           sum = u + len_of_class(v, n);
-          if (is_f256) begin
+          if (is_fec) begin
+            p = P_FEC;
+          end else if (is_f256) begin
             p = P_F256;
           end else if (is_f68) begin
             p = P_F68;

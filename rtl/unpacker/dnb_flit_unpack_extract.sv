@@ -32,6 +32,7 @@ module dnb_flit_unpack_extract #(
     // Control
     input  logic                                                   run,
     input  logic                                                   is_f256,
+    input  logic                                                   is_fec,
     input  logic                                                   is_f68,
     // Decoded flit from stage 1
     input  logic                                                   flit_valid,
@@ -83,7 +84,9 @@ module dnb_flit_unpack_extract #(
   logic                           carry_done;
 
   always_comb begin
-    if (is_f256) begin
+    if (is_fec) begin
+      p_units = POS_W'(F256_FEC_PAYLOAD_UNITS);
+    end else if (is_f256) begin
       p_units = POS_W'(F256_PAYLOAD_UNITS);
     end else if (is_f68) begin
       p_units = POS_W'(F68_PAYLOAD_UNITS);

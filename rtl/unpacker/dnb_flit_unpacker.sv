@@ -4,6 +4,7 @@
 //   discarded). Walks the message unit stream: a message in progress from the previous flit
 //   continues, then up to 4 headers start; PAD ends the flit; a reserved type discards the rest
 //   of the flit (evt_msg_type_error) and parsing restarts at unit 0 of the next flit as a header.
+//   The flit payload is 31 units in F256, 30 with FEC (fec), 8 in F68, the beat in Raw.
 //   Completed messages are delivered whole into their class's interface, up to 2 per class per
 //   cycle with slot 0 the older; credit returns go to credit_rx. Message lengths follow the
 //   registered data-width ratio (narrow_log2: W, R and stream beats of the narrower partner's
@@ -26,6 +27,7 @@ module dnb_flit_unpacker #(
            dnb_fdi_if.proto_rx                              fdi,
     // Control
     input  dnb_pkg::flit_fmt_e                              flit_fmt,
+    input  logic                                            fec,
     input  logic                                            link_up,
     input  logic                                            stack_id,
     // Data-width ratio of a mixed pair (dnb_link_if.narrow_log2, fixed while link_up)
@@ -82,9 +84,11 @@ module dnb_flit_unpacker #(
   logic                          run_q;
   logic                          run;
   flit_fmt_e                     fmt_q;
+  logic                          fec_q;
   logic      [NARROW_LOG2_W-1:0] narrow_q;
   logic                          fmt_supported;
   logic                          is_f256;
+  logic                          is_fec;
   logic                          is_f68;
 
   always_comb begin
@@ -101,16 +105,19 @@ module dnb_flit_unpacker #(
     if (!rst_n) begin
       run_q    <= 1'b0;
       fmt_q    <= FMT_NONE;
+      fec_q    <= 1'b0;
       narrow_q <= '0;
     end else begin
       run_q    <= link_up && fmt_supported;
       fmt_q    <= flit_fmt;
+      fec_q    <= fec;
       narrow_q <= narrow_log2;
     end
   end
 
   assign run     = run_q && link_up;
   assign is_f256 = HAS_F256 && (fmt_q == FMT_F256);
+  assign is_fec  = is_f256 && fec_q;
   assign is_f68  = (fmt_q == FMT_F68);
 
   // -----------------------------------------------------------------------------------------
@@ -131,6 +138,7 @@ module dnb_flit_unpacker #(
       .rst_n             (rst_n),
       .run               (run),
       .is_f256           (is_f256),
+      .is_fec            (is_fec),
       .is_f68            (is_f68),
       .narrow_log2       (narrow_q),
       .stack_id          (stack_id),
@@ -164,6 +172,7 @@ module dnb_flit_unpacker #(
       .rst_n     (rst_n),
       .run       (run),
       .is_f256   (is_f256),
+      .is_fec    (is_fec),
       .is_f68    (is_f68),
       .flit_valid(flit_valid),
       .flit_drop (flit_drop),

@@ -1,6 +1,7 @@
 // dnb_pack_cfg: configuration of one packer and unpacker test run, derived from the
 // specification chapter "Flit and message formats": data units D = axi_data_w / 64, strobe units
-// S = ceil(axi_data_w / 512), payload units of the format (31 F256, 8 F68, the FDI beat in Raw)
+// S = ceil(axi_data_w / 512), payload units of the format (31 F256, 30 F256 with FEC, 8 F68, the
+// FDI beat in Raw; flit_fmt 3 selects F256 with FEC)
 // and the FDI beat in units. It also holds the programmed partial-flit timeout and the weights of
 // the four classes, and the FDI latency from the packer's transfer to the unpacker's pl_valid.
 class dnb_pack_cfg;
@@ -31,6 +32,10 @@ class dnb_pack_cfg;
     fdi_units  = fdi_bytes / 8;
     max_units  = 1 + data_units + 2 * strb_units;
     case (flit_fmt)
+      3: begin
+        payload_units = 30;
+        fmt_name      = "F256 with FEC";
+      end
       2: begin
         payload_units = 31;
         fmt_name      = "F256";

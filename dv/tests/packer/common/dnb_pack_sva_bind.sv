@@ -9,6 +9,7 @@ bind dnb_flit_packer dnb_flit_packer_sva #(
     .rst_n      (rst_n),
     .run        (run),
     .is_f256    (is_f256),
+    .is_fec     (is_fec),
     .is_f68     (is_f68),
     .narrow_log2('0),
     .msg_valid  (msg_valid),

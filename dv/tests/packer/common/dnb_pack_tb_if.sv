@@ -18,6 +18,7 @@ interface dnb_pack_tb_if;
   logic                                                      link_up;
   logic                                                      stack_id;
   logic [                     1:0]                           flit_fmt;
+  logic                                                      fec;  // F256 with FEC
   logic [                     3:0][        7:0]              class_weight;
   logic [dnb_reg_pkg::TIMER_W-1:0]                           partial_timeout;
 

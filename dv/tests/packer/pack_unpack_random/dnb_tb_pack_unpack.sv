@@ -11,7 +11,7 @@
 // messages per cycle, a credit return's wait bound; every message delivered once by the unpacker,
 // in class order, whole, two cycles after its flit; credit returns on credit_rx.
 // Parameters: CFG_SEL 0 Baseband-DFE, 1 RF-control; FMT_SEL the flit format (0 Raw, 1 F68,
-// 2 F256); SCALE multiplies the phase lengths.
+// 2 F256, 3 F256 with FEC); SCALE multiplies the phase lengths.
 module dnb_tb_pack_unpack #(
     parameter int CFG_SEL = 0,
     parameter int FMT_SEL = 2,
@@ -181,7 +181,9 @@ module dnb_tb_pack_unpack #(
     rst_n = 1'b0;
     tbif.link_up = 1'b0;
     tbif.stack_id = 1'b0;
-    tbif.flit_fmt = 2'(FMT_SEL);
+    // FMT_SEL 3 is F256 with FEC: format F256 with the FEC flag.
+    tbif.flit_fmt = 2'((FMT_SEL == 3) ? 2 : FMT_SEL);
+    tbif.fec = (FMT_SEL == 3);
     tbif.class_weight = '0;
     tbif.partial_timeout = '0;
     tbif.msg_valid = '0;
