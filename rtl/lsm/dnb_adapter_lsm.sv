@@ -33,6 +33,7 @@ module dnb_adapter_lsm #(
            dnb_link_if.lsm                                                   link,
     // Retry engine control and status
     output dnb_pkg::flit_fmt_e                                               flit_fmt,
+    output logic                                                             fec,
     output logic                                                             link_active,
     output logic                                                             tx_hold,
     output logic                                                             link_reset,
@@ -138,9 +139,11 @@ module dnb_adapter_lsm #(
       .link_en        (link_ctrl.link_en),
       .format_mask    (link_ctrl.format_mask),
       .local_stack_id (link_ctrl.local_stack_id),
+      .fec_req        (link_ctrl.fec_req),
       .phy_partner    (phy_partner),
       .link           (link),
       .flit_fmt       (flit_fmt),
+      .fec            (fec),
       .gran_code      (gran_code),
       .status         (status)
   );

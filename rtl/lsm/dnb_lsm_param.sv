@@ -2,8 +2,9 @@
 // Function: records the partner's LM_PARAM_REQ (offered formats, stack ID, FDI width, pools, RDI
 //   width code) and the format its LM_PARAM_RSP selected, computes the local selection from the
 //   two offers (PX2), flags a response whose selection differs (PX3) and derives the granule G of
-//   the 68-byte gearbox (TG1: the larger of the two RDI widths). It also builds the data word of
-//   the local LM_PARAM_REQ. clear starts a new exchange.
+//   the 68-byte gearbox (TG1: the larger of the two RDI widths) and the FEC agreement (PX5: FEC
+//   in use when both dies ask for it, local_fec and the partner's bit). It also builds the data
+//   word of the local LM_PARAM_REQ. clear starts a new exchange.
 // Latency: recorded values and the selection are valid the cycle after the record strobe.
 // Handshakes: none.
 module dnb_lsm_param #(
@@ -24,12 +25,14 @@ module dnb_lsm_param #(
     // Local offer and stack ID (register block)
     input  logic                   [    dnb_pkg::FMT_MASK_W-1:0] local_mask,
     input  logic                                                 local_stack_id,
+    input  logic                                                 local_fec,
     // Partner record
     output logic                                                 partner_valid,
     output logic                   [    dnb_pkg::FMT_MASK_W-1:0] partner_formats,
     output logic                                                 partner_stack_id,
     output dnb_pkg::credits_t                                    partner_pools,
     output logic                   [dnb_lsm_pkg::RDI_CODE_W-1:0] gran_code,
+    output logic                                                 sel_fec,
     // Selection and the partner's response
     output logic                                                 rsp_valid,
     output logic                   [    dnb_pkg::FMT_MASK_W-1:0] sel_mask,
@@ -57,6 +60,7 @@ module dnb_lsm_param #(
   logic     [FMT_MASK_W-1:0] formats_q;
   logic                      stack_id_q;
   logic                      fdi_256_q;
+  logic                      fec_q;
   credits_t                  pools_q;
   logic     [RDI_CODE_W-1:0] code_q;
   logic                      rsp_valid_q;
@@ -87,6 +91,7 @@ module dnb_lsm_param #(
       formats_q  <= req_data.formats;
       stack_id_q <= req_data.stack_id;
       fdi_256_q  <= req_data.fdi_256;
+      fec_q      <= req_data.fec;
       pools_q    <= req_data.pools;
       code_q     <= req_data.rdi_code;
     end
@@ -103,6 +108,8 @@ module dnb_lsm_param #(
   assign partner_stack_id = stack_id_q;
   assign partner_pools = pools_q;
   assign gran_code = (partner_code > LOCAL_CODE) ? partner_code : LOCAL_CODE;
+  // PX5: FEC only when both dies ask (the bit is set by a die only with F256 offered).
+  assign sel_fec = valid_q && local_fec && fec_q;
   assign rsp_valid = rsp_valid_q;
   assign sel_mask = fmt_select(local_mask & CFG.formats, formats_q, fdi_256_q == LOCAL_FDI_256);
   assign rsp_mismatch = valid_q && rsp_valid_q && (rsp_fmt_q != sel_mask);
@@ -113,6 +120,7 @@ module dnb_lsm_param #(
     own_data.pools    = LOCAL_POOLS;
     own_data.fdi_256  = LOCAL_FDI_256;
     own_data.stack_id = local_stack_id;
+    own_data.fec      = local_fec;
     own_data.formats  = local_mask & CFG.formats;
   end
 

@@ -90,7 +90,7 @@ package dnb_lsm_pkg;
     logic [1:0]            rsvd6;     // [7:6]   sent 0
     logic                  fdi_256;   // [5]     FDI is 256 bytes (1) or 64 bytes (0)
     logic                  stack_id;  // [4]     sender's local stack ID
-    logic                  rsvd3;     // [3]     sent 0
+    logic                  fec;       // [3]     sender asks for F256 with FEC (request, support)
     logic [FMT_MASK_W-1:0] formats;   // [2:0]   REQ: formats offered; RSP: selected, one bit set
   } lm_param_t;
 

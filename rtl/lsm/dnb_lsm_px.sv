@@ -4,7 +4,9 @@
 //   parameters (dnb_lsm_param: format selection PX2, check PX3, pools, stack ID, granule G) and
 //   the implied responses; fixes the format and G at RESET.ACTIVATE and the width-conversion
 //   values at link up. Drives the link status bundle (link_up, credits_load, epoch, format,
-//   width_mismatch, narrow_log2), the adapter status and the format and granule controls.
+//   width_mismatch, narrow_log2, fec), the adapter status and the format, FEC and granule
+//   controls. FEC (PX5) is asked for when fec_req is set, the configuration has F256 and F256 is
+//   offered, and is in use when the partner asks too and F256 is the selected format.
 // Latency: proposals are combinational; recorded values and flags are registered (t+1).
 // Handshakes: none of its own (messages through the LINKMGMT unit).
 module dnb_lsm_px #(
@@ -24,6 +26,7 @@ module dnb_lsm_px #(
     input  logic                                                        link_en,
     input  logic                          [    dnb_pkg::FMT_MASK_W-1:0] format_mask,
     input  logic                                                        local_stack_id,
+    input  logic                                                        fec_req,
     // The partner's capabilities from training: only valid and the protocol data width are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  dnb_reg_pkg::partner_phy_cap_t                               phy_partner,
@@ -32,6 +35,7 @@ module dnb_lsm_px #(
            dnb_link_if.lsm                                              link,
     // Format and granule toward the retry engine and the gearboxes
     output dnb_pkg::flit_fmt_e                                          flit_fmt,
+    output logic                                                        fec,
     output logic                          [dnb_lsm_pkg::RDI_CODE_W-1:0] gran_code,
     // Status
     output dnb_reg_pkg::status_adapter_t                                status
@@ -43,12 +47,14 @@ module dnb_lsm_px #(
   import dnb_lsm_pkg::*;
 
   localparam logic LOCAL_FDI_256 = (CFG.fdi_bytes == F256_BYTES);
+  localparam bit HAS_F256 = (CFG.formats & FMT_MASK_F256) != 0;
 
   // Handshake flags and the values fixed for the time the link is up
   logic                          peer_act_q;  // partner's LM_ACTIVE_REQ answered
   logic                          own_act_q;  // own LM_ACTIVE_REQ answered (or implied)
   logic                          late_rsp_q;  // the real LM_ACTIVE_RSP is still to come
   flit_fmt_e                     sel_fmt_q;
+  logic                          fec_q;
   logic      [   RDI_CODE_W-1:0] gran_code_q;
   logic                          width_mismatch_q;
   logic      [NARROW_LOG2_W-1:0] narrow_log2_q;
@@ -68,6 +74,8 @@ module dnb_lsm_px #(
   logic                          partner_stack_id;
   credits_t                      partner_pools;
   logic      [   RDI_CODE_W-1:0] param_gran_code;
+  logic                          local_fec;
+  logic                          sel_fec;
   logic                          own_rsp;
   logic      [   FMT_MASK_W-1:0] sel_mask;
   logic                          rsp_mismatch;
@@ -84,6 +92,7 @@ module dnb_lsm_px #(
   // A good mainband word: the partner is ACTIVE, so it has received this die's LM_ACTIVE_RSP.
   assign mb_seen = mb_rx_valid && !mb_rx_frame_err;
   assign local_mask = format_mask & CFG.formats;
+  assign local_fec = HAS_F256 && fec_req && ((local_mask & FMT_MASK_F256) != '0);
   // Selection for the answer to the partner's LM_PARAM_REQ at the head.
   assign head_sel = fmt_select(
       local_mask, st.head_param.formats, st.head_param.fdi_256 == LOCAL_FDI_256
@@ -101,11 +110,13 @@ module dnb_lsm_px #(
       .rsp_formats     (a_own_rsp_fmt),
       .local_mask      (local_mask),
       .local_stack_id  (local_stack_id),
+      .local_fec       (local_fec),
       .partner_valid   (partner_valid),
       .partner_formats (partner_formats),
       .partner_stack_id(partner_stack_id),
       .partner_pools   (partner_pools),
       .gran_code       (param_gran_code),
+      .sel_fec         (sel_fec),
       .rsp_valid       (own_rsp),
       .sel_mask        (sel_mask),
       .rsp_mismatch    (rsp_mismatch),
@@ -341,6 +352,7 @@ module dnb_lsm_px #(
       own_act_q        <= 1'b0;
       late_rsp_q       <= 1'b0;
       sel_fmt_q        <= FMT_NONE;
+      fec_q            <= 1'b0;
       gran_code_q      <= '0;
       width_mismatch_q <= 1'b0;
       narrow_log2_q    <= '0;
@@ -353,6 +365,7 @@ module dnb_lsm_px #(
       // The format and the granule are fixed when the active handshake starts.
       if (st.enter && (st.phase_d == PH_ACTIVATE)) begin
         sel_fmt_q   <= fmt_of_mask(sel_mask);
+        fec_q       <= sel_fec && (fmt_of_mask(sel_mask) == FMT_F256);
         gran_code_q <= param_gran_code;
       end
       if (link_comes_up) begin
@@ -377,6 +390,7 @@ module dnb_lsm_px #(
 
   assign link_up = phase_up(st.phase);
   assign flit_fmt = st.link_reset ? FMT_NONE : sel_fmt_q;
+  assign fec = !st.link_reset && fec_q;
   assign gran_code = gran_code_q;
 
   assign st.late_rsp = late_rsp_q;
@@ -395,6 +409,7 @@ module dnb_lsm_px #(
   assign link.narrow_log2 = narrow_log2_q;
   assign link.raw_mode = link_up && (sel_fmt_q == FMT_RAW);
   assign link.partner_stack_id = partner_stack_id;
+  assign link.fec = link_up && fec_q;
 
   always_comb begin
     status                  = '0;
@@ -402,6 +417,7 @@ module dnb_lsm_px #(
     status.link_up          = link_up;
     status.width_mismatch   = width_mismatch_q;
     status.format           = link_up ? sel_fmt_q : FMT_NONE;
+    status.fec              = link_up && fec_q;
     status.partner.valid    = partner_valid;
     status.partner.formats  = partner_formats;
     status.partner.stack_id = partner_stack_id;

@@ -7,6 +7,7 @@
 // answers every AXI request with SLVERR. narrow_log2: log2 of the local protocol data width over
 // the partner's when the partner's is narrower (0: equal or wider, 1: half, 2: quarter); fixed
 // while link_up is high; the data-width converters of the wider die read it (dnb_pkg::narrow_code).
+// fec: F256 with FEC in use (30 payload units per flit; fixed while link_up is high).
 // partner_stack_id: the stack ID the partner accepts,
 // sent in every transmitted flit. proto_down_req (protocol layer to LSM): held while the protocol
 // layer's AXI-side state is in reset, so the link goes down and no old-epoch response can match a
@@ -23,6 +24,7 @@ interface dnb_link_if;
   logic width_mismatch;
   logic [dnb_pkg::NARROW_LOG2_W-1:0] narrow_log2;
   logic raw_mode;  // Raw format: credit counters saturate and flag instead of assert
+  logic fec;  // F256 with FEC: 30 payload units per flit
   logic partner_stack_id;
   logic proto_down_req;
 
@@ -35,6 +37,7 @@ interface dnb_link_if;
       output width_mismatch,
       output narrow_log2,
       output raw_mode,
+      output fec,
       output partner_stack_id,
       input proto_down_req
   );
@@ -50,6 +53,7 @@ interface dnb_link_if;
       input width_mismatch,
       input narrow_log2,
       input raw_mode,
+      input fec,
       input partner_stack_id
   );
   // The one driver of proto_down_req in the protocol layer (the TX bridge top).
