@@ -7,6 +7,7 @@
 -f rtl/unpacker/unpacker.f
 -f rtl/crc/crc.f
 -f rtl/retry/retry.f
+-f rtl/fec/fec.f
 -f rtl/lsm/lsm.f
 -f rtl/phy_tx/phy_tx.f
 -f rtl/phy_rx/phy_rx.f
