@@ -389,7 +389,10 @@
 #define DNB_CNT_PM_ABORT          17u
 #define DNB_CNT_PM_RESEND         18u
 #define DNB_CNT_PARTNER_RESET     20u
-#define DNB_NUM_COUNTERS          21u
+#define DNB_CNT_FEC_CORR_SYM      21u
+#define DNB_CNT_FEC_CORR_FLIT     22u
+#define DNB_CNT_FEC_UNCORR        23u
+#define DNB_NUM_COUNTERS          24u
 #define DNB_CNT_MAX               0xFFFFFFFFu
 
 /* ---------------------------------------------------------------------------------------------
@@ -503,8 +506,9 @@
 #define DNB_IRQ_PM_EXIT           (1u << 9)
 #define DNB_IRQ_FIRST_ERROR       (1u << 10)
 #define DNB_IRQ_WIDTH_MISMATCH    (1u << 11)
-#define DNB_IRQ_ALL               0x00000FFFu
-#define DNB_NUM_IRQ               12u
+#define DNB_IRQ_FEC_THRESHOLD     (1u << 12)
+#define DNB_IRQ_ALL               0x00001FFFu
+#define DNB_NUM_IRQ               13u
 #define DNB_IRQ_ENABLE_RESET      0x00000000u
 
 /* ---------------------------------------------------------------------------------------------
@@ -539,6 +543,20 @@
 #define DNB_MBOX_NO_SIDEBAND           3u
 #define DNB_MBOX_FIRST                 0x700u /* remote accesses to FIRST..LAST are refused */
 #define DNB_MBOX_LAST                  0x7FFu
+
+/* ---------------------------------------------------------------------------------------------
+ * FEC region (0x800 - 0x83F): F256 with FEC
+ * ------------------------------------------------------------------------------------------- */
+#define DNB_REG_FEC_CTRL      0x800u /* RW  */
+#define DNB_REG_FEC_STATUS    0x804u /* RO  */
+#define DNB_REG_FEC_THRESHOLD 0x808u /* RW  */
+
+#define DNB_FEC_CTRL_FEC_REQ_SHIFT    0u
+#define DNB_FEC_CTRL_FEC_REQ_MASK     0x00000001u
+#define DNB_FEC_STATUS_ACTIVE_SHIFT   0u
+#define DNB_FEC_STATUS_ACTIVE_MASK    0x00000001u
+#define DNB_FEC_STATUS_CAPABLE_SHIFT  1u
+#define DNB_FEC_STATUS_CAPABLE_MASK   0x00000002u
 
 /* Extract and insert a field: DNB_FIELD_GET(DNB_LINK_STATUS_LSM_STATE, value). */
 #define DNB_FIELD_GET(f, v) (((v) & f##_MASK) >> f##_SHIFT)

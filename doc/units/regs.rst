@@ -55,13 +55,16 @@ Structure
    * - ``dnb_regs_status``
      - registered status record, status register fields, ``LANE_ERR``, status-edge causes
    * - ``dnb_regs_counters``
-     - 18 saturating link counters, ``TIME``, the CRC-threshold event
+     - 24 saturating link counters (19 counts no event), ``TIME``, the CRC-threshold event
    * - ``dnb_regs_ferr``
      - first-error capture
    * - ``dnb_regs_mbox``
      - mailbox registers and the hand-over to the sideband controller
    * - ``dnb_regs_irq``
      - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``IRQ_SET``, ``IRQ_PENDING``, the ``lclk`` interrupt level
+   * - ``dnb_regs_fec``
+     - FEC region: ``FEC_CTRL`` (``FEC_REQ`` into ``ctrl_t.link.fec_req`` through
+       ``dnb_regs_ctrl``), ``FEC_STATUS``, ``FEC_THRESHOLD`` and the FEC-threshold event
 
 Ports
 -----
@@ -158,13 +161,13 @@ with respect to the other host, and the two hosts are interleaved access by acce
      - captured request (host, write, address, data, strobes)
    * - 1
      - decode: ``dnb_reg_pkg::reg_access``, refusal rules (below)
-     - refusal, word index (address bits 10:2), data, byte-lane bit mask
+     - refusal, word index (address bits 11:2), data, byte-lane bit mask
    * - 2
      - write bus ``wr`` valid (write, not refused): the register groups execute the write on this
-       clock edge; first read level: one 64-to-1 word multiplexer per 256-byte group (8 groups)
-     - 8 group words
+       clock edge; first read level: one 64-to-1 word multiplexer per 256-byte group (16 groups)
+     - 16 group words
    * - 3
-     - group select by address bits 10:8; read data 0 for a write or a refused access
+     - group select by address bits 11:8; read data 0 for a write or a refused access
      - response (``rsp_valid`` for cycle 4, read data, error)
 
 The response is valid in cycle 4; the next access can be granted in the same cycle. A read takes
@@ -193,10 +196,10 @@ the strobed bytes and keep reserved bits 0 (each register's field mask of ``dnb_
 W1C registers act on the bits written as 1 in strobed lanes (``data & mask``). A write with
 ``PSTRB = 0`` therefore changes nothing and raises no error.
 
-Reads. ``rd_words`` holds one 32-bit word per word address of ``0x000`` - ``0x7FF`` (512 words);
+Reads. ``rd_words`` holds one 32-bit word per word address of ``0x000`` - ``0xFFF`` (1,024 words);
 the top assigns every register's read value to its word, and every other word is 0 (unmapped words
 are refused anyway; the W1S registers ``LINK_CMD``, ``CNT_CTRL``, ``IRQ_SET`` and ``MBOX_CMD`` read
-0). An elaboration check (``map_error``) verifies that no address above ``0x7FF`` is mapped by
+0). An elaboration check (``map_error``) verifies that no address above ``0xFFF`` is mapped by
 ``reg_access`` and that every timer address is RW. Synthesis removes the constant words, so the
 first level is a sparse multiplexer per group.
 
@@ -243,9 +246,10 @@ write executed. The same host cannot issue its next access sooner (an APB access
 takes far longer); an access of the other host can, and may see the previous lane.
 
 Counters (``dnb_regs_counters``). The event record is registered once in the top (with reset, so
-nothing from before a reset is counted). Each of the 21 counters (19 counts no event yet) adds
+nothing from before a reset is counted). Each of the 24 counters (19 counts no event yet) adds
 its count of the cycle with one 33-bit add: ``flit_tx``, ``flit_rx`` and ``crc_error`` are 0..7 per
-cycle; ``CNT_SB_STALE`` adds ``phy.stale_msg + adapter.stale_msg`` and ``CNT_LINKDOWN_SLVERR``
+cycle, ``fec_corr_sym`` 0..4; ``CNT_SB_STALE`` adds ``phy.stale_msg + adapter.stale_msg`` and
+``CNT_LINKDOWN_SLVERR``
 ``proto.slverr_wr + proto.slverr_rd``; a carry out saturates the counter at ``0xFFFFFFFF``.
 ``CNT_CTRL.CLEAR`` is delayed by one cycle so that it coincides with the registered events of the
 cycle of the write: those events are not counted. ``TIME`` is two 32-bit halves: the low half
@@ -279,7 +283,9 @@ a clearing write of the same cycle.
 Interrupts (``dnb_regs_irq``). The cause vector is built in the top from the edges of the
 registered ``link_up`` (rise and fall) and ``width_mismatch`` (rise), the registered events
 ``phy.train_error``, ``phy.retrain``, ``adapter.escalation``, ``adapter.pm_entry``,
-``adapter.pm_exit``, the CRC-threshold event, the mailbox completion and the first-error capture.
+``adapter.pm_exit``, the CRC-threshold event, the FEC-threshold event of ``dnb_regs_fec`` (the
+same rule on ``CNT_FEC_CORR_SYM`` and ``FEC_THRESHOLD``), the mailbox completion and the
+first-error capture.
 ``IRQ_STATUS`` bit = (bit and not cleared) or set, with set = cause or a 1 written to ``IRQ_SET``:
 the set wins over a W1C clear of the same cycle. ``IRQ_PENDING = IRQ_STATUS & IRQ_ENABLE``; the
 interrupt level is its OR, registered in lclk, and crosses to pclk in a two-stage

@@ -149,6 +149,11 @@ package dnb_reg_pkg;
   localparam reg_addr_t ADDR_MBOX_FIRST = 16'h0700;
   localparam reg_addr_t ADDR_MBOX_LAST = 16'h07FF;
 
+  // FEC region (0x0800 - 0x083F)
+  localparam reg_addr_t ADDR_FEC_CTRL = 16'h0800;
+  localparam reg_addr_t ADDR_FEC_STATUS = 16'h0804;
+  localparam reg_addr_t ADDR_FEC_THRESHOLD = 16'h0808;
+
   // ---------------------------------------------------------------------------------------------
   // Fields: <REGISTER>_<FIELD>_LSB and _W. Bits not listed are reserved: read 0, writes ignored.
   // ---------------------------------------------------------------------------------------------
@@ -412,10 +417,13 @@ package dnb_reg_pkg;
     CNT_STREAM_DROP = 5'd16,
     CNT_PM_ABORT = 5'd17,
     CNT_PM_RESEND = 5'd18,
-    CNT_PARTNER_RESET = 5'd20
+    CNT_PARTNER_RESET = 5'd20,
+    CNT_FEC_CORR_SYM = 5'd21,
+    CNT_FEC_CORR_FLIT = 5'd22,
+    CNT_FEC_UNCORR = 5'd23
   } cnt_idx_e;
 
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 24;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // LANE_SEL (RW) and LANE_ERR (RO)
@@ -462,12 +470,23 @@ package dnb_reg_pkg;
     IRQ_PM_ENTRY = 4'd8,
     IRQ_PM_EXIT = 4'd9,
     IRQ_FIRST_ERROR = 4'd10,
-    IRQ_WIDTH_MISMATCH = 4'd11
+    IRQ_WIDTH_MISMATCH = 4'd11,
+    IRQ_FEC_THRESHOLD = 4'd12
   } irq_cause_e;
 
-  localparam int NUM_IRQ = 12;
-  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_0FFF;
+  localparam int NUM_IRQ = 13;
+  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_1FFF;
   localparam logic [REG_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h0000_0000;
+
+  // FEC_CTRL (RW): FEC_REQ asks for F256 with FEC in the next parameter exchange. FEC_STATUS (RO):
+  // FEC_ACTIVE (in use on the link), FEC_CAPABLE (the configuration has F256). FEC_THRESHOLD (RW):
+  // IRQ_FEC_THRESHOLD when CNT_FEC_CORR_SYM steps from below it to at or above it (0: never).
+  localparam int FEC_CTRL_FEC_REQ_LSB = 0;
+  localparam logic [REG_DATA_W-1:0] FEC_CTRL_RESET = 32'h0000_0000;
+  localparam logic [REG_DATA_W-1:0] FEC_CTRL_MASK = 32'h0000_0001;
+  localparam int FEC_STATUS_ACTIVE_LSB = 0;
+  localparam int FEC_STATUS_CAPABLE_LSB = 1;
+  localparam logic [REG_DATA_W-1:0] FEC_THRESHOLD_RESET = 32'd0;
 
   // MBOX_ADDR (RW)
   localparam int MBOX_ADDR_ADDR_LSB = 0;
@@ -583,6 +602,7 @@ package dnb_reg_pkg;
     logic [MODULE_CNT_W-1:0] max_modules;  // legal count (1, 2, 4) <= cfg.num_modules
     width_e max_width;  // WIDTH_RSVD already mapped to WIDTH_QUARTER
     logic local_stack_id;
+    logic fec_req;  // FEC_CTRL.FEC_REQ: ask for F256 with FEC in the parameter exchange
   } ctrl_link_t;
 
   typedef struct packed {
@@ -689,6 +709,7 @@ package dnb_reg_pkg;
     logic link_up;  // as dnb_link_if.link_up
     logic width_mismatch;  // as dnb_link_if.width_mismatch
     flit_fmt_e format;  // FMT_NONE while the link is down
+    logic fec;  // F256 with FEC in use (0 while the link is down)
     partner_link_t partner;
   } status_adapter_t;
 
@@ -715,6 +736,9 @@ package dnb_reg_pkg;
     logic stale_msg;  // the LSM discarded a link-management message it can never expect
     logic pm_abort;  // the LSM ended a PM entry because traffic waited at the FDI
     logic pm_resend;  // the LSM sent its LM_PM_ACK again in PM_ENTER (the first one was lost)
+    logic [2:0] fec_corr_sym;  // FEC: symbols corrected in the received flit (0..4)
+    logic fec_corr_flit;  // FEC: a received flit had at least one symbol corrected
+    logic fec_uncorr;  // FEC: a received flit had an uncorrectable codeword
   } ev_adapter_t;
 
   typedef struct packed {
@@ -924,6 +948,8 @@ package dnb_reg_pkg;
       ADDR_MBOX_CMD: return ACC_W1S;
       ADDR_MBOX_STATUS: return ACC_W1C;
       ADDR_MBOX_RDATA: return ACC_RO;
+      ADDR_FEC_CTRL, ADDR_FEC_THRESHOLD: return ACC_RW;
+      ADDR_FEC_STATUS: return ACC_RO;
       default: return ACC_NONE;
     endcase
   endfunction

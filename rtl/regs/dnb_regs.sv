@@ -180,6 +180,7 @@ module dnb_regs #(
   // ---------------------------------------------------------------------------------------------
 
   logic              cnt_clear;
+  logic              fec_req;
   word_t             crc_threshold;
   word_t             rd_link_ctrl;
   word_t             rd_link_cfg;
@@ -197,6 +198,7 @@ module dnb_regs #(
       .clk             (clk),
       .rst_n           (rst_n),
       .wr              (wr),
+      .fec_req         (fec_req),
       .ctrl            (ctrl),
       .cnt_clear       (cnt_clear),
       .crc_threshold   (crc_threshold),
@@ -292,6 +294,30 @@ module dnb_regs #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // FEC region: FEC_CTRL, FEC_STATUS, FEC_THRESHOLD and the threshold event
+  // ---------------------------------------------------------------------------------------------
+
+  logic  fec_event;
+  word_t rd_fec_ctrl;
+  word_t rd_fec_status;
+  word_t rd_fec_threshold;
+
+  dnb_regs_fec #(
+      .CFG(CFG)
+  ) u_fec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr              (wr),
+      .fec_active      (status.adapter.fec),
+      .corr_sym_count  (count[dnb_reg_pkg::CNT_FEC_CORR_SYM]),
+      .fec_req         (fec_req),
+      .fec_event       (fec_event),
+      .rd_fec_ctrl     (rd_fec_ctrl),
+      .rd_fec_status   (rd_fec_status),
+      .rd_fec_threshold(rd_fec_threshold)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // First-error capture
   // ---------------------------------------------------------------------------------------------
 
@@ -380,6 +406,7 @@ module dnb_regs #(
     irq_cause[dnb_reg_pkg::IRQ_PM_EXIT]           = ev_q.adapter.pm_exit;
     irq_cause[dnb_reg_pkg::IRQ_FIRST_ERROR]       = ferr_capture;
     irq_cause[dnb_reg_pkg::IRQ_WIDTH_MISMATCH]    = width_mismatch_rise;
+    irq_cause[dnb_reg_pkg::IRQ_FEC_THRESHOLD]     = fec_event;
   end
 
   dnb_regs_irq u_irq (
@@ -476,6 +503,10 @@ module dnb_regs #(
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_WDATA)] = rd_mbox_wdata;
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_STATUS)] = rd_mbox_status;
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_RDATA)] = rd_mbox_rdata;
+    // FEC region
+    rd_words[word_of(dnb_reg_pkg::ADDR_FEC_CTRL)] = rd_fec_ctrl;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FEC_STATUS)] = rd_fec_status;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FEC_THRESHOLD)] = rd_fec_threshold;
   end
 
 endmodule

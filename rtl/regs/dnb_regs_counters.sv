@@ -65,6 +65,9 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_PM_ABORT] = inc_t'(ev.adapter.pm_abort);
     inc[dnb_reg_pkg::CNT_PM_RESEND] = inc_t'(ev.adapter.pm_resend);
     inc[dnb_reg_pkg::CNT_PARTNER_RESET] = inc_t'(ev.phy.partner_reset);
+    inc[dnb_reg_pkg::CNT_FEC_CORR_SYM] = inc_t'(ev.adapter.fec_corr_sym);
+    inc[dnb_reg_pkg::CNT_FEC_CORR_FLIT] = inc_t'(ev.adapter.fec_corr_flit);
+    inc[dnb_reg_pkg::CNT_FEC_UNCORR] = inc_t'(ev.adapter.fec_uncorr);
   end
 
   // ---------------------------------------------------------------------------------------------

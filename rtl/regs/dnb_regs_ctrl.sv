@@ -22,6 +22,8 @@ module dnb_regs_ctrl #(
     input  logic                                                      rst_n,
     // Write bus
     input  dnb_regs_pkg::reg_wr_t                                     wr,
+    // FEC_CTRL.FEC_REQ (dnb_regs_fec), carried in ctrl_t.link
+    input  logic                                                      fec_req,
     // Effective control values toward the units (registered)
     output dnb_reg_pkg::ctrl_t                                        ctrl,
     // To the counters: CNT_CTRL.CLEAR pulse, CRC error threshold
@@ -198,6 +200,7 @@ module dnb_regs_ctrl #(
     ctrl_d.link.max_width = (max_width == dnb_pkg::WIDTH_RSVD) ? dnb_pkg::WIDTH_QUARTER :
         dnb_pkg::width_e'(max_width);
     ctrl_d.link.local_stack_id = link_cfg_q[dnb_reg_pkg::LINK_CFG_LOCAL_STACK_ID_LSB];
+    ctrl_d.link.fec_req = fec_req;
     // Logical PHY and LTSM
     ctrl_d.ltsm.sbinit_timeout = timer_eff[TI_SBINIT_TIMEOUT];
     ctrl_d.ltsm.mbinit_timeout = timer_eff[TI_MBINIT_TIMEOUT];

@@ -7,4 +7,5 @@ rtl/regs/dnb_regs_counters.sv
 rtl/regs/dnb_regs_ferr.sv
 rtl/regs/dnb_regs_mbox.sv
 rtl/regs/dnb_regs_irq.sv
+rtl/regs/dnb_regs_fec.sv
 rtl/regs/dnb_regs.sv

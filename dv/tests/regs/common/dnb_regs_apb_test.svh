@@ -327,7 +327,7 @@ class dnb_regs_apb_test;
         16'h2FC,
         16'h338,
         16'h3FC,
-        16'h454,
+        16'h460,
         16'h47C,
         16'h488,
         16'h4FC,
@@ -337,7 +337,7 @@ class dnb_regs_apb_test;
         16'h6FC,
         16'h714,
         16'h7FC,
-        16'h800,
+        16'h80C,
         16'hA00,
         16'hFFC
     };
@@ -741,6 +741,13 @@ class dnb_regs_apb_test;
         wr(16'h0500, 32'h1);
         agent.report(rand_reports(1));
       end
+      12: begin
+        wr(16'h0054, 32'h1, 4'h1);
+        wr(16'h0808, 5);
+        ev.adapter.fec_corr_sym = 3;
+        agent.pulse(ev);  // 3: below the threshold
+        agent.pulse(ev);  // 6: the step across it
+      end
       default: ;
     endcase
     if (b inside {2, 3, 5, 8, 9}) agent.pulse(ev);
@@ -758,10 +765,10 @@ class dnb_regs_apb_test;
     dnb_regs_log::info("=== interrupts ===");
     agent.set_status(quiet_status());
     agent.settle();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, 32'h1FFF);
     wr(16'h0604, 0);
     check_irq_pin(" (all clear)");
-    for (int b = 0; b < 12; b++) order.push_back(b);
+    for (int b = 0; b < 13; b++) order.push_back(b);
     order.shuffle();
     foreach (order[i]) begin
       int b = order[i];
@@ -777,7 +784,7 @@ class dnb_regs_apb_test;
       rd(16'h0600);
       rd(16'h060C);
       check_irq_pin(" (after W1C)");
-      wr(16'h0600, 32'hFFF);
+      wr(16'h0600, 32'h1FFF);
       check_irq_pin(" (all cleared)");
     end
     phase = "IRQ_SET";

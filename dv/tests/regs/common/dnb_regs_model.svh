@@ -28,7 +28,7 @@ class dnb_regs_model;
   // State
   bit [31:0] rw[bit [15:0]];  // RW registers
   longint unsigned cnt[NUM_CNT];
-  bit [11:0] irq_status;
+  bit [12:0] irq_status;
   bit ferr_any;  // a capture happened since reset
   bit ferr_valid;
   bit ferr_more;
@@ -172,9 +172,9 @@ class dnb_regs_model;
     add("FERR_STATE", 'h514, ACC_RO, 0, 0);
     add("FERR_MORE_COUNT", 'h518, ACC_RO, 0, 0);
     // Interrupts
-    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_0FFF);
-    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_0FFF);
-    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_0FFF);
+    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_1FFF);
+    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_1FFF);
+    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_1FFF);
     add("IRQ_PENDING", 'h60C, ACC_RO, 0, 0);
     // Mailbox (MBOX_STATUS: BUSY and ERR_CODE are RO fields of a W1C register)
     add("MBOX_ADDR", 'h700, ACC_RW, 32'h000F_0000, 32'h000F_FFFC);
@@ -182,6 +182,10 @@ class dnb_regs_model;
     add("MBOX_CMD", 'h708, ACC_W1S, 0, 32'h0000_0003);
     add("MBOX_STATUS", 'h70C, ACC_W1C, 0, 32'h0000_0006);
     add("MBOX_RDATA", 'h710, ACC_RO, 0, 0);
+    // FEC region: FEC_REQ only where the configuration has F256; FEC_CAPABLE likewise
+    add("FEC_CTRL", 'h800, ACC_RW, 0, rf ? 32'h0 : 32'h1);
+    add("FEC_STATUS", 'h804, ACC_RO, 0, 0);
+    add("FEC_THRESHOLD", 'h808, ACC_RW, 0, 32'hFFFF_FFFF);
   endfunction
 
   static function string cnt_name(int i);
@@ -206,7 +210,10 @@ class dnb_regs_model;
         "CNT_PM_ABORT",
         "CNT_PM_RESEND",
         "CNT_19",
-        "CNT_PARTNER_RESET"
+        "CNT_PARTNER_RESET",
+        "CNT_FEC_CORR_SYM",
+        "CNT_FEC_CORR_FLIT",
+        "CNT_FEC_UNCORR"
     };
     return n[i];
   endfunction
@@ -321,7 +328,7 @@ class dnb_regs_model;
             end
             exp_lane_clear += int'(ones[1]);
           end
-          16'h0608: irq_status |= ones[11:0];
+          16'h0608: irq_status |= ones[12:0];
           16'h0708: begin
             if (ones[1:0] == 2'b01 || ones[1:0] == 2'b10) begin
               mbox_busy = 1;
@@ -350,7 +357,7 @@ class dnb_regs_model;
               ferr_more_cnt = 0;
             end
           end
-          16'h0600: irq_status &= ~ones[11:0];
+          16'h0600: irq_status &= ~ones[12:0];
           16'h070C: begin
             if (ones[1]) mbox_done = 0;
             if (ones[2]) mbox_error = 0;
@@ -375,6 +382,8 @@ class dnb_regs_model;
   function void apply_events(dnb_reg_pkg::events_t e);
     longint unsigned prev = cnt[2];
     bit [31:0] thr = rw[16'h0050];
+    longint unsigned fec_prev = cnt[21];
+    bit [31:0] fec_thr = rw[16'h0808];
     cnt_add(0, int'(e.adapter.flit_tx));
     cnt_add(1, int'(e.adapter.flit_rx));
     cnt_add(2, int'(e.adapter.crc_error));
@@ -395,7 +404,11 @@ class dnb_regs_model;
     cnt_add(17, int'(e.adapter.pm_abort));
     cnt_add(18, int'(e.adapter.pm_resend));
     cnt_add(20, int'(e.phy.partner_reset));
+    cnt_add(21, int'(e.adapter.fec_corr_sym));
+    cnt_add(22, int'(e.adapter.fec_corr_flit));
+    cnt_add(23, int'(e.adapter.fec_uncorr));
     // Interrupt causes (table "Interrupt causes")
+    if (fec_thr != 0 && fec_prev < 64'(fec_thr) && cnt[21] >= 64'(fec_thr)) irq_status[12] = 1;
     if (thr != 0 && prev < 64'(thr) && cnt[2] >= 64'(thr)) irq_status[4] = 1;
     if (e.phy.train_error) irq_status[2] = 1;
     if (e.phy.retrain) irq_status[3] = 1;
@@ -464,7 +477,7 @@ class dnb_regs_model;
   endfunction
 
   function bit irq_level();
-    return |(irq_status & rw[16'h0604][11:0]);
+    return |(irq_status & rw[16'h0604][12:0]);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
@@ -552,11 +565,12 @@ class dnb_regs_model;
             16'h0514: v = ferr_state;
             16'h0518: v = unsigned'(ferr_more_cnt);
             16'h0600: v = 32'(irq_status);
-            16'h060C: v = 32'(irq_status & rw[16'h0604][11:0]);
+            16'h060C: v = 32'(irq_status & rw[16'h0604][12:0]);
             16'h070C:
             v = put(int'(mbox_busy), 0) | put(int'(mbox_done), 1) | put(int'(mbox_error), 2) |
                 put(int'(mbox_err_code), 4);
             16'h0710: v = mbox_rdata;
+            16'h0804: v = put(int'(st.adapter.fec), 0) | put(rf ? 0 : 1, 1);
             default: v = map[a].rst;  // capabilities and VERSION
           endcase
         end

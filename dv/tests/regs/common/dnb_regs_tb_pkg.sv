@@ -5,7 +5,7 @@
 // from dnb_reg_pkg; every address, mask and value is typed from the specification.
 package dnb_regs_tb_pkg;
 
-  localparam int NUM_CNT = 21;  // link counters
+  localparam int NUM_CNT = 24;  // link counters
 
   // Access type of a register (section "Access types"); a W1C register may hold RO fields.
   typedef enum int {

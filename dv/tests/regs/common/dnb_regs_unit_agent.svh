@@ -136,6 +136,9 @@ class dnb_regs_unit_agent;
     e.adapter.stale_msg = 1'($urandom);
     e.adapter.pm_abort = ($urandom_range(0, 7) == 0);
     e.adapter.pm_resend = ($urandom_range(0, 7) == 0);
+    e.adapter.fec_corr_sym = ($urandom_range(0, 3) == 0) ? 3'($urandom_range(0, 4)) : 3'd0;
+    e.adapter.fec_corr_flit = 1'($urandom);
+    e.adapter.fec_uncorr = ($urandom_range(0, 7) == 0);
     e.phy.framing_error = 1'($urandom);
     e.phy.retrain = ($urandom_range(0, 7) == 0);
     e.phy.train_error = ($urandom_range(0, 7) == 0);
@@ -175,6 +178,9 @@ class dnb_regs_unit_agent;
     inc[18] = int'(e.adapter.pm_resend);
     inc[19] = 0;  // index 19 counts no event in this release
     inc[20] = int'(e.phy.partner_reset);
+    inc[21] = int'(e.adapter.fec_corr_sym);
+    inc[22] = int'(e.adapter.fec_corr_flit);
+    inc[23] = int'(e.adapter.fec_uncorr);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
