@@ -247,6 +247,7 @@ bind dnb_d2d_top dnb_flit_packer_sva #(
     .rst_n      (u_packer.rst_n),
     .run        (u_packer.run),
     .is_f256    (u_packer.is_f256),
+    .is_fec     (u_packer.is_fec),
     .is_f68     (u_packer.is_f68),
     .narrow_log2(u_link.narrow_log2),
     .msg_valid  (u_packer.msg_valid),

@@ -318,4 +318,24 @@ interface dnb_tb_afe_if (
     repeat (n) @(posedge clk);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // FEC symbol errors (F256 with FEC)
+  // ---------------------------------------------------------------------------------------------
+  // In each transmit strobe whose module-0 valid-lane word is not VALID_IDLE (a strobe that
+  // carries an RDI word), with probability fec_err_ppm per million, flit bytes are corrupted by a
+  // random nonzero value each, placed on the lanes by the striping of the chapter "Logical PHY"
+  // (byte b on lane b mod L of module (b div L) mod M, byte position b div (L * M) of the lane
+  // word; M * L * 2 must be 256: one flit per strobe, no repair, no reversal). The codeword of a
+  // byte and its symbol follow the chapter "Flit and message formats", section "F256 with FEC".
+  // FEC_ERR_SINGLE: one byte in each codeword of a random nonempty subset (the code corrects
+  // them). FEC_ERR_DOUBLE: two different bytes of one random codeword (beyond the code).
+  localparam int FEC_ERR_SINGLE = 0;
+  localparam int FEC_ERR_DOUBLE = 1;
+  int fec_err_ppm = 0;
+  int fec_err_mode = FEC_ERR_SINGLE;
+  // Observations: strobes corrupted, bytes corrupted, strobes with a double error.
+  longint fec_err_words = 0;
+  longint fec_err_syms = 0;
+  longint fec_err_doubles = 0;
+
 endinterface

@@ -6,14 +6,13 @@
 // crossed pairs) gives each receive lane its source; then, per receive lane: random bit errors
 // (err_ppm, rate_err_ppm at the transmit PLL's rate, fast_err_ppm per lane at fast_err_rate and
 // above, eq_bad_ppm while an equalization preset is wrong for the rate; none on the ALIGN marker
-// words of a lane with err_keep_marker), directed bit errors, bit-level skew (the lane's bit
-// stream delayed by skew_ui bits, through a 64-word history), stuck-at. The result enters a
-// delay line of latency_cycles link-clock cycles (plus module_delay_cycles per module) and is
-// presented in the receiving die's link clock with the
+// words of a lane with err_keep_marker), directed bit errors, FEC symbol errors (fec_err_*),
+// bit-level skew (the lane's bit stream delayed by skew_ui bits, through a 64-word history),
+// stuck-at. The result enters a delay line of latency_cycles link-clock cycles (plus
+// module_delay_cycles per module) and is presented in the receiving die's link clock with the
 // strobe afe_rx_strobe[m], while the forwarded clock of module m is locked (less the strobes
-// rx_strobe_drop asks to lose). afe_rx_clk_lock[m]
-// rises fwd_lock_cycles after the forwarded clock arrives (transmit PLL locked and the module
-// powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations connect
+// rx_strobe_drop asks to lose). afe_rx_clk_lock[m] rises fwd_lock_cycles after the forwarded
+// clock arrives (transmit PLL locked and the module powered on). Receivers with afe_rx_lane_en 0 present 0. Dies of different configurations connect
 // lane a of module m to lane a of module m where both exist.
 // Both dies' link clocks must have equal periods and different phases (the delay line is written
 // in the transmit clock and read in the receive clock). Knobs: dnb_tb_afe_if.
@@ -150,6 +149,55 @@ module dnb_afe_lane_channel #(
     return x - RX_NL - RX_NM;
   endfunction
 
+  // FEC symbol errors: flit byte b of symbol n of codeword k (section "F256 with FEC"), and the
+  // lane word byte that carries it (chapter "Logical PHY", "Byte-to-lane striping").
+  function automatic int fec_byte(int k, int n);
+    return 8 * (n / 2) + 2 * ((k - n / 16 + 4) % 4) + n % 2;
+  endfunction
+
+  function automatic void fec_flip(ref logic [W-1:0] pre[RX_LT], input int b, input logic [7:0] v);
+    int l;
+    int m;
+    int j;
+    l = RX_CFG.lanes;
+    m = (b / l) % RX_NM;
+    j = b / (l * RX_NM);
+    pre[m*RX_P+(b%l)][8*j+:8] ^= v;
+  endfunction
+
+  function automatic logic [7:0] fec_value();
+    return 8'($urandom_range(255, 1));
+  endfunction
+
+  function automatic void fec_corrupt(ref logic [W-1:0] pre[RX_LT]);
+    int k;
+    int n0;
+    int n1;
+    bit any;
+    if (RX_CFG.lanes * RX_NM * 2 != 256) begin
+      $fatal(1, "AFE MODEL: FEC symbol errors need one 256-byte flit per strobe");
+    end
+    knobs.fec_err_words++;
+    if (knobs.fec_err_mode == knobs.FEC_ERR_DOUBLE) begin
+      k  = int'($urandom_range(3, 0));
+      n0 = int'($urandom_range(63, 0));
+      n1 = (n0 + int'($urandom_range(63, 1))) % 64;
+      fec_flip(pre, fec_byte(k, n0), fec_value());
+      fec_flip(pre, fec_byte(k, n1), fec_value());
+      knobs.fec_err_syms += 2;
+      knobs.fec_err_doubles++;
+    end else begin
+      any = 1'b0;
+      for (int c = 0; c < 4; c++) begin
+        if ($urandom_range(1, 0) == 1 || (c == 3 && !any)) begin
+          fec_flip(pre, fec_byte(c, int'($urandom_range(63, 0))), fec_value());
+          knobs.fec_err_syms++;
+          any = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // Transmit side: take the words, apply wiring, errors, skew and stuck lanes, fill the line.
   always @(posedge tx_clk) begin
     logic [W-1:0] pre[RX_LT];
@@ -270,6 +318,11 @@ module dnb_afe_lane_channel #(
           end
           knobs.word_err_armed[k] = 1'b0;
         end
+      end
+      // FEC symbol errors (knobs fec_err_*)
+      if (knobs.fec_err_ppm > 0 && pre[RX_NL] != dnb_phy_pkg::VALID_IDLE &&
+          int'($urandom % 1000000) < knobs.fec_err_ppm) begin
+        fec_corrupt(pre);
       end
       // Skew and stuck lanes
       hist_wp = (hist_wp + 1) % HIST;

@@ -14,6 +14,8 @@ dv/assertions/dnb_regs_sva.sv
 dv/assertions/dnb_sideband_sva.sv
 dv/assertions/dnb_phy_sva.sv
 dv/assertions/dnb_adapter_sva.sv
+dv/model/dnb_fec_ref_pkg.sv
+dv/assertions/dnb_adapter_fec_sva.sv
 dv/assertions/dnb_lsm_pm_sva.sv
 dv/assertions/dnb_ltsm_sva.sv
 dv/assertions/dnb_adapter_sva_inject.sv
