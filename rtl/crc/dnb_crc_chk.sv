@@ -80,6 +80,10 @@ module dnb_crc_chk #(
       .crc16   (crc16)
   );
 
+  // Without F256 the FEC layout bit is not read.
+  (* maybe_unused *) logic unused_fec;
+  assign unused_fec = s1_fec;
+
   // Check bytes carried by the flit, most significant byte first (FEC layout: bytes 244..247).
   for (genvar k = 0; k < F256_CRC_BYTES; k++) begin : g_rx_crc32
     if (HAS_F256) begin : g_byte

@@ -108,7 +108,7 @@ package dnb_crc_pkg;
   endfunction
 
   // Row out_bit of U: bit j is set when bit out_bit of U(crc) depends on crc bit j.
-  function automatic logic [dnb_pkg::CRC32_W-1:0] fec_unshift_row(int out_bit);
+  function automatic logic [dnb_pkg::CRC32_W-1:0] fec_unshift_row(logic [CRC_BIT_W-1:0] out_bit);
     logic [dnb_pkg::CRC32_W-1:0] row;
     logic [dnb_pkg::CRC32_W-1:0] col;
     row = '0;

@@ -131,7 +131,7 @@ module dnb_crc_stage1 #(
 
     // CRC over bytes 0..243 (FEC layout): the constant matrix U applied to crc_full.
     for (genvar i = 0; i < CRC32_W; i++) begin : g_unshift
-      localparam logic [CRC32_W-1:0] ROW = fec_unshift_row(i);
+      localparam logic [CRC32_W-1:0] ROW = fec_unshift_row(CRC_BIT_W'(i));
       assign crc32[i] = s1_fec ? ^(crc_full & ROW) : crc_full[i];
     end
   end else begin : g_no_f256

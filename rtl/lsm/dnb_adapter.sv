@@ -45,8 +45,12 @@ module dnb_adapter #(
   import dnb_reg_pkg::*;
   import dnb_lsm_pkg::*;
 
-  // The FEC exists only where F256 does (Baseband-DFE); elsewhere it is not built.
+  // The FEC exists only where F256 does (Baseband-DFE); elsewhere it is not built, and this
+  // module names no part of dnb_fec_pkg (rtl/fec is not in the RF-control file list): the widths
+  // of the decoder's flags are those of the chapter "FEC unit" (four codewords, a 0..4 count).
   localparam bit HAS_FEC = (CFG.formats & FMT_MASK_F256) != 0;
+  localparam int FEC_NUM_CW = 4;
+  localparam int FEC_COUNT_W = 3;
 
   if (cfg_error(CFG) != 0) begin : g_bad_cfg
     $error("dnb_adapter: illegal configuration (cfg_error %0d)", cfg_error(CFG));
@@ -176,23 +180,23 @@ module dnb_adapter #(
 
   if (HAS_FEC) begin : g_fec
     localparam int DEC_LAT = 5;
-    logic                           fec_tx;
-    logic                           enc_advance;
-    logic                           enc_valid;
-    logic [             FLIT_W-1:0] enc_flit;
-    logic                           fec_rx;
-    logic                           dec_valid;
-    logic [             FLIT_W-1:0] dec_flit;
-    logic                           dec_uncorrectable;
-    logic [dnb_fec_pkg::NUM_CW-1:0] dec_corrected;
-    logic [dnb_fec_pkg::NUM_CW-1:0] dec_uncorr_cw;
-    logic [dnb_fec_pkg::CW_IDX_W:0] dec_corr_count;
-    logic [            DEC_LAT-1:0] flag_err_q;
-    logic [            DEC_LAT-1:0] flag_crc_q;
-    logic [            DEC_LAT-1:0] flag_vld_q;
-    logic [                    2:0] corr_sym_q;
-    logic                           corr_flit_q;
-    logic                           uncorr_q;
+    logic                   fec_tx;
+    logic                   enc_advance;
+    logic                   enc_valid;
+    logic [     FLIT_W-1:0] enc_flit;
+    logic                   fec_rx;
+    logic                   dec_valid;
+    logic [     FLIT_W-1:0] dec_flit;
+    logic                   dec_uncorrectable;
+    logic [ FEC_NUM_CW-1:0] dec_corrected;
+    logic [ FEC_NUM_CW-1:0] dec_uncorr_cw;
+    logic [FEC_COUNT_W-1:0] dec_corr_count;
+    logic [    DEC_LAT-1:0] flag_err_q;
+    logic [    DEC_LAT-1:0] flag_crc_q;
+    logic [    DEC_LAT-1:0] flag_vld_q;
+    logic [            2:0] corr_sym_q;
+    logic                   corr_flit_q;
+    logic                   uncorr_q;
 
     assign fec_tx = fec && (flit_fmt == FMT_F256);
     assign fec_rx = fec_tx;
@@ -258,7 +262,7 @@ module dnb_adapter #(
         corr_flit_q <= 1'b0;
         uncorr_q    <= 1'b0;
       end else begin
-        corr_sym_q  <= (dec_valid && fec_rx && link_active) ? 3'(dec_corr_count) : '0;
+        corr_sym_q  <= (dec_valid && fec_rx && link_active) ? dec_corr_count : '0;
         corr_flit_q <= dec_valid && fec_rx && link_active && (dec_corrected != '0);
         uncorr_q    <= dec_valid && fec_rx && link_active && dec_uncorrectable;
       end
@@ -361,6 +365,7 @@ module dnb_adapter #(
       .fdi_lp_valid      (fdi.lp_valid),
       .link_ctrl         (link_ctrl),
       .lsm_timeout       (adapter_ctrl.lsm_timeout),
+      .fec_req           (adapter_ctrl.fec_req),
       .resend_timeout    (resend_timeout),
       .resend_limit      (resend_limit),
       .phy_partner       (phy_partner),

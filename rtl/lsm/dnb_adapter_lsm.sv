@@ -53,6 +53,7 @@ module dnb_adapter_lsm #(
     input  dnb_reg_pkg::ctrl_link_t                                          link_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          [        dnb_reg_pkg::TIMER_W-1:0] lsm_timeout,
+    input  logic                                                             fec_req,
     input  logic                          [        dnb_reg_pkg::TIMER_W-1:0] resend_timeout,
     input  logic                          [        dnb_reg_pkg::LIMIT_W-1:0] resend_limit,
     // PHY status: the partner's capabilities (protocol data width) and the training attempt
@@ -139,7 +140,7 @@ module dnb_adapter_lsm #(
       .link_en        (link_ctrl.link_en),
       .format_mask    (link_ctrl.format_mask),
       .local_stack_id (link_ctrl.local_stack_id),
-      .fec_req        (link_ctrl.fec_req),
+      .fec_req        (fec_req),
       .phy_partner    (phy_partner),
       .link           (link),
       .flit_fmt       (flit_fmt),

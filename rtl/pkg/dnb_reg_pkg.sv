@@ -602,7 +602,6 @@ package dnb_reg_pkg;
     logic [MODULE_CNT_W-1:0] max_modules;  // legal count (1, 2, 4) <= cfg.num_modules
     width_e max_width;  // WIDTH_RSVD already mapped to WIDTH_QUARTER
     logic local_stack_id;
-    logic fec_req;  // FEC_CTRL.FEC_REQ: ask for F256 with FEC in the parameter exchange
   } ctrl_link_t;
 
   typedef struct packed {
@@ -636,6 +635,7 @@ package dnb_reg_pkg;
     logic [TIMER_W-1:0] replay_timer;
     logic [LIMIT_W-1:0] escalation_limit;
     logic [TIMER_W-1:0] lsm_timeout;
+    logic fec_req;  // FEC_CTRL.FEC_REQ: ask for F256 with FEC in the parameter exchange
   } ctrl_adapter_t;
 
   typedef struct packed {

@@ -22,7 +22,7 @@ module dnb_regs_ctrl #(
     input  logic                                                      rst_n,
     // Write bus
     input  dnb_regs_pkg::reg_wr_t                                     wr,
-    // FEC_CTRL.FEC_REQ (dnb_regs_fec), carried in ctrl_t.link
+    // FEC_CTRL.FEC_REQ (dnb_regs_fec), carried in ctrl_t.adapter
     input  logic                                                      fec_req,
     // Effective control values toward the units (registered)
     output dnb_reg_pkg::ctrl_t                                        ctrl,
@@ -200,7 +200,6 @@ module dnb_regs_ctrl #(
     ctrl_d.link.max_width = (max_width == dnb_pkg::WIDTH_RSVD) ? dnb_pkg::WIDTH_QUARTER :
         dnb_pkg::width_e'(max_width);
     ctrl_d.link.local_stack_id = link_cfg_q[dnb_reg_pkg::LINK_CFG_LOCAL_STACK_ID_LSB];
-    ctrl_d.link.fec_req = fec_req;
     // Logical PHY and LTSM
     ctrl_d.ltsm.sbinit_timeout = timer_eff[TI_SBINIT_TIMEOUT];
     ctrl_d.ltsm.mbinit_timeout = timer_eff[TI_MBINIT_TIMEOUT];
@@ -231,6 +230,7 @@ module dnb_regs_ctrl #(
     ctrl_d.adapter.replay_timer = timer_eff[TI_REPLAY];
     ctrl_d.adapter.escalation_limit = LIMIT_W'(timer_eff[TI_ESCALATION_LIMIT]);
     ctrl_d.adapter.lsm_timeout = timer_eff[TI_LSM_TIMEOUT];
+    ctrl_d.adapter.fec_req = fec_req;
     // Protocol layer
     for (int k = 0; k < dnb_pkg::NUM_CLASSES; k++) begin
       ctrl_d.proto.weight[k] = arb_weight_q[dnb_reg_pkg::WEIGHT_W*k+:dnb_reg_pkg::WEIGHT_W];

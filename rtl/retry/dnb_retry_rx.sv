@@ -260,7 +260,9 @@ module dnb_retry_rx #(
       end
     end
   end else begin : g_no_data256
-    assign data256 = '0;
+    (* maybe_unused *) logic unused_fec;
+    assign unused_fec = r_fec;
+    assign data256    = '0;
   end
 
   if (HAS_F68) begin : g_data68

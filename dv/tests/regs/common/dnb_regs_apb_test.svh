@@ -166,6 +166,7 @@ class dnb_regs_apb_test;
     check_field("adapter.escalation_limit", 64'(g.adapter.escalation_limit),
                 64'(e.adapter.escalation_limit));
     check_field("adapter.lsm_timeout", 64'(g.adapter.lsm_timeout), 64'(e.adapter.lsm_timeout));
+    check_field("adapter.fec_req", 64'(g.adapter.fec_req), 64'(e.adapter.fec_req));
     for (int k = 0; k < 4; k++) begin
       check_field($sformatf("proto.weight[%0d]", k), 64'(g.proto.weight[k]),
                   64'(e.proto.weight[k]));

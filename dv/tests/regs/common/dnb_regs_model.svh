@@ -640,6 +640,7 @@ class dnb_regs_model;
     c.adapter.replay_timer = 24'(tmr(16'h0148));
     c.adapter.escalation_limit = 8'(tmr(16'h014C));
     c.adapter.lsm_timeout = 24'(tmr(16'h0150));
+    c.adapter.fec_req = rw[16'h0800][0];  // FEC_CTRL.FEC_REQ (mask 0 without F256)
     for (int k = 0; k < 4; k++) begin
       c.proto.weight[k] = rw[16'h01C0][8*k+:8];  // REQ, RSP, STRM, CRED
     end
