@@ -55,6 +55,10 @@ Units
    * - CRC unit (``crc``)
      - lclk
      - 2-stage CRC-32 and CRC-16 generator and checker, one 256-byte flit per cycle
+   * - FEC unit (``fec``)
+     - lclk
+     - F256 FEC encoder (2 stages) and decoder (5 stages): four interleaved RS(64,62) codewords,
+       one symbol corrected per codeword; in the adapter of configurations with F256 only
    * - Retry engine (``retry``)
      - lclk
      - flit framing, retry buffer (single-port RAM), sequence numbers, coalesced ack and nak,

@@ -1207,6 +1207,48 @@ ack distance and the retry buffer occupancy; read by ``make coverage`` (section 
 targets"). The checker also prints a LATENCY line with the cycles from a nak decision to the
 first replayed flit.
 
+F256 with FEC at the top level
+------------------------------
+
+The tests ``dv/tests/top/fec_*`` run a Baseband-DFE pair with ``FEC_CTRL.FEC_REQ`` set before
+``LINK_EN`` (chapter "Die-to-die adapter", section "FEC" and PX5). In every one the wire checker
+``dnb_adapter_fec_sva`` (bound to every adapter) compares each transmitted flit while FEC is in
+use with the reference model ``dv/model/dnb_fec_ref_pkg.sv`` (parity) and a bit-serial CRC-32C
+over bytes 0..243 written from the specification; the scoreboard checks every write, response and
+stream beat; the packer checker checks the 30-unit payload of each flit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``fec_bringup_bbdfe``
+     - Both dies ask: FEC_STATUS.FEC_ACTIVE and FEC_CAPABLE on both, LINK_PARAMS F256; random
+       writes both ways (150 per direction) with at least that many flits checked on the wire and
+       no mismatch; no CRC error. Then die B clears FEC_REQ and the link is taken down and trained
+       again: FEC_ACTIVE 0 on both, the same traffic with no flit checked as FEC, no CRC error.
+       Seeds 1 2.
+   * - ``fec_errors_bbdfe``
+     - Random writes both ways while the channel model (knobs ``fec_err_*`` of
+       ``dnb_tb_afe_if``) corrupts data strobes toward both dies. Phase 1, one byte in each
+       codeword of a random nonempty subset (10 % of data strobes): per receiving die,
+       CNT_FEC_CORR_SYM rises by the bytes corrupted, CNT_FEC_CORR_FLIT by the strobes corrupted,
+       CNT_FEC_UNCORR, CNT_CRC_ERR, CNT_NAK_TX and the partner's CNT_REPLAY stay;
+       IRQ_STATUS.FEC_THRESHOLD (threshold 1) set. Phase 2, two bytes of one codeword (0.2 % of
+       data strobes): CNT_CRC_ERR rises by the strobes corrupted, CNT_FEC_UNCORR plus
+       CNT_FEC_CORR_FLIT (miscorrected) by the same, the partner replays; nothing lost. Seeds 1 2.
+   * - ``fec_wr_4k_bbdfe``
+     - ``wr_4k_throughput`` with FEC: W beats per cycle at each die's ``s_axi`` against 0.9
+       (a miss fails). Seeds 1 2.
+   * - ``fec_perf_stream_bbdfe``
+     - ``perf_stream`` with FEC: idle-link FDI-to-FDI and AXI-to-AXI stream latencies printed
+       beside 14 and 32 (not enforced with FEC on); payload with 4 KB writes and the stream
+       saturated against 85 % (enforced). Seeds 1 2.
+   * - ``packer/pack_unpack_fec``
+     - ``pack_unpack_random`` with the F256 FEC payload (FMT_SEL 3: 30 units, units 30 and 31
+       zero), against the test's reference model with 30 payload units. Seeds 1 2 3.
+
 Error cost
 ----------
 

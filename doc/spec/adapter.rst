@@ -23,8 +23,9 @@ sequence space, timers and state details are this block's own.
 Units and interfaces
 --------------------
 
-The adapter consists of the CRC unit, the retry engine and the adapter LSM (with the NOP and PDS
-insertion and the gearbox), all in lclk.
+The adapter consists of the CRC unit, the retry engine, the FEC encoder and decoder (section
+"FEC"; configurations with F256 only), and the adapter LSM (with the NOP and PDS insertion and the
+gearbox), all in lclk.
 
 * **FDI** (``dnb_fdi_if``, adapter modport). Transmit: the packer offers one flit payload per beat
   (``lp_valid``, ``lp_data``, ``lp_proto_id``, ``lp_stack_id``); the adapter takes it when
@@ -48,13 +49,15 @@ TF1. **Payload flits.** For each FDI beat taken, the adapter builds a payload fl
 PAYLOAD, protocol ID ``lp_proto_id``, stack ID ``lp_stack_id`` (the packer drives the partner's
 stack ID learned in the parameter exchange), reserved bits 0, sequence number ``next_seq`` (then
 ``next_seq`` increments modulo 256), the ack field (TF3), the payload (F256: units 0..30 in bytes
-4..251; F68: units 0..7 in bytes 2..65) and the CRC over header and payload. Header fields and
+4..251; F256 with FEC: units 0..29 in bytes 4..243, unit 30 of the beat is zero and not sent; F68:
+units 0..7 in bytes 2..65) and the CRC over header and payload. Header fields and
 payload, without the ack field and CRC, are written into the retry buffer entry
 ``next_seq mod retry_flits`` (TR2).
 
 TF2. **CRC.** CRC-32C (F256) or CRC-16 (F68) exactly as in the chapter "Flit and message formats",
 computed by a two-stage pipeline at one flit per cycle, after the ack field is final. Every
-(re)transmission computes the CRC anew.
+(re)transmission computes the CRC anew. With FEC the CRC covers bytes 0..243 and sits in bytes
+244..247; the FEC parity follows (section "FEC").
 
 TF3. **Ack field, F256.** Every flit sent in ACTIVE carries ack command ACK with ack sequence
 ``rx_last_good`` (TR9), except that the flit carrying a pending nak carries command NAK with the
@@ -103,7 +106,8 @@ Receive framing
 ---------------
 
 RF1. Each received flit (F256: one RDI word; F68: 68 bytes cut by the receive gearbox) goes through
-the CRC check (two-stage pipeline). A flit is a **flit error** when its CRC fails, when any RDI word
+the CRC check (two-stage pipeline), with FEC after the FEC decoder (section "FEC"). A flit is a
+**flit error** when its CRC fails, when the FEC decoder flags it uncorrectable, when any RDI word
 holding one of its bytes has ``pl_frame_err`` set, when its flit type is reserved (3), or, in F68,
 when its command is reserved (3). Errors are reported: ``ERR_CRC`` (CRC or framing; framing also
 counted by the logical PHY as ``CNT_FRAMING_ERR``), ``ERR_HDR_RSVD`` (reserved type or F68 command).
@@ -122,6 +126,42 @@ in sequence order, with their payload and header protocol and stack IDs. The pro
 ID checks are the unpacker's (chapter "Protocol layer"): the adapter delivers and acks a good
 in-order flit whatever its IDs.
 
+FEC
+---
+
+F256 with FEC (chapter "Flit and message formats", section "F256 with FEC") is built in the
+configurations with F256 (Baseband-DFE) and costs the others nothing (not built: a generate
+condition on the configuration). It is in use while the link runs F256 and both dies agreed on it
+in the parameter exchange (PX5); it is fixed from RESET.ACTIVATE until the link goes down.
+
+FE1. **Transmit.** The FEC encoder follows the CRC generator: the framed flit (header with the
+final ack field, 30 payload units, CRC in bytes 244..247) enters the encoder, which adds the eight
+parity bytes 248..255 in two pipeline stages and feeds the transmit gearbox. The encoder stalls
+with the gearbox (the flit in its output register waits for ``pl_trdy``) and, like the CRC
+pipeline, drops its flits when the link stops (they are replayed, TR12).
+
+FE2. **Receive.** The FEC decoder takes each received flit from the receive gearbox, before the
+CRC check, and corrects one symbol per codeword in five pipeline stages; the gearbox's flags
+travel beside the flit. A flit with an uncorrectable codeword is passed unchanged and is a flit
+error (RF1): the CRC checker's result is replaced by "bad", the receiver naks it and the
+partner replays it (TR9). A miscorrected flit (a double symbol error taken for a single one)
+reaches the CRC check with wrong bytes and fails it. The payload delivered on the FDI has unit 30
+zero.
+
+FE3. **Retry buffer.** The retry buffer holds flits before framing and encoding (TR2). A replayed
+flit is framed again with the current ack field (TF3), so its CRC and FEC parity are computed
+anew; storing encoded flits would cost 256 bytes per entry instead of the payload and freeze the
+ack field.
+
+FE4. **Bypass.** While FEC is not in use both units are bypassed: no cycle is added and the F256
+layout, latency and throughput are those without FEC.
+
+FE5. **Counters.** Per received flit while ACTIVE: ``fec_corr_sym`` symbols corrected (0..4),
+``fec_corr_flit`` (at least one symbol corrected), ``fec_uncorr`` (an uncorrectable codeword);
+they feed ``CNT_FEC_CORR_SYM``, ``CNT_FEC_CORR_FLIT`` and ``CNT_FEC_UNCORR`` (chapter "Register
+map"); the first also drives the FEC threshold interrupt. An uncorrectable flit is also counted as
+a CRC error (``CNT_CRC_ERR``, RF1).
+
 Retry protocol
 --------------
 
@@ -135,7 +175,8 @@ keeps ``next_seq`` (number of the next new flit) and ``una`` (oldest unacknowled
 
 TR2. The retry buffer is a single-port RAM (``dnb_ram_1p``) of ``retry_flits`` entries, one per
 flit, each holding protocol ID, stack ID, sequence number and payload (not the ack field, not the
-CRC). Entry ``s mod retry_flits`` holds flit ``s`` while it is outstanding. It is written only when
+CRC, not the FEC parity: the buffer holds flits before framing and encoding, section "FEC"). Entry
+``s mod retry_flits`` holds flit ``s`` while it is outstanding. It is written only when
 a new flit is taken from the FDI and read only during a replay; the two never coincide, because new
 flits are stalled during a replay. A new flit is taken only when ``out < retry_flits``, so an entry
 is never overwritten while its flit is unacknowledged.
@@ -711,7 +752,8 @@ PX1. ``LM_PARAM_REQ`` and ``LM_PARAM_RSP`` carry 64 data bits:
      - REQ: formats offered (``LINK_CFG.FORMAT_MASK`` & ``cfg.formats``, mask encoding); RSP: the
        selected format, one bit set
    * - 3
-     - reserved, 0
+     - FEC: the sender asks for F256 with FEC (``FEC_CTRL.FEC_REQ``, the configuration has F256
+       and F256 is offered); REQ and RSP alike
    * - 4
      - sender's local stack ID (``LINK_CFG.LOCAL_STACK_ID``)
    * - 5
@@ -737,6 +779,17 @@ PX4. The partner's pools, stack ID and RDI width are recorded (``status_adapter_
 used from link up: pools for ``credits_load``, the stack ID for the transmit header, the RDI width
 for ``G`` (TG1). ``width_mismatch`` is 1 when the partner's ``axi_data_w`` from the training
 capability exchange (chapter "Link training state machine") differs from ``cfg.axi_data_w``.
+
+PX5. **FEC.** A die sets bit 3 when ``FEC_CTRL.FEC_REQ`` is 1, its configuration has F256 and
+F256 is in its offer. FEC is in use when the local bit and the bit of the partner's
+``LM_PARAM_REQ`` are both set and the selected format (PX2) is F256; both dies compute this from
+the same two bits, so they agree, and a die that does not ask (or cannot) turns FEC off on both.
+The decision is fixed with the format at RESET.ACTIVATE and shown in ``FEC_STATUS.FEC_ACTIVE``
+and ``status_adapter_t.fec``. At 16 GT/s and above FEC is on by rule: the exchange follows
+training, so the rate is known, and a die that trained at 16 GT/s or above sets bit 3 whatever
+``FEC_REQ`` holds (both dies then ask). A retrain keeps the decision (it lowers the rate at most;
+a higher rate takes a new link up and a new exchange). 16 GT/s (32-bit lane words) is not built in
+this release, so FEC is selectable by register at every F256 rate built.
 
 Other LINKMGMT messages
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -920,6 +973,15 @@ and error reports (first-error capture):
    * - ``pm_resend``
      - ``CNT_PM_RESEND``
      - each ``LM_PM_ACK`` sent again in a completed PM entry ("Lost PM acknowledge")
+   * - ``fec_corr_sym``
+     - ``CNT_FEC_CORR_SYM``
+     - symbols corrected by the FEC decoder in a received flit (0..4 per cycle, FE5)
+   * - ``fec_corr_flit``
+     - ``CNT_FEC_CORR_FLIT``
+     - each received flit with at least one symbol corrected
+   * - ``fec_uncorr``
+     - ``CNT_FEC_UNCORR``
+     - each received flit the FEC decoder flags uncorrectable (also a CRC error)
 
 Sequence gaps, duplicates and nak timer expiries are reported through the first-error capture
 (``ERR_SEQ_GAP``, and ``ERR_NAK_TIMEOUT`` for the nak timer, see chapter "Error table"); duplicates
@@ -930,6 +992,8 @@ Latency
 
 Baseband-DFE, F256: FDI transmit accept to RDI ``lp_valid`` 2 cycles (header and ack fill with the
 first CRC stage; second CRC stage and output register); RDI ``pl_valid`` to FDI ``pl_valid`` 2
-cycles (two CRC check stages; delivery in the second). Retry buffer writes run in parallel with the
-transmit pipeline and add nothing. A replay's first flit leaves 2 cycles after the nak is decoded
+cycles (two CRC check stages; delivery in the second). With FEC in use the encoder adds 2 cycles
+on transmit and the decoder 5 on receive (4 and 7 cycles). Retry buffer writes run in parallel
+with the transmit pipeline and add nothing. A replay's first flit leaves 2 cycles after the nak is
+decoded
 (RAM read, then the transmit pipeline).

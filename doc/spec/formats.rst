@@ -199,12 +199,15 @@ F256 with FEC
 -------------
 
 At 16 GT/s and above the F256 flit carries a forward error correction (FEC) code inside its 256
-bytes; below 16 GT/s it is selectable by register. Both dies agree on it in the parameter
-exchange (chapter "Link training state machine"). The code covers header, payload and CRC; the
+bytes; below 16 GT/s it is selectable by register. Both dies agree on it in the adapter's
+parameter exchange (chapter "Die-to-die adapter", PX5). The code covers header, payload and CRC; the
 receiver corrects before the CRC check, and a flit the FEC flags uncorrectable is treated as a
 CRC error (nak and replay). The flit datapath stays one 256-byte flit per cycle. This section
-fixes the code; the encoder and decoder units are in the chapter "FEC unit". Adapter and
-training integration (the register, the parameter-exchange bit, the moved CRC) are not built yet.
+fixes the layout and the code; the encoder and decoder units are in the chapter "FEC unit", their
+place in the adapter in the chapter "Die-to-die adapter" (section "FEC"), the agreement of both
+dies in its parameter exchange (PX5) and the register in the chapter "Register map" (FEC region).
+The 16 GT/s rate (32-bit lane words) is not built yet: FEC is selectable by register
+(``FEC_CTRL.FEC_REQ``) at every F256 rate built, and PX5 states the rule for 16 GT/s.
 
 Layout
 ~~~~~~
@@ -309,9 +312,9 @@ The FEC flit carries 30 payload units instead of 31 (240 of 256 bytes, 93.75 % i
 "Latency and throughput budget" places the Baseband-DFE traffic mix behind the 85 % figure in 29.1
 of 31 payload units per cycle; the same mix takes 29.1 of 30 units with FEC on, so the 85 % of raw
 lane bandwidth still fits on paper, with 0.9 units of margin per flit instead of 1.9 (a W or
-stream beat straddling flits has less slack). This is arithmetic only: no test measures
-throughput with FEC on yet (the adapter does not carry the FEC flit). The decoder adds five
-``lclk`` cycles to the receive latency (chapter "FEC unit").
+stream beat straddling flits has less slack). The FEC performance tests measure it (chapter
+"Latency and throughput budget"). The encoder adds two ``lclk`` cycles to the transmit latency and
+the decoder five to the receive latency (chapter "FEC unit").
 
 FDI and RDI
 -----------

@@ -83,15 +83,42 @@ Stream beat, F256, no credit stall, every buffer empty (bypass paths in use), ``
 The AXI write and read paths use the same stages (W beats through the write-data buffer bypass, R
 beats through the reorder buffer bypass); they have no latency target of their own.
 
+F256 with FEC (chapter "Die-to-die adapter", section "FEC") adds two stages to the adapter's
+transmit path and five to its receive path; with FEC off both are bypassed and the budget above
+holds unchanged.
+
+.. list-table:: Added with FEC in use
+   :header-rows: 1
+   :widths: 44 12 44
+
+   * - Stage
+     - Cycles
+     - Notes
+   * - FEC encoder, after the CRC generator
+     - 2
+     - parity partials over four 64-byte quarters; combination, parity placement
+   * - FEC decoder, before the CRC checker
+     - 5
+     - syndrome partials, syndromes, logarithms, error position, correction
+   * - **FDI to FDI with FEC** (14 + 7)
+     - **21**
+     - printed by the FEC performance test; the 14-cycle target applies to FEC off (the customer
+       asks for FEC at 16 GT/s and above, a rate not built yet)
+   * - **AXI to AXI with FEC** (30 + 7)
+     - **37**
+     - printed beside the target 32; not met with FEC on
+
 Throughput budget
 -----------------
 
 Per direction, Baseband-DFE, F256: one 256-byte flit per cycle (128 GB/s raw), 31 payload units per
-flit, a W or stream beat of 17 units. The arithmetic is in the chapter "Protocol layer", section
+flit (30 with FEC), a W or stream beat of 17 units. The arithmetic is in the chapter "Protocol
+layer", section
 "Throughput arithmetic": 0.9 W beats, 0.028 AW, 0.028 B, about 0.12 credit returns and 0.8 stream
 beats per cycle take 1.88 of the 2 messages the packer accepts per cycle and 29.1 of the 31 payload
 units, and the data of W and stream beats is 85.0 % of the raw lane bandwidth. Conditions the units
-must meet for it:
+must meet for it (with FEC the same mix takes 29.1 of 30 units: 0.9 units of margin per flit
+instead of 1.9, and the 85 % still fits on paper; the FEC performance tests measure it):
 
 * Packer: work-conserving, two messages per cycle, never a partly filled flit while messages wait;
   credit returns at most one per flit.

@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x450``
+   * - ``0x400`` - ``0x45C``
      - ``CNT_*``
      - RO
-     - 21 saturating 32-bit link counters (19 reserved)
+     - 24 saturating 32-bit link counters (19 reserved)
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -261,6 +261,10 @@ Address map summary
      - ``MBOX_*``
      - RW / W1S / W1C / RO
      - remote register access mailbox
+   * - ``0x800`` - ``0x808``
+     - ``FEC_*``
+     - RW / RO
+     - FEC region (``0x800`` - ``0x83F``): FEC request, status and threshold
    * - ``0x800`` - ``0x844``
      - ``MARGIN_*``, ``HEALTH_*``
      - RW / W1S / RO
@@ -1015,7 +1019,7 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Twenty-one 32-bit counters at ``0x400 + 4*i`` (index 19 reserved, reads 0). Each counts the events
+Twenty-four 32-bit counters at ``0x400 + 4*i`` (index 19 reserved, reads 0). Each counts the events
 of one kind in ``lclk``, saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and
 is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
 
@@ -1148,6 +1152,24 @@ is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
      - partner resets seen in ACTIVE, L1 or L2: the partner's reset notice or SBINIT reported by
        the sideband controller as a partner restart (chapter "Link training state machine",
        "Partner reset"; ``phy.partner_reset``)
+     - implemented
+   * - ``0x454``
+     - 21
+     - ``CNT_FEC_CORR_SYM``
+     - symbols (bytes) the FEC decoder corrected in received flits, up to 4 per flit (chapter
+       "Die-to-die adapter", FE5; ``adapter.fec_corr_sym``)
+     - implemented
+   * - ``0x458``
+     - 22
+     - ``CNT_FEC_CORR_FLIT``
+     - received flits in which the FEC decoder corrected at least one symbol
+       (``adapter.fec_corr_flit``)
+     - implemented
+   * - ``0x45C``
+     - 23
+     - ``CNT_FEC_UNCORR``
+     - received flits the FEC decoder flagged uncorrectable; each is also a CRC error
+       (``adapter.fec_uncorr``)
      - implemented
 
 Per-lane error counters
@@ -1572,25 +1594,25 @@ Interrupts
      - Release 1
    * - ``0x600``
      - ``IRQ_STATUS``
-     - 11:0
+     - 12:0
      - W1C
      - one bit per cause (table below), set by the event, reset 0
      - implemented
    * - ``0x604``
      - ``IRQ_ENABLE``
-     - 11:0
+     - 12:0
      - RW
      - 1 enables the cause onto the interrupt output, reset 0
      - implemented
    * - ``0x608``
      - ``IRQ_SET``
-     - 11:0
+     - 12:0
      - W1S
      - writing 1 sets the ``IRQ_STATUS`` bit (software test of the interrupt path)
      - implemented
    * - ``0x60C``
      - ``IRQ_PENDING``
-     - 11:0
+     - 12:0
      - RO
      - ``IRQ_STATUS & IRQ_ENABLE``
      - implemented
@@ -1642,6 +1664,57 @@ top level through a two-flop synchronizer into the ``pclk`` domain, as a level. 
    * - 11
      - ``WIDTH_MISMATCH``
      - ``LINK_STATUS.WIDTH_MISMATCH`` rises
+   * - 12
+     - ``FEC_THRESHOLD``
+     - ``CNT_FEC_CORR_SYM`` steps from below ``FEC_THRESHOLD`` to at or above it (threshold 0:
+       never)
+
+FEC region
+----------
+
+The FEC region ``0x800`` - ``0x83F`` controls F256 with FEC (chapter "Flit and message formats",
+section "F256 with FEC"; chapter "Die-to-die adapter", section "FEC" and PX5). Addresses of the
+region not listed are unmapped. In a configuration without F256 (RF-control) ``FEC_REQ`` reads 0
+and cannot be set, and ``FEC_CAPABLE`` is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 8 8 40 12
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Field
+     - Release 1
+   * - ``0x800``
+     - ``FEC_CTRL``
+     - 0
+     - RW
+     - 0
+     - ``FEC_REQ``: ask for F256 with FEC in the next parameter exchange (PX5); a change takes
+       effect at the next link up
+     - implemented
+   * - ``0x804``
+     - ``FEC_STATUS``
+     - 0, 1
+     - RO
+     - 0, cfg
+     - ``FEC_ACTIVE``: the link runs F256 with FEC (0 while the link is down);
+       ``FEC_CAPABLE``: the configuration has F256 (Baseband-DFE 1, RF-control 0)
+     - implemented
+   * - ``0x808``
+     - ``FEC_THRESHOLD``
+     - 31:0
+     - RW
+     - 0
+     - interrupt ``FEC_THRESHOLD`` when ``CNT_FEC_CORR_SYM`` steps from below this value to at
+       or above it (as ``CRC_ERR_THRESHOLD``); 0 disables
+     - implemented
+
+At 16 GT/s and above FEC is on by rule whatever ``FEC_REQ`` holds (PX5; the rate is not built in
+this release).
 
 Remote register access mailbox
 ------------------------------

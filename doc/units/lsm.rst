@@ -452,7 +452,7 @@ request carries the own data with the selection in bits ``[2:0]``. G is the larg
 of the two (a reserved code above 512 bytes counts as 512 bytes). Entry to PARAM clears the record.
 
 FEC (PX5): ``dnb_lsm_px`` asks for FEC (bit 3 of the own data, ``local_fec``) when
-``ctrl_t.link.fec_req`` is set, the configuration has F256 and F256 is in the local offer;
+``ctrl_t.adapter.fec_req`` is set, the configuration has F256 and F256 is in the local offer;
 ``dnb_lsm_param`` records the partner's bit and gives ``sel_fec`` = the partner's record valid and
 both bits set. ``dnb_lsm_px`` fixes ``fec`` with the format at the entry to RESET.ACTIVATE (only if
 the selected format is F256) and drives it to the retry engine and the FEC units (``fec``, low

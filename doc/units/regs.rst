@@ -63,7 +63,7 @@ Structure
    * - ``dnb_regs_irq``
      - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``IRQ_SET``, ``IRQ_PENDING``, the ``lclk`` interrupt level
    * - ``dnb_regs_fec``
-     - FEC region: ``FEC_CTRL`` (``FEC_REQ`` into ``ctrl_t.link.fec_req`` through
+     - FEC region: ``FEC_CTRL`` (``FEC_REQ`` into ``ctrl_t.adapter.fec_req`` through
        ``dnb_regs_ctrl``), ``FEC_STATUS``, ``FEC_THRESHOLD`` and the FEC-threshold event
 
 Ports
