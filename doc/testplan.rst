@@ -739,8 +739,8 @@ taken from their file headers.
    * - ``fec/fec_random``
      - FEC encoder and decoder: every single-symbol error at every symbol position corrected,
        double errors flagged or miscorrected at the specified rate, random multi-codeword
-       patterns, full rate, random gaps, reset in traffic; against an independent reference
-       model of the code.
+       patterns, full rate, random gaps, reset in traffic, the encoder stalled and flushed at
+       random; against an independent reference model of the code.
    * - ``packer/pack_unpack_random``
      - Flit packer and unpacker back to back: every message type and length, saturation with
        programmed weights, partial-flit timeout, link down and up; each flit re-parsed from the

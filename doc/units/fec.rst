@@ -113,8 +113,9 @@ positions corrected back to the codeword; random flits (clean, one error in each
 double errors in one codeword, up to three errors in each codeword, random bytes); double errors
 never taken for clean and miscorrected at the specified rate (62/255, checked within 0.18..0.31);
 one flit per cycle through both units back to back, random gaps, a reset under traffic.
-The unit test ties ``advance`` high and ``flush`` low; the stall and the flush are exercised in
-the adapter by the top-level FEC tests (``dv/tests/top/fec_*``), where the wire checker
+A phase of the unit test stalls the encoder at random (``advance`` low 40 % of the cycles) and
+flushes it (1 % of the cycles) against the cycle model. In the adapter the top-level FEC tests
+(``dv/tests/top/fec_*``) run both units, and the wire checker
 ``dv/assertions/dnb_adapter_fec_sva.sv`` compares every transmitted flit's parity and CRC with the
 reference model. ``dnb_fec_ref_pkg`` is in ``dv/model``. The bound checkers
 ``dv/assertions/dnb_fec_enc_sva.sv`` and ``dnb_fec_dec_sva.sv`` (list

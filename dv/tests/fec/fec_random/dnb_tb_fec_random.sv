@@ -3,8 +3,9 @@
 // Phases: reset; every single-symbol error at every symbol of every codeword (random values),
 // back to back; random flits at one per cycle (clean, one error per codeword, a double error in
 // one codeword, random multi-codeword patterns of up to three errors per codeword, random
-// bytes); random gaps; a reset in the middle of traffic; a drain. A cycle model of the two
-// pipelines (encoder out two cycles after in, decoder five, reset clears the valid bits) predicts
+// bytes); random gaps; a reset in the middle of traffic; the encoder stalled (advance low) and
+// flushed at random; a drain. A cycle model of the two pipelines (encoder out two advancing
+// cycles after in, flush empties it, decoder five cycles, reset clears the valid bits) predicts
 // every output; expected flits and flags come from the reference model. The test also requires
 // that every single error was corrected back to the codeword, that double errors were never taken
 // for clean flits and were flagged in the proportion the specification works out, and that the
@@ -43,6 +44,8 @@ module dnb_tb_fec_random;
   logic                 clk;
   logic                 rst_n;
   logic                 e_iv;
+  logic                 e_adv;
+  logic                 e_flush;
   logic        [2047:0] e_if;
   logic                 e_ov;
   logic        [2047:0] e_of;
@@ -60,6 +63,10 @@ module dnb_tb_fec_random;
   enc_exp_t             e_next;
   dec_exp_t             d_next;
   int unsigned          valid_pct;
+  int unsigned          adv_pct;
+  int unsigned          flush_permille;
+  int unsigned          enc_stalls;
+  int unsigned          enc_flushes;
   bit                   directed;
   int                   dir_idx;
   int unsigned          cycle;
@@ -79,8 +86,8 @@ module dnb_tb_fec_random;
   dnb_fec_enc u_enc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .advance  (1'b1),
-      .flush    (1'b0),
+      .advance  (e_adv),
+      .flush    (e_flush),
       .in_valid (e_iv),
       .in_flit  (e_if),
       .out_valid(e_ov),
@@ -174,6 +181,8 @@ module dnb_tb_fec_random;
 
   // Stimulus, changed after each rising edge.
   always @(negedge clk) begin
+    e_adv   = ($urandom_range(99) < adv_pct);
+    e_flush = ($urandom_range(999) < flush_permille);
     if ($urandom_range(99) < valid_pct && rst_n) begin
       e_iv   = 1'b1;
       e_if   = rand_flit();
@@ -198,8 +207,15 @@ module dnb_tb_fec_random;
       for (int i = 0; i < ENC_LAT; i++) enc_pipe[i].v = 1'b0;
       for (int i = 0; i < DEC_LAT; i++) dec_pipe[i].v = 1'b0;
     end else begin
-      for (int i = ENC_LAT - 1; i > 0; i--) enc_pipe[i] = enc_pipe[i-1];
-      enc_pipe[0] = e_next;
+      if (e_flush) begin
+        for (int i = 0; i < ENC_LAT; i++) enc_pipe[i].v = 1'b0;
+        enc_flushes++;
+      end else if (e_adv) begin
+        for (int i = ENC_LAT - 1; i > 0; i--) enc_pipe[i] = enc_pipe[i-1];
+        enc_pipe[0] = e_next;
+      end else begin
+        enc_stalls++;
+      end
       for (int i = DEC_LAT - 1; i > 0; i--) dec_pipe[i] = dec_pipe[i-1];
       dec_pipe[0] = d_next;
     end
@@ -258,18 +274,22 @@ module dnb_tb_fec_random;
   initial begin
     int unsigned full_before;
     real miscorr;
-    rst_n      = 1'b0;
-    reset_seen = 1'b0;
-    cycle      = 0;
-    errors     = 0;
-    directed   = 1'b0;
-    dir_idx    = 0;
-    valid_pct  = 0;
-    count_full = 1'b0;
-    e_next.v   = 1'b0;
-    d_next.v   = 1'b0;
-    e_iv       = 1'b0;
-    d_iv       = 1'b0;
+    rst_n          = 1'b0;
+    reset_seen     = 1'b0;
+    cycle          = 0;
+    errors         = 0;
+    directed       = 1'b0;
+    dir_idx        = 0;
+    valid_pct      = 0;
+    adv_pct        = 100;
+    flush_permille = 0;
+    enc_stalls     = 0;
+    enc_flushes    = 0;
+    count_full     = 1'b0;
+    e_next.v       = 1'b0;
+    d_next.v       = 1'b0;
+    e_iv           = 1'b0;
+    d_iv           = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     // Every single-symbol error, one flit per cycle.
@@ -296,6 +316,14 @@ module dnb_tb_fec_random;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     run_phase(80, 3000);
+    // Encoder stalled at random (the transmit gearbox's backpressure) and flushed (link stop).
+    adv_pct        = 60;
+    flush_permille = 10;
+    run_phase(90, 3000);
+    adv_pct        = 100;
+    flush_permille = 0;
+    if (enc_stalls < 500 || enc_flushes < 5)
+      fail($sformatf("only %0d stalled and %0d flushed cycles", enc_stalls, enc_flushes));
     run_phase(10, 1000);
     run_phase(0, 10);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
