@@ -389,6 +389,9 @@
 #define DNB_CNT_PM_ABORT          17u
 #define DNB_CNT_PM_RESEND         18u
 #define DNB_CNT_PARTNER_RESET     20u
+#define DNB_CNT_FEC_CORR_SYM      21u
+#define DNB_CNT_FEC_CORR_FLIT     22u
+#define DNB_CNT_FEC_UNCORR        23u
 #define DNB_CNT_MARGIN_SWEEP      28u
 #define DNB_CNT_MARGIN_ABORT      29u
 #define DNB_CNT_HEALTH_DEGRADE    30u
@@ -507,9 +510,10 @@
 #define DNB_IRQ_PM_EXIT           (1u << 9)
 #define DNB_IRQ_FIRST_ERROR       (1u << 10)
 #define DNB_IRQ_WIDTH_MISMATCH    (1u << 11)
+#define DNB_IRQ_FEC_THRESHOLD     (1u << 12)
 #define DNB_IRQ_LINK_HEALTH       (1u << 13)
 #define DNB_IRQ_MARGIN_DONE       (1u << 14)
-#define DNB_IRQ_ALL               0x00006FFFu
+#define DNB_IRQ_ALL               0x00007FFFu
 #define DNB_NUM_IRQ               15u
 #define DNB_IRQ_ENABLE_RESET      0x00000000u
 
@@ -611,6 +615,20 @@
 #define DNB_HEALTH_STATUS_MODULE_MASK     0x00000300u
 #define DNB_HEALTH_STATUS_LANE_SHIFT      16u
 #define DNB_HEALTH_STATUS_LANE_MASK       0x007F0000u
+
+/* ---------------------------------------------------------------------------------------------
+ * FEC region (0x800 - 0x83F): F256 with FEC
+ * ------------------------------------------------------------------------------------------- */
+#define DNB_REG_FEC_CTRL      0x800u /* RW  */
+#define DNB_REG_FEC_STATUS    0x804u /* RO  */
+#define DNB_REG_FEC_THRESHOLD 0x808u /* RW  */
+
+#define DNB_FEC_CTRL_FEC_REQ_SHIFT    0u
+#define DNB_FEC_CTRL_FEC_REQ_MASK     0x00000001u
+#define DNB_FEC_STATUS_ACTIVE_SHIFT   0u
+#define DNB_FEC_STATUS_ACTIVE_MASK    0x00000001u
+#define DNB_FEC_STATUS_CAPABLE_SHIFT  1u
+#define DNB_FEC_STATUS_CAPABLE_MASK   0x00000002u
 
 /* Extract and insert a field: DNB_FIELD_GET(DNB_LINK_STATUS_LSM_STATE, value). */
 #define DNB_FIELD_GET(f, v) (((v) & f##_MASK) >> f##_SHIFT)

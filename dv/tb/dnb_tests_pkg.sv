@@ -123,6 +123,10 @@ package dnb_tests_pkg;
   `include "dv/tests/top/margin_active_rfctl/dnb_margin_active_test.svh"
   `include "dv/tests/top/link_health_rfctl/dnb_link_health_rfctl_test.svh"
   `include "dv/tests/top/sw_margin/dnb_sw_margin_test.svh"
+  `include "dv/tests/top/fec_bringup_bbdfe/dnb_fec_bringup_bbdfe_test.svh"
+  `include "dv/tests/top/fec_errors_bbdfe/dnb_fec_errors_bbdfe_test.svh"
+  `include "dv/tests/top/fec_wr_4k_bbdfe/dnb_fec_wr_4k_bbdfe_test.svh"
+  `include "dv/tests/top/fec_perf_stream_bbdfe/dnb_fec_perf_stream_bbdfe_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -550,6 +554,22 @@ package dnb_tests_pkg;
         dnb_sw_margin_test t = new();
         test = t;
       end
+      "fec_bringup_bbdfe": begin
+        dnb_fec_bringup_bbdfe_test t = new();
+        test = t;
+      end
+      "fec_errors_bbdfe": begin
+        dnb_fec_errors_bbdfe_test t = new();
+        test = t;
+      end
+      "fec_wr_4k_bbdfe": begin
+        dnb_fec_wr_4k_bbdfe_test t = new();
+        test = t;
+      end
+      "fec_perf_stream_bbdfe": begin
+        dnb_fec_perf_stream_bbdfe_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -585,7 +605,8 @@ package dnb_tests_pkg;
       " f68_zero_word sb_corrupt die_reset pm_lost_ack",
       " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
       " err_nop_idle_f68 err_nop_idle_f256",
-      " margin_active_rfctl margin_active_bbdfe link_health_rfctl sw_margin"
+      " margin_active_rfctl margin_active_bbdfe link_health_rfctl sw_margin",
+      " fec_bringup_bbdfe fec_errors_bbdfe fec_wr_4k_bbdfe fec_perf_stream_bbdfe"
     };
   endfunction
 

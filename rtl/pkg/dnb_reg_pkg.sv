@@ -165,6 +165,11 @@ package dnb_reg_pkg;
   localparam reg_addr_t ADDR_HEALTH_THRESHOLD = 16'h0938;
   localparam reg_addr_t ADDR_HEALTH_STATUS = 16'h0940;
 
+  // FEC region (0x0800 - 0x083F)
+  localparam reg_addr_t ADDR_FEC_CTRL = 16'h0800;
+  localparam reg_addr_t ADDR_FEC_STATUS = 16'h0804;
+  localparam reg_addr_t ADDR_FEC_THRESHOLD = 16'h0808;
+
   // ---------------------------------------------------------------------------------------------
   // Fields: <REGISTER>_<FIELD>_LSB and _W. Bits not listed are reserved: read 0, writes ignored.
   // ---------------------------------------------------------------------------------------------
@@ -429,6 +434,10 @@ package dnb_reg_pkg;
     CNT_PM_ABORT = 5'd17,
     CNT_PM_RESEND = 5'd18,
     CNT_PARTNER_RESET = 5'd20,
+    // F256 with FEC
+    CNT_FEC_CORR_SYM = 5'd21,
+    CNT_FEC_CORR_FLIT = 5'd22,
+    CNT_FEC_UNCORR = 5'd23,
     // Margin sweeps and link health
     CNT_MARGIN_SWEEP = 5'd28,  // sweeps ended normally
     CNT_MARGIN_ABORT = 5'd29,  // sweeps ended by an abort
@@ -484,14 +493,25 @@ package dnb_reg_pkg;
     IRQ_PM_EXIT = 4'd9,
     IRQ_FIRST_ERROR = 4'd10,
     IRQ_WIDTH_MISMATCH = 4'd11,
+    IRQ_FEC_THRESHOLD = 4'd12,  // CNT_FEC_CORR_SYM reached FEC_THRESHOLD
     // Margin sweeps and link health
     IRQ_LINK_HEALTH = 4'd13,  // a lane marked degrading (HEALTH_STATUS)
     IRQ_MARGIN_DONE = 4'd14  // a margin sweep ended
   } irq_cause_e;
 
   localparam int NUM_IRQ = 15;
-  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_6FFF;
+  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_7FFF;
   localparam logic [REG_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h0000_0000;
+
+  // FEC_CTRL (RW): FEC_REQ asks for F256 with FEC in the next parameter exchange. FEC_STATUS (RO):
+  // FEC_ACTIVE (in use on the link), FEC_CAPABLE (the configuration has F256). FEC_THRESHOLD (RW):
+  // IRQ_FEC_THRESHOLD when CNT_FEC_CORR_SYM steps from below it to at or above it (0: never).
+  localparam int FEC_CTRL_FEC_REQ_LSB = 0;
+  localparam logic [REG_DATA_W-1:0] FEC_CTRL_RESET = 32'h0000_0000;
+  localparam logic [REG_DATA_W-1:0] FEC_CTRL_MASK = 32'h0000_0001;
+  localparam int FEC_STATUS_ACTIVE_LSB = 0;
+  localparam int FEC_STATUS_CAPABLE_LSB = 1;
+  localparam logic [REG_DATA_W-1:0] FEC_THRESHOLD_RESET = 32'd0;
 
   // MBOX_ADDR (RW)
   localparam int MBOX_ADDR_ADDR_LSB = 0;
@@ -640,6 +660,7 @@ package dnb_reg_pkg;
     logic [TIMER_W-1:0] replay_timer;
     logic [LIMIT_W-1:0] escalation_limit;
     logic [TIMER_W-1:0] lsm_timeout;
+    logic fec_req;  // FEC_CTRL.FEC_REQ: ask for F256 with FEC in the parameter exchange
   } ctrl_adapter_t;
 
   typedef struct packed {
@@ -713,6 +734,7 @@ package dnb_reg_pkg;
     logic link_up;  // as dnb_link_if.link_up
     logic width_mismatch;  // as dnb_link_if.width_mismatch
     flit_fmt_e format;  // FMT_NONE while the link is down
+    logic fec;  // F256 with FEC in use (0 while the link is down)
     partner_link_t partner;
   } status_adapter_t;
 
@@ -739,6 +761,9 @@ package dnb_reg_pkg;
     logic stale_msg;  // the LSM discarded a link-management message it can never expect
     logic pm_abort;  // the LSM ended a PM entry because traffic waited at the FDI
     logic pm_resend;  // the LSM sent its LM_PM_ACK again in PM_ENTER (the first one was lost)
+    logic [2:0] fec_corr_sym;  // FEC: symbols corrected in the received flit (0..4)
+    logic fec_corr_flit;  // FEC: a received flit had at least one symbol corrected
+    logic fec_uncorr;  // FEC: a received flit had an uncorrectable codeword
   } ev_adapter_t;
 
   typedef struct packed {
@@ -956,6 +981,8 @@ package dnb_reg_pkg;
       ADDR_MARGIN_CMD: return ACC_W1S;
       ADDR_MARGIN_STATUS, ADDR_MARGIN_RES: return ACC_RO;
       ADDR_HEALTH_STATUS: return ACC_W1C;
+      ADDR_FEC_CTRL, ADDR_FEC_THRESHOLD: return ACC_RW;
+      ADDR_FEC_STATUS: return ACC_RO;
       default: return ACC_NONE;
     endcase
   endfunction

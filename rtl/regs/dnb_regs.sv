@@ -187,6 +187,7 @@ module dnb_regs #(
   logic              cnt_clear;
   logic              retrain_ask;
   logic              test_timers_en;
+  logic              fec_req;
   word_t             crc_threshold;
   word_t             rd_link_ctrl;
   word_t             rd_link_cfg;
@@ -204,6 +205,7 @@ module dnb_regs #(
       .clk             (clk),
       .rst_n           (rst_n),
       .wr              (wr),
+      .fec_req         (fec_req),
       .ctrl            (ctrl),
       .cnt_clear       (cnt_clear),
       .crc_threshold   (crc_threshold),
@@ -353,6 +355,30 @@ module dnb_regs #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // FEC region: FEC_CTRL, FEC_STATUS, FEC_THRESHOLD and the threshold event
+  // ---------------------------------------------------------------------------------------------
+
+  logic  fec_event;
+  word_t rd_fec_ctrl;
+  word_t rd_fec_status;
+  word_t rd_fec_threshold;
+
+  dnb_regs_fec #(
+      .CFG(CFG)
+  ) u_fec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr              (wr),
+      .fec_active      (status.adapter.fec),
+      .corr_sym_count  (count[dnb_reg_pkg::CNT_FEC_CORR_SYM]),
+      .fec_req         (fec_req),
+      .fec_event       (fec_event),
+      .rd_fec_ctrl     (rd_fec_ctrl),
+      .rd_fec_status   (rd_fec_status),
+      .rd_fec_threshold(rd_fec_threshold)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // First-error capture
   // ---------------------------------------------------------------------------------------------
 
@@ -443,6 +469,7 @@ module dnb_regs #(
     irq_cause[dnb_reg_pkg::IRQ_WIDTH_MISMATCH]    = width_mismatch_rise;
     irq_cause[dnb_reg_pkg::IRQ_LINK_HEALTH]       = irq_link_health;
     irq_cause[dnb_reg_pkg::IRQ_MARGIN_DONE]       = irq_margin_done;
+    irq_cause[dnb_reg_pkg::IRQ_FEC_THRESHOLD]     = fec_event;
   end
 
   dnb_regs_irq u_irq (
@@ -553,6 +580,10 @@ module dnb_regs #(
     rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_WINDOW)] = rd_health_window;
     rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_THRESHOLD)] = rd_health_threshold;
     rd_words[word_of(dnb_reg_pkg::ADDR_HEALTH_STATUS)] = rd_health_status;
+    // FEC region
+    rd_words[word_of(dnb_reg_pkg::ADDR_FEC_CTRL)] = rd_fec_ctrl;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FEC_STATUS)] = rd_fec_status;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FEC_THRESHOLD)] = rd_fec_threshold;
   end
 
 endmodule

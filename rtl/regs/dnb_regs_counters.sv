@@ -72,6 +72,9 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_MARGIN_ABORT] = inc_t'(margin_ev[1]);
     inc[dnb_reg_pkg::CNT_HEALTH_DEGRADE] = inc_t'(margin_ev[2]);
     inc[dnb_reg_pkg::CNT_HEALTH_RETRAIN] = inc_t'(margin_ev[3]);
+    inc[dnb_reg_pkg::CNT_FEC_CORR_SYM] = inc_t'(ev.adapter.fec_corr_sym);
+    inc[dnb_reg_pkg::CNT_FEC_CORR_FLIT] = inc_t'(ev.adapter.fec_corr_flit);
+    inc[dnb_reg_pkg::CNT_FEC_UNCORR] = inc_t'(ev.adapter.fec_uncorr);
   end
 
   // ---------------------------------------------------------------------------------------------

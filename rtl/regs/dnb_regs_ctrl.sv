@@ -23,6 +23,8 @@ module dnb_regs_ctrl #(
     input  logic                                                      rst_n,
     // Write bus
     input  dnb_regs_pkg::reg_wr_t                                     wr,
+    // FEC_CTRL.FEC_REQ (dnb_regs_fec), carried in ctrl_t.adapter
+    input  logic                                                      fec_req,
     // Effective control values toward the units (registered)
     output dnb_reg_pkg::ctrl_t                                        ctrl,
     // To the counters: CNT_CTRL.CLEAR pulse, CRC error threshold
@@ -233,6 +235,7 @@ module dnb_regs_ctrl #(
     ctrl_d.adapter.replay_timer = timer_eff[TI_REPLAY];
     ctrl_d.adapter.escalation_limit = LIMIT_W'(timer_eff[TI_ESCALATION_LIMIT]);
     ctrl_d.adapter.lsm_timeout = timer_eff[TI_LSM_TIMEOUT];
+    ctrl_d.adapter.fec_req = fec_req;
     // Protocol layer
     for (int k = 0; k < dnb_pkg::NUM_CLASSES; k++) begin
       ctrl_d.proto.weight[k] = arb_weight_q[dnb_reg_pkg::WEIGHT_W*k+:dnb_reg_pkg::WEIGHT_W];

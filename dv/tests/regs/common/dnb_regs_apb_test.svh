@@ -168,6 +168,7 @@ class dnb_regs_apb_test;
     check_field("adapter.escalation_limit", 64'(g.adapter.escalation_limit),
                 64'(e.adapter.escalation_limit));
     check_field("adapter.lsm_timeout", 64'(g.adapter.lsm_timeout), 64'(e.adapter.lsm_timeout));
+    check_field("adapter.fec_req", 64'(g.adapter.fec_req), 64'(e.adapter.fec_req));
     for (int k = 0; k < 4; k++) begin
       check_field($sformatf("proto.weight[%0d]", k), 64'(g.proto.weight[k]),
                   64'(e.proto.weight[k]));
@@ -337,7 +338,7 @@ class dnb_regs_apb_test;
         16'h6FC,
         16'h714,
         16'h7FC,
-        16'h800,
+        16'h80C,
         16'h8FC,
         16'h928,
         16'h93C,
@@ -746,6 +747,13 @@ class dnb_regs_apb_test;
         wr(16'h0500, 32'h1);
         agent.report(rand_reports(1));
       end
+      12: begin
+        wr(16'h0054, 32'h1, 4'h1);
+        wr(16'h0808, 5);
+        ev.adapter.fec_corr_sym = 3;
+        agent.pulse(ev);  // 3: below the threshold
+        agent.pulse(ev);  // 6: the step across it
+      end
       default: ;
     endcase
     if (b inside {2, 3, 5, 8, 9}) agent.pulse(ev);
@@ -763,10 +771,10 @@ class dnb_regs_apb_test;
     dnb_regs_log::info("=== interrupts ===");
     agent.set_status(quiet_status());
     agent.settle();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, 32'h1FFF);
     wr(16'h0604, 0);
     check_irq_pin(" (all clear)");
-    for (int b = 0; b < 12; b++) order.push_back(b);
+    for (int b = 0; b < 13; b++) order.push_back(b);
     order.shuffle();
     foreach (order[i]) begin
       int b = order[i];
@@ -782,7 +790,7 @@ class dnb_regs_apb_test;
       rd(16'h0600);
       rd(16'h060C);
       check_irq_pin(" (after W1C)");
-      wr(16'h0600, 32'hFFF);
+      wr(16'h0600, 32'h1FFF);
       check_irq_pin(" (all cleared)");
     end
     phase = "IRQ_SET";

@@ -172,9 +172,9 @@ class dnb_regs_model;
     add("FERR_STATE", 'h514, ACC_RO, 0, 0);
     add("FERR_MORE_COUNT", 'h518, ACC_RO, 0, 0);
     // Interrupts
-    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_6FFF);
-    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_6FFF);
-    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_6FFF);
+    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_7FFF);
+    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_7FFF);
+    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_7FFF);
     add("IRQ_PENDING", 'h60C, ACC_RO, 0, 0);
     // Mailbox (MBOX_STATUS: BUSY and ERR_CODE are RO fields of a W1C register)
     add("MBOX_ADDR", 'h700, ACC_RW, 32'h000F_0000, 32'h000F_FFFC);
@@ -198,6 +198,10 @@ class dnb_regs_model;
     add("HEALTH_WINDOW", 'h934, ACC_RW, 1_000_000, 32'h00FF_FFFF);
     add("HEALTH_THRESHOLD", 'h938, ACC_RW, 16, 32'h0000_FFFF);
     add("HEALTH_STATUS", 'h940, ACC_W1C, 0, 32'h0000_0001);
+    // FEC region: FEC_REQ only where the configuration has F256; FEC_CAPABLE likewise
+    add("FEC_CTRL", 'h800, ACC_RW, 0, rf ? 32'h0 : 32'h1);
+    add("FEC_STATUS", 'h804, ACC_RO, 0, 0);
+    add("FEC_THRESHOLD", 'h808, ACC_RW, 0, 32'hFFFF_FFFF);
   endfunction
 
   static function string cnt_name(int i);
@@ -223,9 +227,9 @@ class dnb_regs_model;
         "CNT_PM_RESEND",
         "CNT_19",
         "CNT_PARTNER_RESET",
-        "CNT_21",
-        "CNT_22",
-        "CNT_23",
+        "CNT_FEC_CORR_SYM",
+        "CNT_FEC_CORR_FLIT",
+        "CNT_FEC_UNCORR",
         "CNT_24",
         "CNT_25",
         "CNT_26",
@@ -402,6 +406,8 @@ class dnb_regs_model;
   function void apply_events(dnb_reg_pkg::events_t e);
     longint unsigned prev = cnt[2];
     bit [31:0] thr = rw[16'h0050];
+    longint unsigned fec_prev = cnt[21];
+    bit [31:0] fec_thr = rw[16'h0808];
     cnt_add(0, int'(e.adapter.flit_tx));
     cnt_add(1, int'(e.adapter.flit_rx));
     cnt_add(2, int'(e.adapter.crc_error));
@@ -422,7 +428,11 @@ class dnb_regs_model;
     cnt_add(17, int'(e.adapter.pm_abort));
     cnt_add(18, int'(e.adapter.pm_resend));
     cnt_add(20, int'(e.phy.partner_reset));
+    cnt_add(21, int'(e.adapter.fec_corr_sym));
+    cnt_add(22, int'(e.adapter.fec_corr_flit));
+    cnt_add(23, int'(e.adapter.fec_uncorr));
     // Interrupt causes (table "Interrupt causes")
+    if (fec_thr != 0 && fec_prev < 64'(fec_thr) && cnt[21] >= 64'(fec_thr)) irq_status[12] = 1;
     if (thr != 0 && prev < 64'(thr) && cnt[2] >= 64'(thr)) irq_status[4] = 1;
     if (e.phy.train_error) irq_status[2] = 1;
     if (e.phy.retrain) irq_status[3] = 1;
@@ -584,6 +594,7 @@ class dnb_regs_model;
             v = put(int'(mbox_busy), 0) | put(int'(mbox_done), 1) | put(int'(mbox_error), 2) |
                 put(int'(mbox_err_code), 4);
             16'h0710: v = mbox_rdata;
+            16'h0804: v = put(int'(st.adapter.fec), 0) | put(rf ? 0 : 1, 1);
             default: v = map[a].rst;  // capabilities and VERSION
           endcase
         end
@@ -653,6 +664,7 @@ class dnb_regs_model;
     c.adapter.replay_timer = 24'(tmr(16'h0148));
     c.adapter.escalation_limit = 8'(tmr(16'h014C));
     c.adapter.lsm_timeout = 24'(tmr(16'h0150));
+    c.adapter.fec_req = rw[16'h0800][0];  // FEC_CTRL.FEC_REQ (mask 0 without F256)
     for (int k = 0; k < 4; k++) begin
       c.proto.weight[k] = rw[16'h01C0][8*k+:8];  // REQ, RSP, STRM, CRED
     end
