@@ -343,19 +343,23 @@ run before a release). What CI skips, and why:
 
 - every seed of the unit-test benches runs (all of ``dv/tests`` but ``top``: about 2 CPU-minutes
   of simulation in all);
-- the tests that measure a target keep all their seeds: ``wr_4k_throughput``, ``perf_stream``,
-  ``err_cost_f256`` (1 and 2), ``train_retrain_repair_rfctl`` (1 and 2; ``_bbdfe`` has one),
-  ``train_retrain_lane_m4x16``, ``_m1x64``, ``_m2x16`` (1 and 2);
+- the tests that measure a target run seed 1, like the others: ``wr_4k_throughput``,
+  ``perf_stream``, ``err_cost_f256``, ``train_retrain_repair_rfctl``, ``train_retrain_lane_m4x16``,
+  ``_m1x64`` and ``_m2x16`` (the full tier runs their seeds 2 as well). Each seed of such a test
+  enforces the target on its own (the test fails when its figure misses), so seed 1 keeps every
+  target checked on every CI run; their seeds 2 took 859 s with coverage in the last CI run
+  (``err_cost_f256`` alone 428 s) and measure the same figure on other random values, which the
+  full tier keeps doing;
 - the known-failing tests keep the seed that fails, beside a passing one where there is one:
-  ``err_directed_f68`` runs 1 and 3 (skips 2), ``train_lane_ber_rfctl`` 1 and 5 (skips 2 to 4 and
-  6 to 12; its twelve seeds sample a probabilistic failure, about 5e-4 per alignment, which the
-  full tier keeps measuring), ``err_ack_f256``, ``pm_abort_bbdfe`` and
-  ``train_sb_delay_retrain_bbdfe`` seed 1;
+  ``train_lane_ber_rfctl`` 1 and 5 (skips 2 to 4 and 6 to 12; its twelve seeds sample a
+  probabilistic failure, about 5e-4 per alignment, which the full tier keeps measuring),
+  ``pm_abort_bbdfe``, ``train_sb_delay_retrain_bbdfe`` and ``wconv_perf`` seed 1;
 - every other top-level test runs seed 1 and skips the others (seed 2, or 2 and 3): the seeds of
   one random test draw the same kinds of stimulus with other values, so a second and third seed
-  mostly repeat what the first covers at a full seed's cost; on the committed timing table
-  (``scripts/test_times.txt``) the CI tier is about half of the full tier's simulation time (76
-  of 144 minutes of seed wall time).
+  mostly repeat what the first covers at a full seed's cost (``err_directed_f68``, which also
+  ran seed 3 while that seed was a known failure, runs seed 1 since it passes: 195 s less); on the
+  timing table of the last full run the CI tier was about half of the full tier's simulation
+  time (76 of 144 minutes of seed wall time).
 
 A seed that only the full tier runs is not run by CI: a regression that only such a seed shows is
 found by the next ``make test SEEDS=all``. A mutant's seed must be in its test's CI tier (the
