@@ -621,7 +621,23 @@ For each row ``scripts/mutants.py``:
   without optimization (``-O0``; the compile of a mutant costs more than its seed) in 48 groups
   of generated files, so that a mutant recompiles only the groups it changes; their seeds get
   three times the ``TIMEOUT``, and each test and seed is first run on the unmutated build, where
-  a failure is an error of every mutant that uses it.
+  a failure is an error of every mutant that uses it. That unmutated run is skipped where
+  ``make test`` has already passed the same test and seed on a tree of the same content: the
+  runner writes, beside every seed that passes, ``BUILD/tests/<group>/<name>/seed<N>.pass`` with
+  the digest of ``rtl/``, ``dv/`` and ``sw/`` (names and contents), and ``scripts/mutants.py``
+  takes a record of its own tree's digest as the unmutated pass (``BASELINE ... PASS (make test
+  on this tree, ...)``). In ``make ci`` every mutant's seed is in its test's CI tier and ``make
+  test`` runs before ``make mutants`` on the same build folder, so the two-die baselines (773 s of
+  simulation in the last CI run) are never run twice; run alone, or on a changed tree, the script
+  runs them as before. The unmutated run of ``make test`` is of the instrumented build compiled
+  at ``-O1`` where the base build is plain and at ``-O0``: the same sources, verilated with the
+  same options but the coverage counters, so a seed's result does not depend on which one runs it
+  (the reference run's six baselines passed on the base build as their seeds did in ``make
+  test``);
+- compiles through ``ccache`` with the cache of ``make test`` (``BUILD/ccache``, where ``ccache``
+  is installed), so that the Verilator runtime of a unit-bench mutant or of an unmutated two-die
+  build is taken from the cache instead of compiled again (a two-die mutant's recompile, whose
+  runtime objects come with the copy of its base, does not use it: its files always miss).
 
 A mutant is killed when the seed fails as ``make test`` judges a seed: a non-zero exit code, a
 line with ``TEST FAILED``, ``%Error`` or ``%Fatal`` (the testbench's cycle watchdog and every bound

@@ -35,7 +35,7 @@ import run_tests  # noqa: E402  (the runner's build options and test.cfg parser)
 
 WINDOW = 60  # lines around the recorded line searched for the old text
 MAX_WAIVED = 2
-TREE_FOLDERS = ("rtl", "dv", "sw")  # what a bench is built from
+TREE_FOLDERS = run_tests.TREE_FOLDERS  # what a bench is built from
 COLUMNS = ["id", "class", "file", "line", "old", "new", "test", "seed", "verdict"]
 
 
@@ -177,12 +177,25 @@ def verilate_cmd(cfg, mdir, incremental):
     return cmd
 
 
-def make_cmd(cfg, mdir, incremental, jobs):
+def make_cmd(cfg, mdir, incremental, jobs, cache=True):
+    """The C++ build of a bench; with cache (and ccache installed) through ccache, cache in
+    BUILD/ccache as make test has it, so that the Verilator runtime, the same in every build, is
+    compiled once (a mutant's recompile of a two-die bench, whose runtime objects are copied
+    from its base, passes cache=False: its files always miss)."""
     opt = TWO_DIE_MAKE_OPT if incremental else run_tests.MAKE_OPT
     cmd = ["make", "-C", str(mdir), "-f", f"V{cfg['TOP']}.mk", *opt, f"-j{jobs}"]
     if not incremental:
         cmd.append("VM_PARALLEL_BUILDS=0")
+    if cache and shutil.which("ccache"):
+        cmd.append("OBJCACHE=ccache")
     return cmd
+
+
+def make_env(build):
+    """The environment of the C++ builds: ccache's cache in BUILD/ccache (scripts/run_tests.py)."""
+    env = dict(os.environ)
+    env["CCACHE_DIR"] = str(build / "ccache")
+    return env
 
 
 def is_two_die(cfg):
@@ -192,18 +205,6 @@ def is_two_die(cfg):
 def bench_key(cfg):
     text = "\n".join((cfg["TOP"], cfg["FILES"], cfg.get("VFLAGS", "")))
     return hashlib.sha1(text.encode()).hexdigest()[:10]
-
-
-def tree_digest(root):
-    """Digest of every file of TREE_FOLDERS (names and contents): an unmutated build made
-    from the same tree is reused."""
-    digest = hashlib.sha1()
-    for folder in TREE_FOLDERS:
-        for path in sorted((root / folder).glob("**/*")):
-            if path.is_file():
-                digest.update(path.relative_to(root).as_posix().encode() + b"\0")
-                digest.update(path.read_bytes())
-    return digest.hexdigest()
 
 
 def sync_changed(gen, obj):
@@ -246,7 +247,7 @@ class Runner:
         self.lock = threading.Lock()
         self.bases = {}
         self.baselines = {}
-        self.digest = tree_digest(root)
+        self.digest = run_tests.tree_digest(root)
 
     def base(self, cfg, log):
         """Unmutated build of a two-die bench: BUILD/mutants/base/<key>/obj (built once)."""
@@ -288,7 +289,7 @@ class Runner:
                         shutil.rmtree(obj)
                     gen.rename(obj)
                 ok = run_cmd(make_cmd(cfg, obj, True, self.base_jobs), tree, blog,
-                             run_tests.BUILD_TIMEOUT) == 0
+                             run_tests.BUILD_TIMEOUT, env=make_env(self.build)) == 0
             if ok:
                 stamp.write_text(self.digest)
             say(f"BASE     {key}  {'built' if ok else 'FAILED'} in "
@@ -299,8 +300,9 @@ class Runner:
         return (where / "obj") if event.ok else None
 
     def baseline(self, base, cfg, row):
-        """Run the mutant's seed on the unmutated two-die build (once per test and seed); return
-        None if it passes, else the reason."""
+        """Run the mutant's seed on the unmutated two-die build (once per test and seed), unless
+        make test passed it on a tree of the same digest (its pass record); return None if it
+        passes, else the reason."""
         key = (row["test"], row["seed"])
         with self.lock:
             event = self.baselines.get(key)
@@ -308,7 +310,16 @@ class Runner:
             if owner:
                 event = self.baselines[key] = threading.Event()
                 event.reason = "not run"
-        if owner:
+        record = (self.build / "tests" / row["test"] / f"seed{row['seed']}").with_suffix(
+            run_tests.PASS_SUFFIX)
+        if owner and record.exists() and record.read_text().strip() == self.digest:
+            # make test passed this seed on this same tree (make ci runs it before make
+            # mutants): that is the unmutated run
+            say(f"BASELINE {row['test']} seed {row['seed']}: PASS (make test on this tree, "
+                f"{record.with_suffix('.log')})")
+            event.reason = None
+            event.set()
+        elif owner:
             where = base.parent / "baseline" / f"{row['test'].replace('/', '_')}_seed{row['seed']}"
             where.mkdir(parents=True, exist_ok=True)
             log = where.with_suffix(".log")
@@ -376,7 +387,8 @@ class Runner:
             rc = run_cmd(verilate_cmd(cfg, obj, False), tree, log, run_tests.BUILD_TIMEOUT)
             if rc != 0:
                 return "ERROR", f"verilation failed ({rc}), {log}", time.monotonic() - start
-        rc = run_cmd(make_cmd(cfg, obj, two_die, 1), tree, log, run_tests.BUILD_TIMEOUT)
+        rc = run_cmd(make_cmd(cfg, obj, two_die, 1, cache=not two_die), tree, log,
+                     run_tests.BUILD_TIMEOUT, env=make_env(self.build))
         if rc != 0:
             return "ERROR", f"C++ build failed ({rc}), {log}", time.monotonic() - start
         run_dir = work / f"seed{row['seed']}"

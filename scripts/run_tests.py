@@ -12,6 +12,7 @@ import argparse
 import collections
 import fcntl
 import fnmatch
+import hashlib
 import heapq
 import itertools
 import os
@@ -73,6 +74,12 @@ BUILD_TIMEOUT = 1800  # seconds, for each of the two build steps (--build-timeou
 REFERENCE_TIMES = "scripts/test_times.txt"
 DEFAULT_SEED_SHARE = 0.1
 DEFAULT_BUILD_SECONDS = 60.0
+# What a build is made from; their digest is written beside every seed that passes
+# (BUILD/tests/<group>/<name>/seed<N>.pass), so that make mutants, which must see each mutant's
+# seed pass unmutated, takes that result for a tree with the same digest instead of running the
+# seed again (doc/flow.rst, "Mutants").
+TREE_FOLDERS = ("rtl", "dv", "sw")
+PASS_SUFFIX = ".pass"
 
 print_lock = threading.Lock()
 
@@ -91,6 +98,17 @@ def shown(path):
     """A log path as printed: relative to the working folder where it is below it."""
     rel = os.path.relpath(path)
     return path if rel.startswith("..") else rel
+
+
+def tree_digest(root):
+    """Digest of every file of TREE_FOLDERS below root (names and contents)."""
+    digest = hashlib.sha1()
+    for folder in TREE_FOLDERS:
+        for path in sorted((root / folder).glob("**/*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(path.relative_to(root).as_posix().encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
 
 
 def parse_cfg(path):
@@ -351,6 +369,7 @@ class Runner:
         self.demand = (0.0, 0)  # (time, C++ units left) of the last look at those folders
         self.timeline = []  # (start, end, name) of every task, for BUILD/schedule.txt
         self.start_time = time.time()
+        self.digest = tree_digest(root)
 
     # ---- scheduling: the task expected to lead the longest chain first ---------------------------
     def submit(self, chain, name, function, *args):
@@ -582,8 +601,11 @@ class Runner:
         work = self.build / "tests" / short(test) / f"seed{seed}"
         work.mkdir(parents=True, exist_ok=True)
         log = work.with_suffix(".log")
-        # a coverage file left by an earlier run of this seed never stands for this run
+        passed = work.with_suffix(PASS_SUFFIX)
+        # a coverage file or pass record left by an earlier run of this seed never stands for
+        # this run
         (work / COVERAGE_FILE).unlink(missing_ok=True)
+        passed.unlink(missing_ok=True)
         plusargs = cfg.get("ARGS", "").replace("{root}", str(self.root)).split()
         cmd = [str(build.binary), *RUN_FLAGS, f"+verilator+seed+{seed}", *plusargs]
         if self.coverage:
@@ -602,6 +624,7 @@ class Runner:
             detail = "no line starting 'TEST PASSED'"
         else:
             detail = None
+            passed.write_text(self.digest + "\n")
         self.record(test, seed, detail is None, detail, log, output.tail, usage, output.figures)
 
 
