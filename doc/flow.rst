@@ -330,7 +330,9 @@ CI
 needs, checks the tools and runs ``make ci`` on every core it may use: ``make lint``, ``make test
 COVERAGE=1 SEEDS=ci``, ``make elab``, ``make coverage SEEDS=ci``, ``make formal``, ``make
 mutants``, one after the other (each uses ``JOBS`` processes; ``scripts/ci.sh``). The suite is
-built once, instrumented, and ``make coverage`` reads the data of those seeds. The aim is 30
+built once, instrumented, and ``make coverage`` reads the data of those seeds; ``make mutants``
+takes the unmutated runs of its two-die mutants from the pass records of that ``make test``
+(section "Mutants"), so it runs after it on the same ``BUILD``. The aim is 30
 minutes on 8 cores; the limit is 100 minutes on 2 cores (``taskset -c 0,1 bash .ci/run``), since a
 later machine may have only 2.
 

@@ -8,7 +8,8 @@ scripts/run_tests.py and one seed is run. A mutant is killed when the seed fails
 "TEST FAILED", "%Error" or "%Fatal", or no "TEST PASSED"; the testbench's cycle watchdog is such
 a failure). A build error, a wall-clock time-out or an old text not found is an error, never a
 kill. Two-die benches are built once unmutated (BUILD/mutants/base/), each mutant's seed is
-first run there (an unmutated failure is an error), and each mutant recompiles only the
+first run there (an unmutated failure is an error) unless make test passed it on a tree of the
+same digest (its BUILD/tests/<test>/seed<N>.pass record), and each mutant recompiles only the
 generated files that differ. The run fails on any survivor not waived, any error or
 more than two waivers. See doc/flow.rst, "Mutants".
   scripts/mutants.py [--build B] [--jobs N] [ids...]
