@@ -351,7 +351,12 @@ run before a release). What CI skips, and why:
   enforces the target on its own (the test fails when its figure misses), so seed 1 keeps every
   target checked on every CI run; their seeds 2 took 859 s with coverage in the last CI run
   (``err_cost_f256`` alone 428 s) and measure the same figure on other random values, which the
-  full tier keeps doing;
+  full tier keeps doing. On the reference run's data (section "CPU budget"), merged with and
+  without those eight seeds (seed 3 of ``err_directed_f68`` included, below), they hit no
+  covergroup bin and no cover property that the other CI seeds miss, and 9 of the 4,197 RTL line
+  and branch points (3,921 reached with them, 3,912 without; among them ``dnb_lsm_px.sv:257``,
+  ``dnb_phy_rx_frame.sv:90``, ``dnb_retry_engine.sv:126``, ``dnb_sb_err_merge.sv:76``), which the
+  full tier still reaches;
 - the known-failing tests keep the seed that fails, beside a passing one where there is one:
   ``train_lane_ber_rfctl`` 1 and 5 (skips 2 to 4 and 6 to 12; its twelve seeds sample a
   probabilistic failure, about 5e-4 per alignment, which the full tier keeps measuring),
