@@ -33,11 +33,12 @@ Make targets
   section "Coverage"). It builds and runs nothing.
 
 ``make elab``
-  Yosys reads every design target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS``
-  defined) twice, flattened and with the hierarchy kept, and fails on a latch other than the
-  clock gate's, a combinational loop, an undriven or a multiply driven net; with the hierarchy
-  kept, every module instance is checked on its own, so a net that two modules drive through
-  their ports fails. ``JOBS`` Yosys runs at a time.
+  Yosys reads every design target of ``lint/targets.txt`` once with ``read_slang`` (``SYNTHESIS``
+  defined), the hierarchy kept, and checks it twice, with the hierarchy kept and then flattened
+  (Yosys ``flatten``), failing on a latch other than the clock gate's, a combinational loop, an
+  undriven or a multiply driven net; with the hierarchy kept, every module instance is checked on
+  its own, so a net that two modules drive through their ports fails, and flattened, a loop or a
+  driver across module boundaries fails. ``JOBS`` Yosys runs at a time, one per target.
 
 ``make formal``
   SymbiYosys proofs of the small control blocks (``scripts/formal.py``, section "Formal proofs"):
@@ -522,11 +523,18 @@ and loop unrolling 8.3 s), which starts first; then Verilator on RF-control (20 
 ``tb_mixed`` (8 s). The only check that ran twice, slang on the one build that
 ``phy_align_phase_rfctl`` and ``phy_pair_skew_rfctl`` share, now runs once.
 
-``make elab`` (3 jobs, load about 11): wall 272 s, CPU 239 s in 6 Yosys runs; the Baseband-DFE
-runs took 91 s (flat) and 98 s (hierarchy kept) of CPU time each, about a third of it in
-``read_slang`` and a third in ``check``, RF-control 24 s and 19 s, the common cells under 1 s.
-They run in parallel, the Baseband-DFE ones first (their order in ``lint/targets.txt``); each
-reads the design once, in its own mode, so nothing runs twice.
+``make elab``: in the last CI run (8 jobs, 8 idle cores) 984 CPU-seconds in 12 Yosys runs, two
+reads per target (flat, then with the hierarchy kept); Baseband-DFE 169.8 and 175.1 s of user
+time, about a fifth of each in ``read_slang`` and two fifths in ``check``, RF-control 34.9 and
+34.1 s, the test configurations 40 to 121 s each, the common cells under 1 s. One read per
+target for both checks: RF-control 51.9 s of user time in one run (2 jobs, load about 30, against
+the 69.0 of its two runs), the same counts of clock-gate latches (281; common cells 99), of
+``check`` problems (0) and of undriven nets (0) in both modes as the two reads gave; on five
+small designs with a planted fault each (a latch, an undriven bit, two submodules driving one
+net, a loop through a submodule) and a clean one, the script with two reads and the one with one
+read gave the same verdict in each mode (the loop fails flattened only, the clean design
+passes). The targets run in parallel, the Baseband-DFE one first (their order in
+``lint/targets.txt``).
 
 Formal proofs
 -------------
