@@ -377,103 +377,124 @@ unmutated seed is then checked by every CI run); every row of ``dv/mutants/mutan
 CPU budget
 ~~~~~~~~~~
 
-What each target costs, in CPU-minutes (user and system time of all its processes), for the CI
-command on this tree with coverage on and the CI seed tier, with the new tests of this release
-(10 to 15 top-level tests on the existing two-die builds, one unit bench) on top. Every figure was
-taken on the shared 8-core machine with other work running, which inflates CPU time: the
-RF-control two-die build with coverage took 563 CPU-seconds at a load of about 35 (this
-estimate's own measure, 2 jobs) against 465 at a load of 17 to 56 (section "Coverage", "Cost")
-and 234 without coverage in the committed table (8 jobs, a load of about 9 to 17); the same seed
-varies between 0.6 and 1.85 times (section "Run times"). So the figures are likely above what a
-machine that runs CI alone uses, and are not measures of one.
+What each target of the CI command costs, in CPU-seconds (user and system time of all its
+processes, as ``scripts/ci.sh`` prints them). The reference is the last run of ``.ci/run`` on a
+fresh clone with 8 idle cores (8 jobs): 53 min 43 s of wall time and 19,826 CPU-seconds (330
+CPU-minutes). On two cores that is about 165 minutes, over CI's stop at 120 and the 100-minute
+limit; the figure to reach is about 170 CPU-minutes, which leaves room for about eight more
+top-level tests of one CI seed each.
+
+The changes below were measured on the shared 8-core machine at a load of 25 to 35 (other
+work running beside each run, so every process got a fraction of a core): CPU time is inflated
+there, so each change is judged from two runs side by side or from the reference run's own
+figures, and the new totals are the reference minus what each change removes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 12
+   :widths: 12 11 57 10
 
    * - Target
-     - Basis
-     - CPU-min
+     - Reference
+     - Change and how it was measured
+     - After
    * - lint
-     - ``make lint``, 55 checks, measured on this tree (2 jobs, load about 40): 348 CPU-seconds,
-       1,223 s of wall time, all PASS (section "Run times": 89 CPU-seconds for 40 checks at a load
-       of about 11)
-     - 6
+     - 332
+     - none
+     - 332
    * - test: builds
-     - ``scripts/test_times.txt`` (CPU column): six two-die builds 45 CPU-minutes (the three
-       test configurations of the parameter range 28 of them, estimates), the unit-test builds
-       12; plus a quarter for the coverage counters (section "Coverage", "Cost")
-     - 72
+     - 6,114
+     - none (45 builds; the six two-die builds are 4,773 of them)
+     - 6,114
    * - test: seeds
-     - CI tier of the committed table: 76 minutes of seed wall time; the last full run's
-       simulations (README) took 134 CPU-minutes for the table's 144 minutes, so about 71
-       CPU-minutes; plus a third for the counters
-     - 94
-   * - test: new tests
-     - 15 top-level tests of one CI seed at about a minute each plus a third, one unit bench
-       build (3)
-     - 23
+     - 8,157
+     - CI tier (section "Seed tiers"): seed 2 of the seven tests that measure a target and seed 3
+       of ``err_directed_f68`` leave the tier; their seed times in the reference run: 859 and
+       195 s
+     - 7,103
    * - elab
-     - ``make elab``, 12 Yosys runs: the 6 runs of section "Run times" took 239 CPU-seconds (the
-       Baseband-DFE ones 91 and 98); the 6 runs of the test configurations, added since, are
-       taken as two more Baseband-DFE pairs and one RF-control-sized pair (estimate; a run on this
-       tree at a load of 45 was stopped after 16 minutes, its Yosys processes getting an eighth of
-       a core)
-     - 12
+     - 984
+     - one read per target for both checks (``scripts/elab.sh``): RF-control 51.9 CPU-seconds
+       for both checks in one Yosys run (``scripts/elab.sh`` on the ``rfctl`` and ``common``
+       targets, 2 jobs, load about 30) against 69.0 (34.9 and 34.1) in the reference run, the
+       same counts of clock-gate latches (281, common cells 99), problems (0) and undriven nets
+       (0) in each mode; the same 25 % taken for every target (estimate)
+     - 740
    * - coverage
-     - ``make coverage``: 9 data files merged and read in 2 CPU-seconds here; the suite's 220
-       in well under a minute
-     - 1
+     - 20
+     - none
+     - 20
    * - formal
-     - ``make formal``, 14 proofs, measured on this tree (3 jobs, load 20 to 30): 254 CPU-seconds,
-       400 s of wall time, bound by ``dnb_fifo_sync`` d8 (395 s)
-     - 4
+     - 201
+     - none
+     - 201
    * - mutants
-     - ``make mutants``, 30 mutants, measured on this tree (3 jobs, load 20 to 45): PASS, 30
-       killed, 4,791 CPU-seconds, 5,869 s of wall time (the last full run, README, 8 jobs: 3,823
-       CPU-seconds). The 19 unit-bench mutants took 52 to 274 s of wall time each, the unmutated
-       RF-control two-die base 1,209 s, the 11 two-die mutants 235 to 2,210 s (their recompiles:
-       4 to 40 generated files, all 172 for ``m03``)
-     - 80
+     - 4,016
+     - the two-die baselines taken from ``make test``'s pass records (section "Mutants"): 773 s
+       of simulation in the reference run (its six baseline logs); ``ccache`` for the unit-bench
+       mutants and the unmutated two-die build: ``scripts/mutants.py m05 m08 m29`` took 18.7
+       CPU-seconds with it and 69.8 without (``CCACHE_DISABLE=1``, run right after, 2 jobs, load
+       about 34), 17 s per build, taken for the 19 unit-bench mutants and the base build
+       (estimate)
+     - 2,903
    * - all
-     - 
-     - 292
+     - 19,826
+     -
+     - 17,413
 
-On two cores, with both busy nine tenths of the time, 292 CPU-minutes take about 160 minutes:
-over the 85-minute budget and CI's 120-minute stop on these figures. On 8 cores the run takes
-about 55 minutes (the test target about 26 minutes, 189 CPU-minutes on 8 cores busy nine tenths
-of the time; mutants about 16 as in the last full run; formal about 7, bound by one proof; elab
-about 4; lint and coverage 2 or 3), against the 30-minute aim. How much less CPU a machine that
-runs CI alone uses is not measured here: if it is the ratio of the RF-control build above (234
-against 563 / 1.24 = 454, about half), the whole comes to about 150 CPU-minutes, about 85
-minutes on two cores and 30 on eight. Neither has been run: ``taskset -c 0,1 bash .ci/run`` was not
-run (the shared machine cannot give it two idle cores), nor the full suite with coverage.
+That is 290 CPU-minutes (about 145 minutes on two cores), with the new tests of this session
+(eight top-level tests of one seed, about 80 CPU-seconds each with coverage, an estimate) about
+301: short of the 170-CPU-minute figure. ``taskset -c 0,1 bash .ci/run`` was not run (the shared
+machine cannot give it two idle cores), nor the whole suite with coverage.
+
+What remains, largest first, with what each needs before it can be taken:
+
+- The two-die builds (4,773 CPU-seconds): in a pair of dies of the same configuration Verilator
+  inlines both dies into the testbench's top class, so the generated C++ holds the design twice.
+  A control file with ``no_inline -module`` for the die top (``dnb_d2d_rfctl``,
+  ``dnb_d2d_bbdfe``, ``dnb_d2d_top``) keeps one class that both dies share: the RF-control
+  testbench's generated C++ went from 90.4 MB to 64.8 MB (-28 %; verilation 60.0 and 56.3
+  CPU-seconds, the same flags as the instrumented test build). If the compile scales with the
+  code, about 950 CPU-seconds over the five builds of a single configuration (the mixed pair has
+  two different dies and gains nothing). Not taken: the compile's CPU time and the seeds' speed
+  with the shared class were not measured to the end (the side-by-side compile did not finish on
+  the loaded machine), and the change touches every two-die build, each to be built and run.
+- The long error tests on Baseband-DFE (``err_ack_f256`` 468 s with ``NUM_WRITES=10000``,
+  ``err_directed_f256`` 276 s and ``err_random_f256`` 261 s with 5,000, ``err_cost_f256`` 428 s):
+  half the writes would save about 700 CPU-seconds, but a shorter stimulus must be shown by runs
+  to keep traffic during every error case; not done.
+- The two-die mutants (about 2,000 CPU-seconds after the change above): each verilates the whole
+  RF-control testbench (about 60 CPU-seconds) and recompiles the groups it changes at ``-O0``
+  (3 to 136 units, 136 when a mutant changes the model's header); the unmutated ``-O0`` build of
+  48 groups is built once. Fewer groups, or the instrumented test build as the base (section
+  "Mutants"), trade the base build against larger recompiles; not measured.
+- The builds' compile units: on 2 jobs each two-die build is compiled in 4 groups per kind
+  against 16 on 8 jobs, so the same builds should take less CPU time on two cores than in the
+  reference run (each group parses the model's headers once); not measured.
 
 The cuts, each with its reason:
 
 - seeds: the CI tier (section "Seed tiers"), about 68 CPU-minutes of simulation with coverage
-  that CI no longer runs;
+  that CI no longer runs on the full tier's figures, and 17.6 more in this change (the seeds 2 of
+  the target tests, seed 3 of ``err_directed_f68``);
 - nothing else is cut: no test, no mutant, no proof, no lint or elaboration check is dropped, and
-  no test is shortened.
+  no test is shortened. The mutants' baselines are the unmutated runs of ``make test`` on the
+  same tree, and each target is checked by both elaboration modes as before.
 
 Levers considered and not taken, with the reason:
 
-- One build for the three test configurations of the parameter range (about 35 CPU-minutes with
-  coverage, for 13 tests whose CI seeds take about 6): their ``FILES`` differ (``dv/tb/tb_m4x16.f``
-  and the others each define the configuration that ``dnb_tb_cfgs_pkg`` selects at compile time),
-  so they share a build only once the testbench selects the configuration at run time.
-- The instrumented test build as the mutants' base: a mutant's two-die build recompiles the
-  groups of generated files that differ, 4 to 8 of the 48 for most mutants but 172 files, all of
-  them, for ``m03`` (its change moves the statement counts at which Verilator splits the files);
-  the test build's groups are only 2 x ``JOBS`` and compiled at ``-O1`` with the counters, so each
-  mutant would recompile a quarter or more of the model at a higher cost; not cheaper on this
-  estimate.
-- Shorter long tests (``pm_mixed``, 453 s per seed; ``f68_zero_word``, 223 s; the error tests
-  with ``NUM_WRITES``): a shorter stimulus must be shown to keep what each test checks (every
-  phase of a block in ``f68_zero_word``, traffic during every error case), which needs runs of
-  those tests; not done.
-- Lint and elaboration duplicates: none found that costs more than seconds (the slang check of a
-  design and that of its testbench read the same RTL, but a slang check takes about 8 s).
+- One build for the three test configurations of the parameter range (about 38 CPU-minutes with
+  coverage in the reference run, for 16 CI seeds of 9 minutes): their ``FILES`` differ
+  (``dv/tb/tb_m4x16.f`` and the others each define the configuration that ``dnb_tb_cfgs_pkg``
+  selects at compile time), and one build of the three would hold the three designs, about the
+  code of three builds, since the design is most of the generated C++ (in the RF-control
+  testbench's, the classes of the tests, agents, model and scoreboard are 4 %).
+- A unit bench for a two-die mutant: only ``m20`` (``rtl/ltsm/dnb_ltsm_results.sv``) has its line
+  in a unit bench, and ``ltsm_bringup``, ``ltsm_early_msg`` and ``ltsm_timeout`` seed 1 each let
+  it survive (``scripts/mutants.py m20`` with the row pointed at each, then restored); it stays
+  on ``train_speed_degrade_rfctl``.
+- Lint and elaboration duplicates: the slang check of a design and that of its testbench read the
+  same RTL, but a slang check takes about 8 s; the one duplicate that cost more, the two reads of
+  each design by ``make elab``, is removed above.
 
 
 Run times
