@@ -448,21 +448,14 @@ machine cannot give it two idle cores), nor the whole suite with coverage.
 
 What remains, largest first, with what each needs before it can be taken:
 
-- The two-die builds (4,773 CPU-seconds): in a pair of dies of the same configuration Verilator
-  inlines both dies into the testbench's top class, so the generated C++ holds the design twice.
-  A control file with ``no_inline -module`` for the die top (``dnb_d2d_rfctl``,
-  ``dnb_d2d_bbdfe``, ``dnb_d2d_top``) keeps one class that both dies share: the RF-control
-  testbench's generated C++ went from 90.4 MB to 64.8 MB (-28 %; verilation 60.0 and 56.3
-  CPU-seconds, the same flags as the instrumented test build). If the compile scales with the
-  code, about 950 CPU-seconds over the five builds of a single configuration (the mixed pair has
-  two different dies and gains nothing). Not taken: the compile's CPU time and the seeds' speed
-  with the shared class were not measured to the end (the side-by-side compile did not finish on
-  the loaded machine), and the change touches every two-die build, each to be built and run.
+- The six instrumented two-die builds (4,773 CPU-seconds in the reference run) and the seeds of
+  the Baseband-DFE build (4,425; about 3,800 in the new tier) are more than half of the total;
+  the one build lever tried on them, one class for both dies, is below (not taken).
 - The long error tests on Baseband-DFE (``err_ack_f256`` 468 s with ``NUM_WRITES=10000``,
   ``err_directed_f256`` 276 s and ``err_random_f256`` 261 s with 5,000, ``err_cost_f256`` 428 s):
   half the writes would save about 700 CPU-seconds, but a shorter stimulus must be shown by runs
   to keep traffic during every error case; not done.
-- The two-die mutants (about 2,000 CPU-seconds after the change above): each verilates the whole
+- The two-die mutants (about 2,000 CPU-seconds without their baselines): each verilates the whole
   RF-control testbench (about 60 CPU-seconds) and recompiles the groups it changes at ``-O0``
   (3 to 136 units, 136 when a mutant changes the model's header); the unmutated ``-O0`` build of
   48 groups is built once. Fewer groups, or the instrumented test build as the base (section
@@ -481,6 +474,17 @@ The cuts, each with its reason:
   same tree, and each target is checked by both elaboration modes as before.
 
 Levers considered and not taken, with the reason:
+
+- The die top as one class shared by both dies of a same-configuration pair: Verilator inlines
+  both dies into the testbench's top class, so the generated C++ holds the design twice; a
+  control file with ``no_inline -module`` for ``dnb_d2d_rfctl`` and ``dnb_d2d_bbdfe`` keeps one
+  class for both. On the RF-control testbench (the flags of the instrumented test build, 4
+  groups) the generated C++ went from 90.4 MB to 64.8 MB (the per-cycle part from 53.4 to
+  40.6 MB; verilation 60.0 and 56.3 CPU-seconds), but the compile did not shrink with it: the
+  last per-cycle group took 150.5 CPU-seconds for 11.0 MB inlined and 146.9 for 8.6 MB with the
+  shared class (the two compiled side by side, load about 35), about 730 against 690
+  CPU-seconds for the whole per-cycle part, 5 %, before the seeds' speed with the shared class
+  is known. Not worth a change to every two-die build.
 
 - One build for the three test configurations of the parameter range (about 38 CPU-minutes with
   coverage in the reference run, for 16 CI seeds of 9 minutes): their ``FILES`` differ
