@@ -449,7 +449,7 @@ machine cannot give it two idle cores), nor the whole suite with coverage.
 What remains, largest first, with what each needs before it can be taken:
 
 - The six instrumented two-die builds (4,773 CPU-seconds in the reference run) and the seeds of
-  the Baseband-DFE build (4,425; about 3,800 in the new tier) are more than half of the total;
+  the Baseband-DFE build (4,425; about 3,700 in the new tier) are more than half of the total;
   the one build lever tried on them, one class for both dies, is below (not taken).
 - The long error tests on Baseband-DFE (``err_ack_f256`` 468 s with ``NUM_WRITES=10000``,
   ``err_directed_f256`` 276 s and ``err_random_f256`` 261 s with 5,000, ``err_cost_f256`` 428 s):
