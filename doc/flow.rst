@@ -345,7 +345,10 @@ or its first seed where it has none; ``make test SEEDS=all`` runs every seed of 
 run before a release). What CI skips, and why:
 
 - every seed of the unit-test benches runs (all of ``dv/tests`` but ``top``: about 2 CPU-minutes
-  of simulation in all);
+  of simulation in all), but for the two packer benches whose seeds take about a minute each,
+  ``pack_arb_weights`` and ``pack_unpack_random``, which run seed 1 (their seeds 2 and 3 took
+  208 s in the reference run of section "CPU budget", and on its data reach no RTL point, bin or
+  cover property that the CI tier misses without them);
 - the tests that measure a target run seed 1, like the others: ``wr_4k_throughput``,
   ``perf_stream``, ``err_cost_f256``, ``train_retrain_repair_rfctl``, ``train_retrain_lane_m4x16``,
   ``_m1x64`` and ``_m2x16`` (the full tier runs their seeds 2 as well). Each seed of such a test
@@ -407,17 +410,19 @@ figures, and the new totals are the reference minus what each change removes.
      - 6,114
    * - test: seeds
      - 8,157
-     - CI tier (section "Seed tiers"): seed 2 of the seven tests that measure a target and seed 3
-       of ``err_directed_f68`` leave the tier; their seed times in the reference run: 859 and
-       195 s
-     - 7,103
+     - CI tier (section "Seed tiers"): seed 2 of the seven tests that measure a target, seed 3
+       of ``err_directed_f68`` and seeds 2 and 3 of two packer benches leave the tier; their
+       seed times in the reference run: 859, 195 and 208 s
+     - 6,895
    * - elab
      - 984
      - one read per target for both checks (``scripts/elab.sh``): RF-control 51.9 CPU-seconds
        for both checks in one Yosys run (``scripts/elab.sh`` on the ``rfctl`` and ``common``
        targets, 2 jobs, load about 30) against 69.0 (34.9 and 34.1) in the reference run, the
        same counts of clock-gate latches (281, common cells 99), problems (0) and undriven nets
-       (0) in each mode; the same 25 % taken for every target (estimate)
+       (0) in each mode; Baseband-DFE 277.2 s of user time in ``make elab`` (2 jobs, load 30 to
+       38) against 344.9 (169.8 and 175.1), 761 clock-gate latches, 0 and 0 in each mode; a
+       quarter less taken for every target (estimate)
      - 740
    * - coverage
      - 20
@@ -439,11 +444,11 @@ figures, and the new totals are the reference minus what each change removes.
    * - all
      - 19,826
      -
-     - 17,413
+     - 17,205
 
-That is 290 CPU-minutes (about 145 minutes on two cores), with the new tests of this session
+That is 287 CPU-minutes (about 145 minutes on two cores), with the new tests of this session
 (eight top-level tests of one seed, about 80 CPU-seconds each with coverage, an estimate) about
-301: short of the 170-CPU-minute figure. ``taskset -c 0,1 bash .ci/run`` was not run (the shared
+298: short of the 170-CPU-minute figure. ``taskset -c 0,1 bash .ci/run`` was not run (the shared
 machine cannot give it two idle cores), nor the whole suite with coverage.
 
 What remains, largest first, with what each needs before it can be taken:
@@ -467,8 +472,8 @@ What remains, largest first, with what each needs before it can be taken:
 The cuts, each with its reason:
 
 - seeds: the CI tier (section "Seed tiers"), about 68 CPU-minutes of simulation with coverage
-  that CI no longer runs on the full tier's figures, and 17.6 more in this change (the seeds 2 of
-  the target tests, seed 3 of ``err_directed_f68``);
+  that CI no longer runs on the full tier's figures, and 21.0 more in this change (the seeds 2 of
+  the target tests, seed 3 of ``err_directed_f68``, seeds 2 and 3 of two packer benches);
 - nothing else is cut: no test, no mutant, no proof, no lint or elaboration check is dropped, and
   no test is shortened. The mutants' baselines are the unmutated runs of ``make test`` on the
   same tree, and each target is checked by both elaboration modes as before.
@@ -553,8 +558,9 @@ reads per target (flat, then with the hierarchy kept); Baseband-DFE 169.8 and 17
 time, about a fifth of each in ``read_slang`` and two fifths in ``check``, RF-control 34.9 and
 34.1 s, the test configurations 40 to 121 s each, the common cells under 1 s. One read per
 target for both checks: RF-control 51.9 s of user time in one run (2 jobs, load about 30, against
-the 69.0 of its two runs), the same counts of clock-gate latches (281; common cells 99), of
-``check`` problems (0) and of undriven nets (0) in both modes as the two reads gave; on five
+the 69.0 of its two runs), Baseband-DFE 277.2 s (load 30 to 38, against 344.9), with the same
+counts of clock-gate latches (761, RF-control 281, common cells 99), of ``check`` problems (0)
+and of undriven nets (0) in both modes as the two reads gave; on five
 small designs with a planted fault each (a latch, an undriven bit, two submodules driving one
 net, a loop through a submodule) and a clean one, the script with two reads and the one with one
 read gave the same verdict in each mode (the loop fails flattened only, the clean design
