@@ -172,8 +172,9 @@ another build) yields to a running compile of a build with a longer chain while 
 least as many compile units waiting for a slot as there are free slots (make takes them): the large
 builds are not slowed by the seeds and builds of the smaller ones, and no slot stays empty while
 work waits. Expected times come from ``scripts/test_times.txt`` (the ``test_times.txt`` of a run
-of the CI command, committed), overridden by the ``BUILD/test_times.txt`` of the last run in the build folder; a test
-in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build 60 s. They only order
+of the CI command, committed), overridden by the ``BUILD/test_times.txt`` of the last run in the
+build folder; a test in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build
+60 s. They only order
 the work: a wrong figure costs time, never a result. A make killed at its time-out cannot give back
 the slots its compiles held; the runner puts them back once no compile runs.
 
