@@ -403,7 +403,8 @@ figures, and the new totals are the reference minus what each change removes.
      - After
    * - lint
      - 332
-     - none
+     - none; ``make lint BUILD=build JOBS=2`` on this tree: PASS, 59 checks, 350 CPU-seconds
+       (loaded)
      - 332
    * - test: builds
      - 6,114
@@ -417,21 +418,23 @@ figures, and the new totals are the reference minus what each change removes.
      - 6,895
    * - elab
      - 984
-     - one read per target for both checks (``scripts/elab.sh``): RF-control 51.9 CPU-seconds
-       for both checks in one Yosys run (``scripts/elab.sh`` on the ``rfctl`` and ``common``
-       targets, 2 jobs, load about 30) against 69.0 (34.9 and 34.1) in the reference run, the
-       same counts of clock-gate latches (281, common cells 99), problems (0) and undriven nets
-       (0) in each mode; Baseband-DFE 277.2 s of user time in ``make elab`` (2 jobs, load 30 to
-       38) against 344.9 (169.8 and 175.1), 761 clock-gate latches, 0 and 0 in each mode; a
-       quarter less taken for every target (estimate)
-     - 740
+     - one read per target for both checks (``scripts/elab.sh``), measured: ``make elab
+       BUILD=build JOBS=2`` on this tree, PASS, 12 checks, 773 CPU-seconds (755 user, 18 system)
+       at a load of 27 to 38 against the reference's 984 on idle cores. Per target (Yosys user
+       time, one run against the reference's two): Baseband-DFE 277.2 against 344.9,
+       RF-control 49.9 against 69.0, the test configurations 185.6, 156.4 and 66.0 against
+       239.9, 198.0 and 83.6, the common cells 0.4 against 0.9 (21 % less in all), with the same
+       counts of clock-gate latches (761, 281, 99, 761, 537, 361), of problems (0) and of
+       undriven nets (0) in each mode as the reference
+     - 773
    * - coverage
      - 20
      - none
      - 20
    * - formal
      - 201
-     - none
+     - none; ``make formal BUILD=build JOBS=2`` on this tree: PASS, 14 proofs, 219 CPU-seconds
+       (loaded)
      - 201
    * - mutants
      - 4,016
@@ -445,7 +448,7 @@ figures, and the new totals are the reference minus what each change removes.
    * - all
      - 19,826
      -
-     - 17,205
+     - 17,238
 
 That is 287 CPU-minutes (about 145 minutes on two cores), with the new tests of this session
 (eight top-level tests of one seed, about 80 CPU-seconds each with coverage, an estimate) about
