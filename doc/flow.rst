@@ -33,11 +33,12 @@ Make targets
   section "Coverage"). It builds and runs nothing.
 
 ``make elab``
-  Yosys reads every design target of ``lint/targets.txt`` with ``read_slang`` (``SYNTHESIS``
-  defined) twice, flattened and with the hierarchy kept, and fails on a latch other than the
-  clock gate's, a combinational loop, an undriven or a multiply driven net; with the hierarchy
-  kept, every module instance is checked on its own, so a net that two modules drive through
-  their ports fails. ``JOBS`` Yosys runs at a time.
+  Yosys reads every design target of ``lint/targets.txt`` once with ``read_slang`` (``SYNTHESIS``
+  defined), the hierarchy kept, and checks it twice, with the hierarchy kept and then flattened
+  (Yosys ``flatten``), failing on a latch other than the clock gate's, a combinational loop, an
+  undriven or a multiply driven net; with the hierarchy kept, every module instance is checked on
+  its own, so a net that two modules drive through their ports fails, and flattened, a loop or a
+  driver across module boundaries fails. ``JOBS`` Yosys runs at a time, one per target.
 
 ``make formal``
   SymbiYosys proofs of the small control blocks (``scripts/formal.py``, section "Formal proofs"):
@@ -170,9 +171,10 @@ builds and short seeds fill the slots at the end. A task (a seed, a verilation o
 another build) yields to a running compile of a build with a longer chain while that compile has at
 least as many compile units waiting for a slot as there are free slots (make takes them): the large
 builds are not slowed by the seeds and builds of the smaller ones, and no slot stays empty while
-work waits. Expected times come from ``scripts/test_times.txt`` (a full run's ``test_times.txt``,
-committed), overridden by the ``BUILD/test_times.txt`` of the last run in the build folder; a test
-in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build 60 s. They only order
+work waits. Expected times come from ``scripts/test_times.txt`` (the ``test_times.txt`` of a run
+of the CI command, committed), overridden by the ``BUILD/test_times.txt`` of the last run in the
+build folder; a test in neither is expected to take a tenth of its ``TIMEOUT`` per seed, a build
+60 s. They only order
 the work: a wrong figure costs time, never a result. A make killed at its time-out cannot give back
 the slots its compiles held; the runner puts them back once no compile runs.
 
@@ -330,7 +332,9 @@ CI
 needs, checks the tools and runs ``make ci`` on every core it may use: ``make lint``, ``make test
 COVERAGE=1 SEEDS=ci``, ``make elab``, ``make coverage SEEDS=ci``, ``make formal``, ``make
 mutants``, one after the other (each uses ``JOBS`` processes; ``scripts/ci.sh``). The suite is
-built once, instrumented, and ``make coverage`` reads the data of those seeds. The aim is 30
+built once, instrumented, and ``make coverage`` reads the data of those seeds; ``make mutants``
+takes the unmutated runs of its two-die mutants from the pass records of that ``make test``
+(section "Mutants"), so it runs after it on the same ``BUILD``. The aim is 30
 minutes on 8 cores; the limit is 100 minutes on 2 cores (``taskset -c 0,1 bash .ci/run``), since a
 later machine may have only 2.
 
@@ -342,20 +346,32 @@ or its first seed where it has none; ``make test SEEDS=all`` runs every seed of 
 run before a release). What CI skips, and why:
 
 - every seed of the unit-test benches runs (all of ``dv/tests`` but ``top``: about 2 CPU-minutes
-  of simulation in all);
-- the tests that measure a target keep all their seeds: ``wr_4k_throughput``, ``perf_stream``,
-  ``err_cost_f256`` (1 and 2), ``train_retrain_repair_rfctl`` (1 and 2; ``_bbdfe`` has one),
-  ``train_retrain_lane_m4x16``, ``_m1x64``, ``_m2x16`` (1 and 2);
+  of simulation in all), but for the two packer benches whose seeds take about a minute each,
+  ``pack_arb_weights`` and ``pack_unpack_random``, which run seed 1 (their seeds 2 and 3 took
+  208 s in the reference run of section "CPU budget", and on its data reach no RTL point, bin or
+  cover property that the CI tier misses without them);
+- the tests that measure a target run seed 1, like the others: ``wr_4k_throughput``,
+  ``perf_stream``, ``err_cost_f256``, ``train_retrain_repair_rfctl``, ``train_retrain_lane_m4x16``,
+  ``_m1x64`` and ``_m2x16`` (the full tier runs their seeds 2 as well). Each seed of such a test
+  enforces the target on its own (the test fails when its figure misses), so seed 1 keeps every
+  target checked on every CI run; their seeds 2 took 859 s with coverage in the last CI run
+  (``err_cost_f256`` alone 428 s) and measure the same figure on other random values, which the
+  full tier keeps doing. On the reference run's data (section "CPU budget"), merged with and
+  without those eight seeds (seed 3 of ``err_directed_f68`` included, below), they hit no
+  covergroup bin and no cover property that the other CI seeds miss, and 9 of the 4,197 RTL line
+  and branch points (3,921 reached with them, 3,912 without; among them ``dnb_lsm_px.sv:257``,
+  ``dnb_phy_rx_frame.sv:90``, ``dnb_retry_engine.sv:126``, ``dnb_sb_err_merge.sv:76``), which the
+  full tier still reaches;
 - the known-failing tests keep the seed that fails, beside a passing one where there is one:
-  ``err_directed_f68`` runs 1 and 3 (skips 2), ``train_lane_ber_rfctl`` 1 and 5 (skips 2 to 4 and
-  6 to 12; its twelve seeds sample a probabilistic failure, about 5e-4 per alignment, which the
-  full tier keeps measuring), ``err_ack_f256``, ``pm_abort_bbdfe`` and
-  ``train_sb_delay_retrain_bbdfe`` seed 1;
+  ``train_lane_ber_rfctl`` 1 and 5 (skips 2 to 4 and 6 to 12; its twelve seeds sample a
+  probabilistic failure, about 5e-4 per alignment, which the full tier keeps measuring),
+  ``pm_abort_bbdfe``, ``train_sb_delay_retrain_bbdfe`` and ``wconv_perf`` seed 1;
 - every other top-level test runs seed 1 and skips the others (seed 2, or 2 and 3): the seeds of
   one random test draw the same kinds of stimulus with other values, so a second and third seed
-  mostly repeat what the first covers at a full seed's cost; on the committed timing table
-  (``scripts/test_times.txt``) the CI tier is about half of the full tier's simulation time (76
-  of 144 minutes of seed wall time).
+  mostly repeat what the first covers at a full seed's cost (``err_directed_f68``, which also
+  ran seed 3 while that seed was a known failure, runs seed 1 since it passes: 195 s less); on the
+  timing table of the last full run the CI tier was about half of the full tier's simulation
+  time (76 of 144 minutes of seed wall time).
 
 A seed that only the full tier runs is not run by CI: a regression that only such a seed shows is
 found by the next ``make test SEEDS=all``. A mutant's seed must be in its test's CI tier (the
@@ -365,103 +381,133 @@ unmutated seed is then checked by every CI run); every row of ``dv/mutants/mutan
 CPU budget
 ~~~~~~~~~~
 
-What each target costs, in CPU-minutes (user and system time of all its processes), for the CI
-command on this tree with coverage on and the CI seed tier, with the new tests of this release
-(10 to 15 top-level tests on the existing two-die builds, one unit bench) on top. Every figure was
-taken on the shared 8-core machine with other work running, which inflates CPU time: the
-RF-control two-die build with coverage took 563 CPU-seconds at a load of about 35 (this
-estimate's own measure, 2 jobs) against 465 at a load of 17 to 56 (section "Coverage", "Cost")
-and 234 without coverage in the committed table (8 jobs, a load of about 9 to 17); the same seed
-varies between 0.6 and 1.85 times (section "Run times"). So the figures are likely above what a
-machine that runs CI alone uses, and are not measures of one.
+What each target of the CI command costs, in CPU-seconds (user and system time of all its
+processes, as ``scripts/ci.sh`` prints them). The reference is the last run of ``.ci/run`` on a
+fresh clone with 8 idle cores (8 jobs): 53 min 43 s of wall time and 19,826 CPU-seconds (330
+CPU-minutes). On two cores that is about 165 minutes, over CI's stop at 120 and the 100-minute
+limit; the figure to reach is about 170 CPU-minutes, which leaves room for about eight more
+top-level tests of one CI seed each.
+
+The changes below were measured on the shared 8-core machine at a load of 25 to 35 (other
+work running beside each run, so every process got a fraction of a core): CPU time is inflated
+there, so each change is judged from two runs side by side or from the reference run's own
+figures, and the new totals are the reference minus what each change removes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 12
+   :widths: 12 11 57 10
 
    * - Target
-     - Basis
-     - CPU-min
+     - Reference
+     - Change and how it was measured
+     - After
    * - lint
-     - ``make lint``, 55 checks, measured on this tree (2 jobs, load about 40): 348 CPU-seconds,
-       1,223 s of wall time, all PASS (section "Run times": 89 CPU-seconds for 40 checks at a load
-       of about 11)
-     - 6
+     - 332
+     - none; ``make lint BUILD=build JOBS=2`` on this tree: PASS, 59 checks, 350 CPU-seconds
+       (loaded)
+     - 332
    * - test: builds
-     - ``scripts/test_times.txt`` (CPU column): six two-die builds 45 CPU-minutes (the three
-       test configurations of the parameter range 28 of them, estimates), the unit-test builds
-       12; plus a quarter for the coverage counters (section "Coverage", "Cost")
-     - 72
+     - 6,114
+     - none (45 builds; the six two-die builds are 4,773 of them)
+     - 6,114
    * - test: seeds
-     - CI tier of the committed table: 76 minutes of seed wall time; the last full run's
-       simulations (README) took 134 CPU-minutes for the table's 144 minutes, so about 71
-       CPU-minutes; plus a third for the counters
-     - 94
-   * - test: new tests
-     - 15 top-level tests of one CI seed at about a minute each plus a third, one unit bench
-       build (3)
-     - 23
+     - 8,157
+     - CI tier (section "Seed tiers"): seed 2 of the seven tests that measure a target, seed 3
+       of ``err_directed_f68`` and seeds 2 and 3 of two packer benches leave the tier; their
+       seed times in the reference run: 859, 195 and 208 s
+     - 6,895
    * - elab
-     - ``make elab``, 12 Yosys runs: the 6 runs of section "Run times" took 239 CPU-seconds (the
-       Baseband-DFE ones 91 and 98); the 6 runs of the test configurations, added since, are
-       taken as two more Baseband-DFE pairs and one RF-control-sized pair (estimate; a run on this
-       tree at a load of 45 was stopped after 16 minutes, its Yosys processes getting an eighth of
-       a core)
-     - 12
+     - 984
+     - one read per target for both checks (``scripts/elab.sh``), measured: ``make elab
+       BUILD=build JOBS=2`` on this tree, PASS, 12 checks, 773 CPU-seconds (755 user, 18 system)
+       at a load of 27 to 38 against the reference's 984 on idle cores. Per target (Yosys user
+       time, one run against the reference's two): Baseband-DFE 277.2 against 344.9,
+       RF-control 49.9 against 69.0, the test configurations 185.6, 156.4 and 66.0 against
+       239.9, 198.0 and 83.6, the common cells 0.4 against 0.9 (21 % less in all), with the same
+       counts of clock-gate latches (761, 281, 99, 761, 537, 361), of problems (0) and of
+       undriven nets (0) in each mode as the reference
+     - 773
    * - coverage
-     - ``make coverage``: 9 data files merged and read in 2 CPU-seconds here; the suite's 220
-       in well under a minute
-     - 1
+     - 20
+     - none
+     - 20
    * - formal
-     - ``make formal``, 14 proofs, measured on this tree (3 jobs, load 20 to 30): 254 CPU-seconds,
-       400 s of wall time, bound by ``dnb_fifo_sync`` d8 (395 s)
-     - 4
+     - 201
+     - none; ``make formal BUILD=build JOBS=2`` on this tree: PASS, 14 proofs, 219 CPU-seconds
+       (loaded)
+     - 201
    * - mutants
-     - ``make mutants``, 30 mutants, measured on this tree (3 jobs, load 20 to 45): PASS, 30
-       killed, 4,791 CPU-seconds, 5,869 s of wall time (the last full run, README, 8 jobs: 3,823
-       CPU-seconds). The 19 unit-bench mutants took 52 to 274 s of wall time each, the unmutated
-       RF-control two-die base 1,209 s, the 11 two-die mutants 235 to 2,210 s (their recompiles:
-       4 to 40 generated files, all 172 for ``m03``)
-     - 80
+     - 4,016
+     - the two-die baselines taken from ``make test``'s pass records (section "Mutants"): 773 s
+       of simulation in the reference run (its six baseline logs); ``ccache`` for the unit-bench
+       mutants and the unmutated two-die build: ``scripts/mutants.py m05 m08 m29`` took 18.7
+       CPU-seconds with it and 69.8 without (``CCACHE_DISABLE=1``, run right after, 2 jobs, load
+       about 34), 17 s per build, taken for the 19 unit-bench mutants and the base build
+       (estimate)
+     - 2,903
    * - all
-     - 
-     - 292
+     - 19,826
+     -
+     - 17,238
 
-On two cores, with both busy nine tenths of the time, 292 CPU-minutes take about 160 minutes:
-over the 85-minute budget and CI's 120-minute stop on these figures. On 8 cores the run takes
-about 55 minutes (the test target about 26 minutes, 189 CPU-minutes on 8 cores busy nine tenths
-of the time; mutants about 16 as in the last full run; formal about 7, bound by one proof; elab
-about 4; lint and coverage 2 or 3), against the 30-minute aim. How much less CPU a machine that
-runs CI alone uses is not measured here: if it is the ratio of the RF-control build above (234
-against 563 / 1.24 = 454, about half), the whole comes to about 150 CPU-minutes, about 85
-minutes on two cores and 30 on eight. Neither has been run: ``taskset -c 0,1 bash .ci/run`` was not
-run (the shared machine cannot give it two idle cores), nor the full suite with coverage.
+That is 287 CPU-minutes (about 145 minutes on two cores), with the new tests of this session
+(eight top-level tests of one seed, about 80 CPU-seconds each with coverage, an estimate) about
+298: short of the 170-CPU-minute figure. ``taskset -c 0,1 bash .ci/run`` was not run (the shared
+machine cannot give it two idle cores), nor the whole suite with coverage.
+
+What remains, largest first, with what each needs before it can be taken:
+
+- The six instrumented two-die builds (4,773 CPU-seconds in the reference run) and the seeds of
+  the Baseband-DFE build (4,425; about 3,700 in the new tier) are more than half of the total;
+  the one build lever tried on them, one class for both dies, is below (not taken).
+- The long error tests on Baseband-DFE (``err_ack_f256`` 468 s with ``NUM_WRITES=10000``,
+  ``err_directed_f256`` 276 s and ``err_random_f256`` 261 s with 5,000, ``err_cost_f256`` 428 s):
+  half the writes would save about 700 CPU-seconds, but a shorter stimulus must be shown by runs
+  to keep traffic during every error case; not done.
+- The two-die mutants (about 2,000 CPU-seconds without their baselines): each verilates the whole
+  RF-control testbench (about 60 CPU-seconds) and recompiles the groups it changes at ``-O0``
+  (3 to 136 units, 136 when a mutant changes the model's header); the unmutated ``-O0`` build of
+  48 groups is built once. Fewer groups, or the instrumented test build as the base (section
+  "Mutants"), trade the base build against larger recompiles; not measured.
+- The builds' compile units: on 2 jobs each two-die build is compiled in 4 groups per kind
+  against 16 on 8 jobs, so the same builds should take less CPU time on two cores than in the
+  reference run (each group parses the model's headers once); not measured.
 
 The cuts, each with its reason:
 
 - seeds: the CI tier (section "Seed tiers"), about 68 CPU-minutes of simulation with coverage
-  that CI no longer runs;
+  that CI no longer runs on the full tier's figures, and 21.0 more in this change (the seeds 2 of
+  the target tests, seed 3 of ``err_directed_f68``, seeds 2 and 3 of two packer benches);
 - nothing else is cut: no test, no mutant, no proof, no lint or elaboration check is dropped, and
-  no test is shortened.
+  no test is shortened. The mutants' baselines are the unmutated runs of ``make test`` on the
+  same tree, and each target is checked by both elaboration modes as before.
 
 Levers considered and not taken, with the reason:
 
-- One build for the three test configurations of the parameter range (about 35 CPU-minutes with
-  coverage, for 13 tests whose CI seeds take about 6): their ``FILES`` differ (``dv/tb/tb_m4x16.f``
-  and the others each define the configuration that ``dnb_tb_cfgs_pkg`` selects at compile time),
-  so they share a build only once the testbench selects the configuration at run time.
-- The instrumented test build as the mutants' base: a mutant's two-die build recompiles the
-  groups of generated files that differ, 4 to 8 of the 48 for most mutants but 172 files, all of
-  them, for ``m03`` (its change moves the statement counts at which Verilator splits the files);
-  the test build's groups are only 2 x ``JOBS`` and compiled at ``-O1`` with the counters, so each
-  mutant would recompile a quarter or more of the model at a higher cost; not cheaper on this
-  estimate.
-- Shorter long tests (``pm_mixed``, 453 s per seed; ``f68_zero_word``, 223 s; the error tests
-  with ``NUM_WRITES``): a shorter stimulus must be shown to keep what each test checks (every
-  phase of a block in ``f68_zero_word``, traffic during every error case), which needs runs of
-  those tests; not done.
-- Lint and elaboration duplicates: none found that costs more than seconds (the slang check of a
-  design and that of its testbench read the same RTL, but a slang check takes about 8 s).
+- The die top as one class shared by both dies of a same-configuration pair: Verilator inlines
+  both dies into the testbench's top class, so the generated C++ holds the design twice; a
+  control file with ``no_inline -module`` for ``dnb_d2d_rfctl`` and ``dnb_d2d_bbdfe`` keeps one
+  class for both. On the RF-control testbench (the flags of the instrumented test build, 4
+  groups) the generated C++ went from 90.4 MB to 64.8 MB (the per-cycle part from 53.4 to
+  40.6 MB; verilation 60.0 and 56.3 CPU-seconds), but the compile did not shrink with it: the
+  last per-cycle group took 150.5 CPU-seconds for 11.0 MB inlined and 146.9 for 8.6 MB with the
+  shared class (the two compiled side by side, load about 35), about 730 against 690
+  CPU-seconds for the whole per-cycle part, 5 %, before the seeds' speed with the shared class
+  is known. Not worth a change to every two-die build.
+
+- One build for the three test configurations of the parameter range (about 38 CPU-minutes with
+  coverage in the reference run, for 16 CI seeds of 9 minutes): their ``FILES`` differ
+  (``dv/tb/tb_m4x16.f`` and the others each define the configuration that ``dnb_tb_cfgs_pkg``
+  selects at compile time), and one build of the three would hold the three designs, about the
+  code of three builds, since the design is most of the generated C++ (in the RF-control
+  testbench's, the classes of the tests, agents, model and scoreboard are 4 %).
+- A unit bench for a two-die mutant: only ``m20`` (``rtl/ltsm/dnb_ltsm_results.sv``) has its line
+  in a unit bench, and ``ltsm_bringup``, ``ltsm_early_msg`` and ``ltsm_timeout`` seed 1 each let
+  it survive (``scripts/mutants.py m20`` with the row pointed at each, then restored); it stays
+  on ``train_speed_degrade_rfctl``.
+- Lint and elaboration duplicates: the slang check of a design and that of its testbench read the
+  same RTL, but a slang check takes about 8 s; the one duplicate that cost more, the two reads of
+  each design by ``make elab``, is removed above.
 
 
 Run times
@@ -511,11 +557,19 @@ and loop unrolling 8.3 s), which starts first; then Verilator on RF-control (20 
 ``tb_mixed`` (8 s). The only check that ran twice, slang on the one build that
 ``phy_align_phase_rfctl`` and ``phy_pair_skew_rfctl`` share, now runs once.
 
-``make elab`` (3 jobs, load about 11): wall 272 s, CPU 239 s in 6 Yosys runs; the Baseband-DFE
-runs took 91 s (flat) and 98 s (hierarchy kept) of CPU time each, about a third of it in
-``read_slang`` and a third in ``check``, RF-control 24 s and 19 s, the common cells under 1 s.
-They run in parallel, the Baseband-DFE ones first (their order in ``lint/targets.txt``); each
-reads the design once, in its own mode, so nothing runs twice.
+``make elab``: in the last CI run (8 jobs, 8 idle cores) 984 CPU-seconds in 12 Yosys runs, two
+reads per target (flat, then with the hierarchy kept); Baseband-DFE 169.8 and 175.1 s of user
+time, about a fifth of each in ``read_slang`` and two fifths in ``check``, RF-control 34.9 and
+34.1 s, the test configurations 40 to 121 s each, the common cells under 1 s. One read per
+target for both checks: RF-control 51.9 s of user time in one run (2 jobs, load about 30, against
+the 69.0 of its two runs), Baseband-DFE 277.2 s (load 30 to 38, against 344.9), with the same
+counts of clock-gate latches (761, RF-control 281, common cells 99), of ``check`` problems (0)
+and of undriven nets (0) in both modes as the two reads gave; on five
+small designs with a planted fault each (a latch, an undriven bit, two submodules driving one
+net, a loop through a submodule) and a clean one, the script with two reads and the one with one
+read gave the same verdict in each mode (the loop fails flattened only, the clean design
+passes). The targets run in parallel, the Baseband-DFE one first (their order in
+``lint/targets.txt``).
 
 Formal proofs
 -------------
@@ -617,7 +671,23 @@ For each row ``scripts/mutants.py``:
   without optimization (``-O0``; the compile of a mutant costs more than its seed) in 48 groups
   of generated files, so that a mutant recompiles only the groups it changes; their seeds get
   three times the ``TIMEOUT``, and each test and seed is first run on the unmutated build, where
-  a failure is an error of every mutant that uses it.
+  a failure is an error of every mutant that uses it. That unmutated run is skipped where
+  ``make test`` has already passed the same test and seed on a tree of the same content: the
+  runner writes, beside every seed that passes, ``BUILD/tests/<group>/<name>/seed<N>.pass`` with
+  the digest of ``rtl/``, ``dv/`` and ``sw/`` (names and contents), and ``scripts/mutants.py``
+  takes a record of its own tree's digest as the unmutated pass (``BASELINE ... PASS (make test
+  on this tree, ...)``). In ``make ci`` every mutant's seed is in its test's CI tier and ``make
+  test`` runs before ``make mutants`` on the same build folder, so the two-die baselines (773 s of
+  simulation in the last CI run) are never run twice; run alone, or on a changed tree, the script
+  runs them as before. The unmutated run of ``make test`` is of the instrumented build compiled
+  at ``-O1`` where the base build is plain and at ``-O0``: the same sources, verilated with the
+  same options but the coverage counters, so a seed's result does not depend on which one runs it
+  (the reference run's six baselines passed on the base build as their seeds did in ``make
+  test``);
+- compiles through ``ccache`` with the cache of ``make test`` (``BUILD/ccache``, where ``ccache``
+  is installed), so that the Verilator runtime of a unit-bench mutant or of an unmutated two-die
+  build is taken from the cache instead of compiled again (a two-die mutant's recompile, whose
+  runtime objects come with the copy of its base, does not use it: its files always miss).
 
 A mutant is killed when the seed fails as ``make test`` judges a seed: a non-zero exit code, a
 line with ``TEST FAILED``, ``%Error`` or ``%Fatal`` (the testbench's cycle watchdog and every bound
