@@ -529,6 +529,15 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
        no escalation after the return from the repair retrain and none to LINKERROR; B repairs
        lane 6; every write once (scoreboard); the lag between the two dies' returns to ACTIVE and
        the replays per step printed
+   * - ``train_lane_ber_rfctl``
+     - one random bit flipped in 4 % of the words of data lane 6 of module 0 toward die A, ALIGN
+       markers included, ``TRAIN_CFG.LANE_ERR_LIMIT`` 28 on die A (seeds 1 to 12, CI 1 and 5;
+       seed 5 has an ``ALIGN_MARK`` with its last bit flipped and the next two corrupted in one
+       alignment)
+     - trains to 4 GT/s, full width, F68, no repair on either die (the lane bit-locks and deskews
+       in every alignment: chapter "Logical PHY", lock rule); bit errors were injected; die A's
+       error counter of the lane at most the limit; then, errors off, writes both ways
+       (scoreboard)
    * - ``train_late_reset_rfctl``
      - die B held in reset 6,000 cycles after die A enabled its link
      - trains to 4 GT/s; traffic

@@ -473,19 +473,31 @@ while a compare of mode ``CMP_ALIGN`` or ``CMP_ALIGN_PRBS`` runs, by the lock ru
 then kept until the next such compare. The track lane is not aligned.
 
 **Lock rule.** In every strobe the lane tests all 16 offsets for ``ALIGN_MARK`` (16 ones) and
-``ALIGN_SPACE`` (16 zeros). A *candidate* is an offset ``o`` and a phase ``f`` (the module's
-strobe count modulo 64 of the candidate's ``ALIGN_MARK`` word); the candidate's *marker words* are
-the aligned word at ``o`` in the strobes of count ``f`` (expected ``ALIGN_MARK``) and ``f + 1``
-(expected ``ALIGN_SPACE``) of every period, one *instance* per period.
+``ALIGN_SPACE`` (16 zeros); a marker shown at all 16 offsets at once (a run of 31 equal bits: a
+lane stuck at 0 or 1, or a quiet lane) is no marker word. A *candidate* is an offset ``o`` and a
+phase ``f`` (the module's strobe count modulo 64 of the candidate's ``ALIGN_MARK`` word); the
+candidate's *marker words* are the aligned word at ``o`` in the strobes of count ``f`` (expected
+``ALIGN_MARK``) and ``f + 1`` (expected ``ALIGN_SPACE``) of every period, one *instance* per
+period. A candidate may stand at up to three neighbouring offsets ``o``, ``o + 1``, ``o + 2`` at
+once (a *run*, below); its marker words are then those of each of them.
 
 1. Without a candidate, the lowest offset whose aligned word is ``ALIGN_MARK`` becomes the
    candidate with phase the strobe's count; failing that, the lowest offset showing
-   ``ALIGN_SPACE``, with phase the count minus one. The word that formed it is its first marker
-   word.
-2. Each marker word received as expected counts one.
-3. The lane is **bit-locked** when the candidate has counted ``ALIGN_LOCK_WORDS`` = 3 marker words
-   of which at least one is ``ALIGN_MARK`` and one ``ALIGN_SPACE`` (a lane stuck at 0 or 1 shows
-   one kind only and never locks).
+   ``ALIGN_SPACE``, with phase the count minus one. Where the next one or two higher offsets of
+   the same strobe show the same marker, the candidate stands at all of them (its run: a single
+   flipped bit next to a marker lengthens a run of ones or zeros by one or two bits, so that the
+   marker shows at two or three neighbouring offsets, any one of which may be the true one). The
+   word that formed it is its first marker word.
+2. Each instance's marker word received as expected at an offset of the candidate counts one; a
+   word received at some offsets of the run only ends the run there (the candidate keeps those
+   offsets, ``o`` the lowest of them). Every counted word was therefore received at every offset
+   the candidate still stands at.
+3. The lane is **bit-locked** when the candidate stands at one offset, has counted
+   ``ALIGN_LOCK_WORDS`` = 3 marker words, and has shown both levels: an ``ALIGN_MARK`` word, or in
+   a strobe of count ``f`` a word at most one bit away from ``ALIGN_MARK``, and likewise an
+   ``ALIGN_SPACE`` word or a word at most one bit away from it in a strobe of count ``f + 1``, at
+   an offset of the candidate. A lane stuck at 0 or 1, even with a bit error in every word,
+   shows one level only and never locks.
 4. An instance in which neither marker word is received (a *miss*, decided at its
    ``ALIGN_SPACE`` strobe) drops a candidate that has counted one word only, or that missed its
    previous instance too; rule 1 may form the next candidate in the same strobe. Words at other
@@ -495,47 +507,98 @@ the aligned word at ``o`` in the strobes of count ``f`` (expected ``ALIGN_MARK``
    the lane its record.
 
 A clean lane locks at the ``ALIGN_MARK`` word of its second instance, 65 to 128 strobes after the
-start. The rule is "3 of the marker words of consecutive instances, both kinds". A stricter rule,
-two whole ``ALIGN_MARK``, ``ALIGN_SPACE`` pairs at one offset and a position-1 word only where the
-pair is received, loses a lane whenever one of the four words of its two instances, or either word
-of the instance in the deskew window, is corrupted.
+start. The rule is "3 of the marker words of consecutive instances at one offset, both levels
+seen". A stricter rule, two whole ``ALIGN_MARK``, ``ALIGN_SPACE`` pairs at one offset and a
+position-1 word only where the pair is received, loses a lane whenever one of the four words of
+its two instances, or either word of the instance in the deskew window, is corrupted.
+
+*Single bit errors next to the markers.* The ALIGN period sends ``ALIGN_FILL`` (``16'h5555``, bits
+alternating from a 1 in bit 0), ``ALIGN_MARK``, ``ALIGN_SPACE``, ``ALIGN_FILL``: the run of ones
+is 16 bits long, preceded by a 0 that is preceded by a 1, and the run of zeros 16 bits long,
+followed by a 1 that is followed by a 0. One flipped bit at a run's edge lengthens a run: the
+last bit of the position-63 word makes 18 ones (``ALIGN_MARK`` at ``o - 2``, ``o - 1`` and
+``o``); the last bit of ``ALIGN_MARK`` makes 17 zeros (``ALIGN_SPACE`` at ``o - 1`` and ``o``,
+``ALIGN_MARK`` lost); the first bit of ``ALIGN_SPACE`` makes 17 ones (``ALIGN_MARK`` at ``o`` and
+``o + 1``, ``ALIGN_SPACE`` lost); the first bit of the position-2 word makes 18 zeros
+(``ALIGN_SPACE`` at ``o`` to ``o + 2``). Without runs, rule 1 took the lowest of those offsets,
+which is wrong in the first two cases: that candidate was dropped at the next instance, where the
+true one formed again from one word, so the lane lost an instance. With the run the candidate
+holds the true offset from the start and the next clean word picks it; a word one bit away from
+the marker (rule 3) covers the instances whose ``ALIGN_MARK`` (or ``ALIGN_SPACE``) is corrupted,
+so that a lane whose three markers of one kind are all corrupted still locks on the three of the
+other kind. The run does not continue across a strobe boundary (from offset 16 to offset 1 of
+the next strobe): a lane at ``o`` = 1 or 2 whose marker shows one or two bits early, at offsets 15
+and 16 of the strobe before, forms a wrong candidate there as before the runs existed; the
+figures below show that case apart.
 
 *Lock failure*, with a word error rate ``p`` (each corrupted word has one bit flipped, words
 independent): a lane that is not locked when the other lanes are delays the deskew to its time
 bound, and the window then opens at the third or fourth instance after the start (below), so the
-lane has at least 6 marker words to lock by its record. Enumerating the 64 outcomes of 6 marker
-words under rules 1 to 5, the lane fails to lock in time with probability ``2.6e-4`` at ``p`` =
-4 %, ``4e-6`` at 1 % and ``4e-9`` at 0.1 % (8 marker words: ``8.6e-6``, ``3e-8``, ``3e-12``). The
-stricter rule fails with ``8.4e-2``, ``2.0e-2`` and ``2.0e-3`` on 6 words, above all through the
-window's own instance, which it needs whole. The enumeration takes a corrupted marker word as
-missing only; one flip in 16 of an ``ALIGN_MARK`` word is its last bit, which lengthens the
-instance's 16-zero run to 17, so that ``ALIGN_SPACE`` shows at offsets ``o - 1`` and ``o`` and rule 1
-takes the wrong, lower one (likewise a flip of the last bit of the position-63 word makes
-``ALIGN_MARK`` show at ``o - 1``). That candidate is dropped at the next instance's ``ALIGN_SPACE``
-strobe, where the true one forms from that ``ALIGN_SPACE`` word alone, so the lane loses one
-instance and needs the next two marker words whole: about ``(p / 16) * 2p`` = ``2e-4`` more at
-``p`` = 4 % (a lane of the 12 seeds of the top-level test with 4 % word errors, seed 5, fails
-this way: ``ALIGN_MARK`` of its first instance with the last bit flipped, ``ALIGN_MARK`` of its
-third corrupted, two words counted when the window closed). A lane that hunts through a run of zero words before
-the ALIGN pattern arrives (the data lanes of ``PAT_CLOCK`` and ``PAT_QUIET``) forms an
-``ALIGN_SPACE`` candidate there that takes up to two periods to drop (three if the run lasts a
-period and the candidate collects a second word), and the figures above do not cover that case.
+lane has at least 6 marker words to lock by its record. The probabilities below are exact sums
+over every outcome of the words that can change a marker word, or a word one bit away from a
+marker, at ``o - 2`` to ``o + 2`` (per instance: the last bit of the position-63 word, the first,
+the last or another bit of ``ALIGN_MARK`` and of ``ALIGN_SPACE``, the first bit of the
+position-2 word; a flip anywhere else changes none of them), with up to 5 corrupted words in 3
+instances and 5 in 4, run through a bit-level model of rules 1 to 5 (``scripts/bit_lock_enum.py``;
+the model was checked against the aligner's RTL in a co-simulation of 12,000 random hunts with
+error rates up to 25 %, random skew, hunt start and preamble, and stuck lanes, every lock strobe,
+offset, phase and position-1 event equal; that co-simulation is not part of the test suite). The
+lane fails to lock in time with probability:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - marker words, offset
+     - ``p`` = 4 %
+     - 1 %
+     - 0.1 %
+   * - 6, ``o`` = 3..16
+     - ``1.6e-4``
+     - ``2.9e-6``
+     - ``9.8e-9``
+   * - 6, ``o`` = 1, 2
+     - ``2.3e-4``, ``1.9e-4``
+     - ``5.2e-6``, ``3.3e-6``
+     - ``2.6e-8``, ``1.0e-8``
+   * - 8, ``o`` = 3..16
+     - ``5.2e-6``
+     - ``3.6e-8``
+     - ``2.6e-11``
+   * - 8, ``o`` = 1, 2
+     - ``2.9e-5``, ``1.1e-5``
+     - ``1.6e-6``, ``4.1e-7``
+     - ``1.6e-8``, ``3.9e-9``
+
+At 4 % the sums on 8 words still grow with the bound on corrupted words (``o`` = 3..16: ``3.7e-6``
+with 4, ``5.2e-6`` with 5; ``o`` = 1: ``2.7e-5`` and ``2.9e-5``), so those are lower bounds; the
+other figures change by less than 5 % from 4 to 5 corrupted words. The rule without runs, near words
+and the clear of 31 equal bits failed with ``8.4e-4``, ``4.2e-5`` and ``3.9e-7`` on 6 words
+(``--old``; most of it through the wrong lower offset); the stricter rule failed with ``8.4e-2``,
+``2.0e-2`` and ``2.0e-3`` in an earlier enumeration that took a corrupted marker word as lost, above
+all through the window's own instance, which it needs whole. About half of what remains on 6 words
+is a lane with one marker word of its first instance and both of its second lost, so that the first
+candidate counts one word and is dropped by rule 4 (``3.7e-5`` for each of the two words of the
+first instance at 4 %). A lane that hunts through a run of equal words before the ALIGN pattern
+arrives (the data lanes of ``PAT_CLOCK`` and ``PAT_QUIET``) forms no candidate there (31 equal bits
+are no marker word); a bit error in such a run can form an ``ALIGN_SPACE`` candidate that takes up
+to two periods to drop, and the figures above do not cover that case.
 
 *False lock*, the lane locking at a wrong offset or phase:
 
-* On the ALIGN pattern the 16-one and the 16-zero runs occur once per period. A single bit flip
-  can make a marker word at a neighbouring offset (the bit before ``ALIGN_MARK`` or after
-  ``ALIGN_SPACE`` flipped lengthens a run; a flipped bit inside a run moves it), with probability
-  ``p / 16`` per word and wrong position; no flip can add a marker word at another phase. A false
-  lock needs 3 such words at one wrong offset and phase, both kinds, before the true candidate
-  forms or after it is dropped: at most about ``8 * C(6, 3) * (p / 16)^3`` = ``2.5e-6`` per
-  alignment at ``p`` = 4 %, ``3.8e-11`` at ``p`` = 1e-3, and far less in practice because the
-  true candidate forms at the lane's first clean marker word and wrong words are then ignored.
+* On the ALIGN pattern the 16-one and the 16-zero runs occur once per period. A single bit flip at a
+  run's edge makes a marker word at a neighbouring offset (above), with probability ``p / 16`` per
+  word and position; no flip can add a marker word at another phase. A false lock needs the
+  candidate to settle at a wrong offset and count 3 words there, which takes at least 3 such flips
+  in two or three instances (the enumeration finds none with fewer): it gives ``1.5e-7`` per
+  alignment at ``p`` = 4 % (``2.6e-7`` at ``o`` = 1), ``2.4e-9`` at 1 % and ``2.4e-12`` at 0.1 % on
+  6 marker words (8 words: ``1.5e-7``, ``3.5e-7`` at ``o`` = 1; ``2.4e-9``; ``2.4e-12``).
 * On random data (a lane hunting before the ALIGN pattern arrives, scrambled or PRBS words) a
   16-bit window is all ones or all zeros with probability ``2^-15``: a candidate forms in about
-  one strobe in 2,000, and it needs 2 more marker words at its own offset and phase within
-  consecutive instances, ``2^-30`` on random data, while the ALIGN pattern drops it at the next
-  instance: below ``5e-13`` per lane and strobe of random data.
+  one strobe in 2,000 (with a run in one of two), and it needs 2 more marker words at its own
+  offsets and phase within consecutive instances, at most ``9 * 2^-30`` on random data with a
+  run of three offsets, while the ALIGN pattern drops it at the next instance: below ``5e-12``
+  per lane and strobe of random data.
 
 A false lock makes the lane's words wrong in the data phase (flit CRC errors, replay, retrain);
 it is not detected in training, because the PRBS compare is self-synchronizing and does not use

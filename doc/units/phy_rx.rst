@@ -166,18 +166,37 @@ Alignment and deskew
 Bit alignment. Per data, spare and valid lane the aligned word is bits ``[o+15:o]`` of
 ``{w_cur, w_prev}``, ``o`` = 1..16 (a 16:1 mux per bit on the registered offset, encoded
 ``o - 1``), so a lane without bit skew is read in the strobe that brings its word. For all 16
-offsets at once, sliding-window ANDs shared across offsets (2-, 4-, 8- and 16-bit windows of ones
-and of zeros) detect ``ALIGN_MARK`` and ``ALIGN_SPACE``; both vectors are registered at the strobe
-and the hunt runs in the next cycle (``stb_d1``). The lock rule is the chapter's: the candidate
-(offset, phase = the 6-bit module strobe count of its MARK word) takes the lowest offset showing
-MARK, else SPACE (phase one less), when there is none; it counts its MARK word at its phase and its
-SPACE word one strobe later in every period (a 2-bit saturating count and a flag per kind); 3
-words with both kinds lock the lane (``ALIGN_LOCK_WORDS``, ``dnb_phy_rx_pkg``); a period without
+offsets at once, sliding-window trees shared across offsets (2-, 4-, 8- and 16-bit windows of ones
+and of zeros) detect ``ALIGN_MARK`` and ``ALIGN_SPACE`` (an AND per window) and the words at most
+one bit away from each (per window "at most one bit 0": one half all ones and the other at most
+one 0, an AND-OR of the two halves' results); a marker shown at offsets 1 and 16 at once (31
+equal bits, every offset) is cleared. The four vectors are registered at the strobe and the hunt
+runs in the next cycle (``stb_d1``). The lock rule is the chapter's: the candidate (offset, phase
+= the 6-bit module strobe count of its MARK word, and a 3-bit run mask of the offsets ``o`` to
+``o + 2`` it stands at) takes the lowest offset showing MARK, else SPACE (phase one less), with
+the next one or two offsets where they show the same marker (found in the same priority chain as
+the lowest offset), when there is none; it counts its MARK word at its phase and its SPACE word
+one strobe later in every period at any offset of its run (a 2-bit saturating count), keeps the
+offsets of the run that received the word (moving ``o`` up by 0 to 2), and sets a flag per level
+when the word, or a word one bit away from it, shows at an offset of the run; 3 words at one
+offset with both flags lock the lane (``ALIGN_LOCK_WORDS``, ``dnb_phy_rx_pkg``); a period without
 either word (decided at the SPACE strobe) drops a one-word candidate, or one that missed the period
 before too (one more flag). ``pos1`` marks every strobe at the locked phase plus one, the
 position-1 word, whether or not it is received as ``ALIGN_SPACE``. The offset and phase are kept
 until the next alignment start. The module passes the strobe count of the delayed strobe and the
 count before it (one decrement per module) to every lane. The track lane is not aligned.
+
+Timing of the aligner (500 MHz): the strobe stage holds the detector trees, 4 levels of 2-input
+ANDs for the markers and 4 levels of AND-OR for the near words, plus the clear of a 31-bit run
+(one AND of two detector outputs and a gate on the vector) before the registers; the aligned word
+for the deskew FIFO is the same 16:1 mux as before, so the receive latency (``perf_stream``, FDI
+to FDI 14 cycles) does not change. The hunt stage reads the registered vectors through three 16:1
+muxes on the same registered offset, in parallel (the vectors shifted by 0, 1 and 2), where it read
+one; the run mask adds an AND and an OR of three between the muxes and the 2-bit count, and a 3-bit
+priority select (the new run mask and the offset step) beside the count; the lowest-offset
+priority chain is unchanged, with the run bits taken at each of its steps. No adder, comparator or
+search is wider than before (the offset step is a 4-bit increment of a registered value). Not
+measured by synthesis on this change.
 
 Deskew FIFOs. One FIFO of ``D = deskew_depth`` words per data and spare lane, and one for the
 valid lane that holds the 8-bit class of the aligned valid word (``vinfo_t``: ones count,

@@ -9,12 +9,14 @@
 // either die. After link-up: the channel injected errors on the lane during training, and die A's
 // error counter of that lane (the last compare, MBTRAIN.DATATRAIN) is at most the limit; then the
 // errors stop and random AXI4 writes pass the scoreboard in both directions.
-// With the previous lock rule (two whole MARK, SPACE pairs at one offset, and a position-1 word
-// only where the pair arrived) seeds 5, 6 and 9 of the twelve failed (the RTL before the rule
-// changed, with this test added): the lane missed its record in an alignment and die A repaired
-// it (LANE_REPAIR.M0 = 1, REPAIR_MAP_M0 entry 0 = lane 6). With the rule of the chapter, seed 5
-// still fails the same way (dv/tests/known_failing.txt): the lane does not lock in the 4 GT/s
-// MBTRAIN.DATATRAIN alignment.
+// With an earlier lock rule (two whole MARK, SPACE pairs at one offset, and a position-1 word
+// only where the pair arrived) seeds 5, 6 and 9 of the twelve failed: the lane missed its record
+// in an alignment and die A repaired it (LANE_REPAIR.M0 = 1, REPAIR_MAP_M0 entry 0 = lane 6).
+// Without the runs of neighbouring offsets and the words one bit away from a marker, seed 5
+// still failed: in die A's second MBTRAIN.DATATRAIN alignment the lane's first ALIGN_MARK had its
+// last bit flipped (ALIGN_SPACE at offsets 9 and 10, true offset 10) and the next two ALIGN_MARK
+// words were corrupted too, so the lane counted two words when the window closed. CI runs seeds
+// 1 and 5 (test.cfg), seed 5 for that case.
 class dnb_train_lane_ber_rfctl_test extends dnb_train_test_base;
 
   localparam int BER_LANE = 6;
