@@ -306,10 +306,12 @@ Top level
      - RF-control pair (``pm_abort_bbdfe``: Baseband-DFE pair) over the longest channel latency
        (48 cycles each way), bring-up by the C driver; for L1 and L2, asked by die A and then by
        die B: a write queued on the requester when its LSM is in ACTIVE.PM_DRAIN (flits in flight,
-       so that the drain waits) and when it is in PM_WAIT (``LM_PM_REQ`` sent); a burst of writes
-       from the partner when the requester is in PM_WAIT, so that the partner is busy in
-       PM_REMOTE; a write on the partner once it has answered ``LM_PM_ACK``. The steps are taken
-       from the LSM phase published by ``dnb_lsm_pm_sva``. Seeds 1 2 3 (Baseband-DFE: 1).
+       so that the drain waits) and when it is in PM_WAIT (``LM_PM_REQ`` sent); a burst of 12
+       writes from the partner 16 cycles before the request is due there (the transit from the
+       requester's PM_WAIT to the partner's PM_REMOTE measured in the step before), so that the
+       partner is busy when the request arrives, whatever the link's bandwidth; a write on the
+       partner once it has answered ``LM_PM_ACK``. The steps are taken from the LSM phase
+       published by ``dnb_lsm_pm_sva``. Seeds 1 2 3 (Baseband-DFE: 1).
      - Abort steps: the aborting die decides in the intended phase (checker record) and its
        ``CNT_PM_ABORT`` rises, neither die reaches PM_ENTER or the power state, both are back in
        ACTIVE.RUN and up. Late step: both dies enter (``PM_ENTRY``), the partner counts no abort,

@@ -6,8 +6,13 @@
 // waits for acks. Steps and the outcome the chapter gives:
 //   drain:  r's write when r is in ACTIVE.PM_DRAIN (before its LM_PM_REQ): r aborts there;
 //   wait:   r's write when r is in PM_WAIT (LM_PM_REQ sent, no answer yet): r answers LM_PM_NAK;
-//   remote: a burst of writes from o when r has sent its LM_PM_REQ, so that o is busy when the
-//           request arrives: o refuses it in PM_REMOTE with LM_PM_NAK;
+//   remote: a burst of writes from o timed to the arrival of r's LM_PM_REQ, so that o is busy when
+//           the request arrives: o refuses it in PM_REMOTE with LM_PM_NAK. The burst is queued
+//           LEAD cycles before the request is due at o: the transit from r's PM_WAIT to o's
+//           PM_REMOTE as this test observed it in the wait step of the same entry (where r's
+//           NAK follows the request, so o enters PM_REMOTE and leaves it again). Queued at r's
+//           PM_WAIT instead, the burst leaves before the request arrives on a pair that sends
+//           a flit a cycle (Baseband-DFE, F256), o is drained and answers LM_PM_ACK;
 //   late:   o's write once o has answered LM_PM_ACK (o in PM_WAIT): o's part of the handshake is
 //           complete, so the entry goes on and the normal wake follows.
 // Checks per abort step: neither die reaches PM_ENTER or the power state while PM_REQ is set,
@@ -24,15 +29,26 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
   localparam int STEP_LATE = 3;
   localparam longint STEP_TIMEOUT = 60_000;
   localparam int BURST = 12;  // writes of the remote step
+  localparam int LEAD = 16;  // cycles before the request's arrival at which the burst is queued
 
-  // Trigger: when die trig_die is in phase trig_phase, queue trig_n writes on die trig_traffic.
+  // Trigger: when die trig_die has been in phase trig_phase for trig_delay cycles, queue trig_n
+  // writes on die trig_traffic.
   bit trig_armed = 1'b0;
   bit trig_fired = 1'b0;
   int trig_die;
   int trig_phase;
   int trig_traffic;
   int trig_n;
+  longint trig_delay;
   longint trig_cycle;
+  // Phase of each die in the previous cycle and the cycle it entered its current phase
+  int prev_phase[NUM_DIES] = '{default: -1};
+  longint phase_since[NUM_DIES];
+  // Cycle die d last entered PM_WAIT and PM_REMOTE, and the request transit (r's PM_WAIT to o's
+  // PM_REMOTE) last measured with requester r, -1 while not measured
+  longint wait_entry[NUM_DIES];
+  longint remote_entry[NUM_DIES];
+  longint req_transit[NUM_DIES] = '{default: -1};
   // Phases seen since the last clear, per die
   bit saw_enter[NUM_DIES];
   bit saw_idle[NUM_DIES];
@@ -58,12 +74,20 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
       foreach (die[d]) begin
         int ph;
         ph = phase_of(d);
+        if (ph != prev_phase[d]) begin
+          phase_since[d] = die[DIE_A].cycles();
+          if (ph == int'(dnb_lsm_pkg::PH_PM_WAIT)) wait_entry[d] = die[DIE_A].cycles();
+          if (ph == int'(dnb_lsm_pkg::PH_PM_REMOTE)) remote_entry[d] = die[DIE_A].cycles();
+          prev_phase[d] = ph;
+        end
         if (ph == int'(dnb_lsm_pkg::PH_PM_ENTER)) saw_enter[d] = 1'b1;
         if (ph == int'(dnb_lsm_pkg::PH_L1_IDLE) || ph == int'(dnb_lsm_pkg::PH_L2_IDLE)) begin
           saw_idle[d] = 1'b1;
         end
       end
-      if (trig_armed && phase_of(trig_die) == trig_phase) begin
+      if (trig_armed && phase_of(
+              trig_die
+          ) == trig_phase && die[DIE_A].cycles() - phase_since[trig_die] >= trig_delay) begin
         writes(trig_traffic, trig_n);
         trig_armed = 1'b0;
         trig_fired = 1'b1;
@@ -72,8 +96,9 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
     end
   endtask
 
-  function void arm(int d, dnb_lsm_pkg::lsm_phase_e ph, int traffic_die, int n);
+  function void arm(int d, dnb_lsm_pkg::lsm_phase_e ph, int traffic_die, int n, longint delay = 0);
     trig_die = d;
+    trig_delay = delay;
     trig_phase = int'(ph);
     trig_traffic = traffic_die;
     trig_n = n;
@@ -141,12 +166,22 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
     longint c0[NUM_DIES];
     longint c1[NUM_DIES];
     int in0;
+    int o;
+    longint delay;
     longint deadline;
+    o = (r == DIE_A) ? DIE_B : DIE_A;
     what = $sformatf("%s asked by %s, step %0d", (pm == PM_L2) ? "L2" : "L1", die[r].name, step);
     settle();
     read_aborts(c0);
-    in0 = dnb_adapter_sva_pkg::pm_aborts_of(d, slot);
-    arm(t, ph, traffic_die, n);
+    in0   = dnb_adapter_sva_pkg::pm_aborts_of(d, slot);
+    delay = 0;
+    if (step == STEP_REMOTE) begin
+      if (req_transit[r] < 0) fail({what, ": no request transit measured in the wait step"});
+      delay = (req_transit[r] > LEAD) ? req_transit[r] - LEAD : 0;
+    end
+    wait_entry[r]   = -1;
+    remote_entry[o] = -1;
+    arm(t, ph, traffic_die, n, delay);
     if (step == STEP_DRAIN) writes(r, 2);  // flits in flight: the drain waits for their acks
     set_pm_req(r, pm);
     wait_fired(what);
@@ -170,6 +205,12 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
     end
     wait_both_run(what);
     set_pm_req(r, PM_NONE);
+    if (step == STEP_WAIT) begin
+      if (wait_entry[r] < 0 || remote_entry[o] < wait_entry[r]) begin
+        fail($sformatf("%s: die %s never entered PM_REMOTE after the request", what, die[o].name));
+      end
+      req_transit[r] = remote_entry[o] - wait_entry[r];
+    end
     if (saw_enter[DIE_A] || saw_enter[DIE_B] || saw_idle[DIE_A] || saw_idle[DIE_B]) begin
       fail($sformatf("%s: a die reached PM_ENTER or the power state after the abort", what));
     end
@@ -187,11 +228,16 @@ class dnb_pm_abort_test extends dnb_regs_top_test_base;
         fail($sformatf("%s: die %s not up in ACTIVE", what, die[x].name));
     end
     info($sformatf(
-         "%s: die %s aborted (slot %0d, trigger at cycle %0d); CNT_PM_ABORT A %0d B %0d",
+         {
+           "%s: die %s aborted (slot %0d, trigger at cycle %0d, %0d cycles into the phase); ",
+           "request transit %0d cycles; CNT_PM_ABORT A %0d B %0d"
+         },
          what,
          die[d].name,
          slot,
          trig_cycle,
+         delay,
+         req_transit[r],
          c1[DIE_A],
          c1[DIE_B]
          ), 0);
