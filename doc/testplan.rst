@@ -526,11 +526,12 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
    * - ``train_sb_delay_retrain_rfctl``, ``train_sb_delay_retrain_bbdfe``
      - sideband delayed 110 words (about 550 cycles) in both directions, TMR_RESEND_TIMEOUT 3,000,
        TMR_REPLAY 128; with writes running: LINK_CMD.RETRAIN on die B, then data lane 6 of module
-       0 toward B stuck at 0 in ACTIVE (seeds 1 2 3 RF-control, 1 2 Baseband-DFE)
+       0 toward B stuck at 0 in ACTIVE, each die's manager kept 16 transactions busy from the fault
+       until die B leaves ACTIVE (seeds 1 2 3 RF-control, 1 2 Baseband-DFE)
      - link up throughout; the commanded retrain is one retrain on each die with no escalation;
-       no escalation after the return from the repair retrain and none to LINKERROR; B repairs
-       lane 6; every write once (scoreboard); the lag between the two dies' returns to ACTIVE and
-       the replays per step printed
+       no escalation after the return from the repair retrain and none to LINKERROR; writes of
+       die A pending when die B leaves ACTIVE; B repairs lane 6; every write once (scoreboard);
+       the lag between the two dies' returns to ACTIVE and the replays per step printed
    * - ``train_lane_ber_rfctl``
      - one random bit flipped in 4 % of the words of data lane 6 of module 0 toward die A, ALIGN
        markers included, ``TRAIN_CFG.LANE_ERR_LIMIT`` 28 on die A (seeds 1 to 12, CI 1 and 5;

@@ -4,7 +4,11 @@
 // its partner is still in LINKINIT. With random AXI4 writes running in both directions:
 //   1. die B gets LINK_CMD.RETRAIN: both dies retrain and return to ACTIVE;
 //   2. data lane 6 toward die B sticks at 0: the link retrains, repairs the lane onto a spare
-//      (MBTRAIN.REPAIR) and returns to ACTIVE at the same rate and full width.
+//      (MBTRAIN.REPAIR) and returns to ACTIVE at the same rate and full width. From the moment
+//      the lane sticks until die B leaves ACTIVE, each die's AXI4 manager is kept at least
+//      STEP_PENDING writes busy (topped up as it drains), so that flits meet the stuck lane
+//      whatever the configuration's bandwidth (a Baseband-DFE pair finishes the 400 writes of the
+//      test before this step); the step fails if no write was pending when die B left ACTIVE.
 // Expected (chapter "Die-to-die adapter", TR7 and TR12): the die that is ACTIVE first replays
 // into a partner that cannot receive yet, and those replays do not count toward escalation until
 // the first good flit from the partner arrives, so neither retrain ends in LINKERROR. The replay
@@ -24,6 +28,7 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
   localparam int LANE = 6;
   localparam int RETRAIN_TIMEOUT = 60_000;
   localparam int QUIET_CYCLES = 8000;
+  localparam int STEP_PENDING = 16;  // writes per die kept pending through the lane-fault step
 
   int replay_timer = 128;
   // Cycle of the last rise of each die's retry engine link_active, and the lag printed per return.
@@ -33,6 +38,11 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
   bit capture_armed = 1'b0;
   bit trace_replays = 1'b0;  // print every replay start (the steps of the commanded retrain)
   longint esc_at_return;
+  // Traffic kept up through the lane-fault step: on while keep_busy, writes added per die, and the
+  // writes pending per die when die B left ACTIVE.
+  bit keep_busy = 1'b0;
+  int step_added[NUM_DIES] = '{default: 0};
+  int pending_at_leave[NUM_DIES] = '{default: 0};
 
   function new();
     num_writes = 400;
@@ -182,6 +192,26 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
     end
   endtask
 
+  // While keep_busy: every 8 cycles, each die's manager with fewer than STEP_PENDING transactions
+  // pending gets random writes (as queue_writes draws them) up to STEP_PENDING.
+  task keep_traffic();
+    forever begin
+      die[DIE_A].wait_lclk(8);
+      if (!keep_busy) continue;
+      foreach (die[d]) begin
+        for (int i = mst[d].pending(); i < STEP_PENDING; i++) begin
+          dnb_axi_txn t;
+          t = new();
+          t.randomize_write(die[d].cfg, 64'h0000_0040_0000_0000 * 64'(unsigned'(d + 1)), 64'h4_0000,
+                            16, dnb_axi_txn::ALLOW_INCR | dnb_axi_txn::ALLOW_WRAP, 30,
+                            ($urandom_range(1, 0) == 0) ? 7 : -1, 25);
+          mst[d].put(t);
+          step_added[d]++;
+        end
+      end
+    end
+  endtask
+
   // Both retry engines stopped (die B has left ACTIVE and the adapters have followed).
   task wait_stopped(longint deadline, string what);
     while (dnb_adapter_sva_pkg::link_active[0] || dnb_adapter_sva_pkg::link_active[1]) begin
@@ -209,6 +239,7 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
     int r1[NUM_DIES];
     fork
       watch_returns();
+      keep_traffic();
     join_none
     die[DIE_A].wait_lclk(600);
     // 1. commanded retrain: one retrain, no escalation once a die is back in ACTIVE. Die A learns
@@ -240,10 +271,30 @@ class dnb_train_sb_delay_retrain_rfctl_test extends dnb_train_test_base;
       end
     end
     // 2. retrain with a lane repair: the fault may escalate, the link after the repair must not
+    keep_busy = 1'b1;
+    die[DIE_A].wait_lclk(16);
     die[DIE_B].afe_rx.stuck[die[DIE_B].afe_rx.data_lane(0, LANE)] = die[DIE_B].afe_rx.STUCK_LOW;
-    info($sformatf("lane %0d toward die B stuck at 0 at cycle %0d", LANE, die[DIE_A].cycles()), 0);
+    info($sformatf(
+         "lane %0d toward die B stuck at 0 at cycle %0d; %0d and %0d transactions pending",
+         LANE,
+         die[DIE_A].cycles(),
+         mst[DIE_A].pending(),
+         mst[DIE_B].pending()
+         ), 0);
     deadline = die[DIE_A].cycles() + RETRAIN_TIMEOUT;
     wait_ltsm(DIE_B, 1'b1, deadline, "lane fault: leave ACTIVE");
+    keep_busy = 1'b0;
+    foreach (die[d]) pending_at_leave[d] = mst[d].pending();
+    info($sformatf(
+         "lane fault: die B left ACTIVE; pending %0d and %0d, writes added %0d and %0d",
+         pending_at_leave[DIE_A],
+         pending_at_leave[DIE_B],
+         step_added[DIE_A],
+         step_added[DIE_B]
+         ), 0);
+    if (pending_at_leave[DIE_A] == 0) begin
+      fail("lane fault: no write of die A pending when die B left ACTIVE");
+    end
     wait_stopped(deadline, "lane fault");
     capture_armed = 1'b1;
     wait_back("retrain with a lane repair");
