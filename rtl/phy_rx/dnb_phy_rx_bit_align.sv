@@ -47,6 +47,7 @@ module dnb_phy_rx_bit_align (
   localparam int NOFF = W;  // offsets 1..16, encoded 0..15
   localparam int HITS_W = 2;
   localparam int RUN_N = 3;  // offsets of a candidate: a flipped bit lengthens a run by up to 2
+  localparam logic [RUN_N-1:0] RUN_ONE = RUN_N'(1);  // the candidate stands at offset_q only
   localparam logic [HITS_W-1:0] LOCK_WORDS = HITS_W'(ALIGN_LOCK_WORDS);
 
   if (ALIGN_LOCK_WORDS < 2 || ALIGN_LOCK_WORDS > 3) begin : g_bad_lock_words
@@ -190,7 +191,7 @@ module dnb_phy_rx_bit_align (
   assign drop = miss && (missed_q || hits_q == HITS_W'(1'b1));
   assign hits_wide = {1'b0, hits_q} + (HITS_W + 1)'(mark_hit) + (HITS_W + 1)'(space_hit);
   assign hits_sum = hits_wide[HITS_W] ? '1 : hits_wide[HITS_W-1:0];
-  assign lock_now = cand_q && !drop && (run_next == RUN_N'(1)) && (hits_sum >= LOCK_WORDS) &&
+  assign lock_now = cand_q && !drop && (run_next == RUN_ONE) && (hits_sum >= LOCK_WORDS) &&
       got_mark_next && got_space_next;
   assign take_new = (!cand_q || drop) && (any_ones || any_zeros);
 
@@ -204,7 +205,7 @@ module dnb_phy_rx_bit_align (
       run_next   = recv >> 1;
       shift_next = 2'd1;
     end else if (recv[2]) begin
-      run_next   = RUN_N'(1);
+      run_next   = RUN_ONE;
       shift_next = 2'd2;
     end
   end
@@ -256,7 +257,7 @@ module dnb_phy_rx_bit_align (
       got_mark_q  <= 1'b0;
       got_space_q <= 1'b0;
       missed_q    <= 1'b0;
-      run_q       <= RUN_N'(1);
+      run_q       <= RUN_ONE;
       cand_q      <= 1'b0;
     end else if (hunt_start) begin
       cand_q <= 1'b0;
