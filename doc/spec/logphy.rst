@@ -540,7 +540,7 @@ marker, at ``o - 2`` to ``o + 2`` (per instance: the last bit of the position-63
 the last or another bit of ``ALIGN_MARK`` and of ``ALIGN_SPACE``, the first bit of the
 position-2 word; a flip anywhere else changes none of them), with up to 5 corrupted words in 3
 instances and 5 in 4, run through a bit-level model of rules 1 to 5 (``scripts/bit_lock_enum.py``;
-the model was checked against the aligner's RTL in a co-simulation of 12,000 random hunts with
+the model was checked against the aligner's RTL in a co-simulation of 16,000 random hunts with
 error rates up to 25 %, random skew, hunt start and preamble, and stuck lanes, every lock strobe,
 offset, phase and position-1 event equal; that co-simulation is not part of the test suite). The
 lane fails to lock in time with probability:
