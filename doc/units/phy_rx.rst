@@ -528,20 +528,21 @@ by the fourth, with no false lock; with a run of zero words before the ALIGN pat
 ``PAT_CLOCK``) and the hunt started inside it, 17 of 3,000 by the third instance (the zero run
 forms an ``ALIGN_SPACE`` candidate that takes two periods to drop).
 
-Lock rule with runs and near-marker words (the rule of the chapter now), Verilator 5.052,
-assertions on, random initial values, ``make test JOBS=2 SEEDS=all`` on a loaded machine:
-``train_lane_ber_rfctl`` seeds 1 to 12 pass (seed 5 included, which failed with the rule before:
-its lane's three ``ALIGN_MARK`` words of one alignment were corrupted, the first one in its last
-bit); ``pm_abort`` 1 to 3, ``train_sb_delay_retrain_rfctl`` 1 to 3 and ``bringup_rfctl`` 1 to 3
-pass; on the Baseband-DFE pair ``bringup_bbdfe`` 1 to 3, ``pm_abort_bbdfe`` 1,
+Lock rule with runs and near-marker words (the rule of the chapter now), Verilator 5.052, assertions
+on, random initial values, ``make test JOBS=2 SEEDS=all`` on a loaded machine:
+``train_lane_ber_rfctl`` seeds 1 to 12 pass (seed 5 included, which failed with the rule before: its
+lane's three ``ALIGN_MARK`` words of one alignment were corrupted, the first one in its last bit);
+``pm_abort`` 1 to 3, ``train_sb_delay_retrain_rfctl`` 1 to 3 and ``bringup_rfctl`` 1 to 3 pass; on
+the Baseband-DFE pair ``bringup_bbdfe`` 1 to 3, ``pm_abort_bbdfe`` 1,
 ``train_sb_delay_retrain_bbdfe`` 1 and 2 and ``perf_stream`` 1 and 2 pass, ``perf_stream`` FDI to
 FDI 14 cycles idle and under load (target 14), AXI to AXI 25.06 idle. The Baseband-DFE seeds ran on
-the RTL before the run mask's single-offset constant was retyped for slang (same function).
-After that retyping, on the final RTL: every unit bench of ``dv/tests/phy`` (``margin_sweep``,
-``margin_sweep_bbdfe``, ``phy_align_phase_rfctl``, ``phy_pair_skew`` with RDI accept to
-``pl_valid`` 16 of 16 cycles at 8 GT/s, ``phy_pair_skew_rfctl``, ``phy_rx_popcount``; seeds 1 to 3
-each), ``train_lane_ber_rfctl`` 1 to 12 again, ``bringup_rfctl`` 1 to 3,
-``train_repair_stuck_rfctl``, ``train_repair_noisy_rfctl`` and ``train_clock_lane_rfctl`` 1 and 2
-pass (39 seeds), and ``make lint`` passes (59 checks). ``train_skew_m4x16`` was not run: its
-four-module build did not compile within the runner's 1,800 s on the loaded machine. The bit-level model of ``scripts/bit_lock_enum.py`` and the RTL agreed on
-16,000 random hunts (a co-simulation of the aligner alone, not in the suite).
+the RTL before the run mask's single-offset constant was retyped for slang (same function). After
+that retyping, on the final RTL: every unit bench of ``dv/tests/phy`` (``margin_sweep``,
+``margin_sweep_bbdfe``, ``phy_align_phase_rfctl``, ``phy_pair_skew`` with RDI accept to ``pl_valid``
+16 of 16 cycles at 8 GT/s, ``phy_pair_skew_rfctl``, ``phy_rx_popcount``; seeds 1 to 3 each),
+``train_lane_ber_rfctl`` 1 to 12 again, ``bringup_rfctl`` 1 to 3, ``train_repair_stuck_rfctl``,
+``train_repair_noisy_rfctl`` and ``train_clock_lane_rfctl`` 1 and 2 pass (39 seeds), and ``make
+lint`` passes (59 checks). ``train_skew_m4x16`` was not run: its four-module build did not compile
+within the runner's 1,800 s on the loaded machine. The bit-level model of
+``scripts/bit_lock_enum.py`` and the RTL agreed on 16,000 random hunts (a co-simulation of the
+aligner alone, not in the suite).
