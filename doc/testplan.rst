@@ -314,10 +314,12 @@ Top level
      - RF-control pair (``pm_abort_bbdfe``: Baseband-DFE pair) over the longest channel latency
        (48 cycles each way), bring-up by the C driver; for L1 and L2, asked by die A and then by
        die B: a write queued on the requester when its LSM is in ACTIVE.PM_DRAIN (flits in flight,
-       so that the drain waits) and when it is in PM_WAIT (``LM_PM_REQ`` sent); a burst of writes
-       from the partner when the requester is in PM_WAIT, so that the partner is busy in
-       PM_REMOTE; a write on the partner once it has answered ``LM_PM_ACK``. The steps are taken
-       from the LSM phase published by ``dnb_lsm_pm_sva``. Seeds 1 2 3 (Baseband-DFE: 1).
+       so that the drain waits) and when it is in PM_WAIT (``LM_PM_REQ`` sent); a burst of 12
+       writes from the partner 16 cycles before the request is due there (the transit from the
+       requester's PM_WAIT to the partner's PM_REMOTE measured in the step before), so that the
+       partner is busy when the request arrives, whatever the link's bandwidth; a write on the
+       partner once it has answered ``LM_PM_ACK``. The steps are taken from the LSM phase
+       published by ``dnb_lsm_pm_sva``. Seeds 1 2 3 (Baseband-DFE: 1).
      - Abort steps: the aborting die decides in the intended phase (checker record) and its
        ``CNT_PM_ABORT`` rises, neither die reaches PM_ENTER or the power state, both are back in
        ACTIVE.RUN and up. Late step: both dies enter (``PM_ENTRY``), the partner counts no abort,
@@ -561,11 +563,21 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
    * - ``train_sb_delay_retrain_rfctl``, ``train_sb_delay_retrain_bbdfe``
      - sideband delayed 110 words (about 550 cycles) in both directions, TMR_RESEND_TIMEOUT 3,000,
        TMR_REPLAY 128; with writes running: LINK_CMD.RETRAIN on die B, then data lane 6 of module
-       0 toward B stuck at 0 in ACTIVE (seeds 1 2 3 RF-control, 1 2 Baseband-DFE)
+       0 toward B stuck at 0 in ACTIVE, each die's manager kept 16 transactions busy from the fault
+       until die B leaves ACTIVE (seeds 1 2 3 RF-control, 1 2 Baseband-DFE)
      - link up throughout; the commanded retrain is one retrain on each die with no escalation;
-       no escalation after the return from the repair retrain and none to LINKERROR; B repairs
-       lane 6; every write once (scoreboard); the lag between the two dies' returns to ACTIVE and
-       the replays per step printed
+       no escalation after the return from the repair retrain and none to LINKERROR; writes of
+       die A pending when die B leaves ACTIVE; B repairs lane 6; every write once (scoreboard);
+       the lag between the two dies' returns to ACTIVE and the replays per step printed
+   * - ``train_lane_ber_rfctl``
+     - one random bit flipped in 4 % of the words of data lane 6 of module 0 toward die A, ALIGN
+       markers included, ``TRAIN_CFG.LANE_ERR_LIMIT`` 28 on die A (seeds 1 to 12, CI 1 and 5;
+       seed 5 has an ``ALIGN_MARK`` with its last bit flipped and the next two corrupted in one
+       alignment)
+     - trains to 4 GT/s, full width, F68, no repair on either die (the lane bit-locks and deskews
+       in every alignment: chapter "Logical PHY", lock rule); bit errors were injected; die A's
+       error counter of the lane at most the limit; then, errors off, writes both ways
+       (scoreboard)
    * - ``train_late_reset_rfctl``
      - die B held in reset 6,000 cycles after die A enabled its link
      - trains to 4 GT/s; traffic
