@@ -410,13 +410,14 @@ Top level
      - Link health (chapter "Logical PHY", "Link health"), RF-control pair with writes both
        ways: clean windows; random errors on spare lane 16 of die B's receiver with
        ``HEALTH_CTRL.AUTO_RETRAIN``; then lane 16 clean, the marks cleared, a 1-step left eye on
-       spare lane 17 swept with ``AUTO_RETRAIN`` off, then a retrain asked by software. Seeds
-       1 2 3.
+       spare lane 17 swept with ``AUTO_RETRAIN`` off; then the marks cleared, random errors on
+       data lane 5 and a retrain asked by software. Seeds 1 2 3.
      - Nothing marked on the clean channel; ``HEALTH_STATUS`` names lane 16, then 17;
        ``LINK_HEALTH`` each time; ``CNT_HEALTH_DEGRADE`` and ``CNT_HEALTH_RETRAIN``; the automatic
-       retrain (``CNT_RETRAIN``) and none without ``AUTO_RETRAIN``; ``REPAIR_MAP_M0`` lists 16
-       after the first retrain and 16, 17 after the second; lane 17's left margin 1; no
-       ``LINK_DOWN``; every write checked.
+       retrain (``CNT_RETRAIN``) keeps the map (``REPAIR_MAP_M0`` empty: a spare carries no
+       data) and no retrain without ``AUTO_RETRAIN``; lane 17's left margin 1; after the last
+       retrain ``REPAIR_MAP_M0`` lists 5 and 16 (lane 16 stayed failed, lane 5 went to spare
+       17); no ``LINK_DOWN``; every write checked.
    * - ``sw_margin``
      - The C driver's margin and health functions through DPI-C (``dnb_margin_tx_prbs``,
        ``dnb_health_config``, ``dnb_health_read``, ``dnb_margin_sweep``,

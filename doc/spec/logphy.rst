@@ -751,9 +751,12 @@ The link-health monitor (``dnb_phy_rx_health``) runs in mission mode while ``HEA
   ``CMP_ALIGN_PRBS``: it is reported in ``cmp_lane_fail``), so the next training or retrain adds it
   to the failed lanes ``F`` (chapter "Link training state machine", MBTRAIN.DATATRAIN) and repairs
   the lane map around it (MBTRAIN.REPAIR); it stays failed as long as ``F`` keeps it (to the next
-  training from RESET). With ``HEALTH_CTRL.AUTO_RETRAIN = 1`` a new mark also asks for a retrain
-  (as ``LINK_CMD.RETRAIN``, counted in ``CNT_HEALTH_RETRAIN``); without it software decides when to
-  retrain.
+  training from RESET). In this release only lanes that carry no data can be marked (the windows
+  and the ACTIVE sweeps see no other), so that retrain keeps the map (verdict rule 2, PASS: a
+  failed lane carries no logical lane) and its effect is that a later repair does not use the
+  marked lane as a spare. With ``HEALTH_CTRL.AUTO_RETRAIN = 1`` a new mark also asks for a
+  retrain (as ``LINK_CMD.RETRAIN``, counted in ``CNT_HEALTH_RETRAIN``); without it software
+  decides when to retrain.
 
 Loopback
 --------

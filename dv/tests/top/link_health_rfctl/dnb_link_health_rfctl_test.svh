@@ -5,13 +5,15 @@
 //   2. Raised error rate: spare lane 16 of die B's receiver gets random bit errors (channel
 //      knob err_ppm). Expected: HEALTH_STATUS.DEGRADED with module 0, lane 16; IRQ_STATUS
 //      LINK_HEALTH; counters HEALTH_DEGRADE and HEALTH_RETRAIN; the retrain the block asks for
-//      (CNT_RETRAIN + 1) with the link up throughout; after it, REPAIR_MAP_M0 lists lane 16 (the
-//      degrading lane failed the retrain's PRBS compare and was taken out of the lane map).
+//      (CNT_RETRAIN + 1) with the link up throughout; the spare carries no data, so that retrain
+//      keeps the map (REPAIR_MAP_M0 empty) and only adds lane 16 to the failed lanes F.
 //   3. Narrow eye: the error rate of lane 16 is removed, HEALTH_STATUS cleared, AUTO_RETRAIN off;
 //      spare lane 17 gets an eye of 1 step on the left; a sweep of lane 17 measures a margin of
 //      1 < MIN_MARGIN: HEALTH_STATUS names lane 17, LINK_HEALTH and MARGIN_DONE are set, and no
-//      retrain follows (CNT_RETRAIN unchanged over 20,000 cycles); a retrain asked by software
-//      then takes lane 17 out of the map too (REPAIR_MAP_M0 lists 16 and 17).
+//      retrain follows (CNT_RETRAIN unchanged over 20,000 cycles).
+//   4. The marks are cleared and data lane 5 gets random errors; a retrain asked by software
+//      repairs lane 5 onto spare 17 and around lane 16 (REPAIR_MAP_M0 lists 5 and 16): the
+//      degrading lane of step 2 stayed failed and is not used as a spare.
 //   Every write is checked by the scoreboard; the link never goes down.
 class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
 
@@ -34,6 +36,7 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
   localparam int MIN_MARGIN = 2;
   localparam int LANE_A = 16;  // spare lanes of module 0
   localparam int LANE_B = 17;
+  localparam int DATA_LANE = 5;
 
   bit stop_feed = 1'b0;
 
@@ -124,8 +127,13 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
     reg_data_t st;
     int xa;
     int xb;
+    int x5;
+    int none[$];
+    int repaired[$];
     xa = die[DIE_B].afe_rx.data_lane(0, LANE_A);
     xb = die[DIE_B].afe_rx.data_lane(0, LANE_B);
+    x5 = die[DIE_B].afe_rx.data_lane(0, DATA_LANE);
+    none = {};
     // 1.
     expect_remote(DIE_B, 1'b1, R_MARGIN_CTRL, 32'h0000_8802, MBOX_OK);
     die[DIE_B].apb.write(R_HEALTH_THRESHOLD, 32'd16);
@@ -149,7 +157,9 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
     if (n < 1) fail("counter HEALTH_DEGRADE not counted");
     read_counter(DIE_B, CNT_HEALTH_RETRAIN, n);
     if (n < 1) fail("counter HEALTH_RETRAIN not counted");
-    expect_repair_map('{LANE_A}, "after the retrain for lane 16");
+    // A spare carries no logical lane: the retrain's verdict is PASS and the map stays (chapter
+    // "Link training state machine", verdict rule 2); lane 16 is now in F.
+    expect_repair_map(none, "after the retrain for lane 16");
     // 3. narrow eye on lane 17, no automatic retrain
     die[DIE_B].afe_rx.err_ppm[xa] = 0;
     die[DIE_B].apb.write(R_HEALTH_CTRL, reg_data_t'(HCTRL_EN | (MIN_MARGIN << 8)));
@@ -178,9 +188,16 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
     die[DIE_B].wait_lclk(20_000);
     read_counter(DIE_B, CNT_RETRAIN, retrains2);
     if (retrains2 != retrains) fail("a retrain without AUTO_RETRAIN");
+    // 4. a data lane fails: the repair maps around lane 5 and around lane 16, which the first
+    // retrain put in F (its own error rate is gone), onto spare 17 (its mark cleared)
+    die[DIE_B].apb.write(R_HEALTH_STATUS, 32'h1);
+    die[DIE_B].afe_rx.err_ppm[x5] = 50_000;
     die[DIE_B].apb.write(REG_LINK_CMD, 32'(1) << LINK_CMD_RETRAIN);
     wait_retrained(retrains, 60_000, "retrain asked by software");
-    expect_repair_map('{LANE_A, LANE_B}, "after the retrain asked by software");
+    die[DIE_B].afe_rx.err_ppm[x5] = 0;
+    repaired.push_back(DATA_LANE);
+    repaired.push_back(LANE_A);
+    expect_repair_map(repaired, "after the retrain with data lane 5 failing");
     stop_feed = 1'b1;
     wait_masters_idle(100_000);
     expect_no_link_down("link health");
