@@ -1230,28 +1230,24 @@ class dnb_regs_apb_test;
     wr(16'h0934, 32'h0012_3456);
     wr(16'h0938, 32'h0000_0077);
     agent.wait_cycles(4);
-    check_field("margin mode", longint unsigned'(lif.margin_ctrl.mode), 1);
-    check_field("margin tx_prbs", longint unsigned'(lif.margin_ctrl.tx_prbs), 1);
-    check_field("margin module_sel", longint unsigned'(lif.margin_ctrl.module_sel), 3);
-    check_field("margin phase_steps", longint unsigned'(lif.margin_ctrl.phase_steps), 7);
-    check_field("margin vref_steps", longint unsigned'(lif.margin_ctrl.vref_steps), 'hA);
-    check_field("margin err_limit", longint unsigned'(lif.margin_ctrl.err_limit), 'h1234);
-    check_field("margin lane_mask", longint unsigned'(lif.margin_ctrl.lane_mask[63:0]),
-                64'h0123_4567_DEAD_BEEF);
-    check_field("margin lane_mask hi", longint unsigned'(lif.margin_ctrl.lane_mask[95:64]),
-                'h89AB_CDEF);
-    check_field("margin res_lane", longint unsigned'(lif.margin_ctrl.res_lane), 5);
-    check_field("margin res_dir", longint unsigned'(lif.margin_ctrl.res_dir), 2);
-    check_field("margin res_step", longint unsigned'(lif.margin_ctrl.res_step), 'hA);
-    check_field("health_en", longint unsigned'(lif.margin_ctrl.health_en), 1);
-    check_field("min_margin", longint unsigned'(lif.margin_ctrl.min_margin), 7);
-    check_field("health_threshold", longint unsigned'(lif.margin_ctrl.health_threshold), 'h77);
+    check_field("margin mode", 64'(lif.margin_ctrl.mode), 1);
+    check_field("margin tx_prbs", 64'(lif.margin_ctrl.tx_prbs), 1);
+    check_field("margin module_sel", 64'(lif.margin_ctrl.module_sel), 3);
+    check_field("margin phase_steps", 64'(lif.margin_ctrl.phase_steps), 7);
+    check_field("margin vref_steps", 64'(lif.margin_ctrl.vref_steps), 'hA);
+    check_field("margin err_limit", 64'(lif.margin_ctrl.err_limit), 'h1234);
+    check_field("margin lane_mask", 64'(lif.margin_ctrl.lane_mask[63:0]), 64'h0123_4567_DEAD_BEEF);
+    check_field("margin lane_mask hi", 64'(lif.margin_ctrl.lane_mask[95:64]), 'h89AB_CDEF);
+    check_field("margin res_lane", 64'(lif.margin_ctrl.res_lane), 5);
+    check_field("margin res_dir", 64'(lif.margin_ctrl.res_dir), 2);
+    check_field("margin res_step", 64'(lif.margin_ctrl.res_step), 'hA);
+    check_field("health_en", 64'(lif.margin_ctrl.health_en), 1);
+    check_field("min_margin", 64'(lif.margin_ctrl.min_margin), 7);
+    check_field("health_threshold", 64'(lif.margin_ctrl.health_threshold), 'h77);
     // Timer values: the register's while TEST_TIMERS is 0, the test length while it is 1
-    check_field("margin words", longint unsigned'(lif.margin_ctrl.words),
-                model.rw[16'h0040][1] ? 64 : 'hAB_CDEF);
-    check_field("margin settle", longint unsigned'(lif.margin_ctrl.settle),
-                model.rw[16'h0040][1] ? 8 : 'h4321);
-    check_field("health_window", longint unsigned'(lif.margin_ctrl.health_window),
+    check_field("margin words", 64'(lif.margin_ctrl.words), model.rw[16'h0040][1] ? 64 : 'hAB_CDEF);
+    check_field("margin settle", 64'(lif.margin_ctrl.settle), model.rw[16'h0040][1] ? 8 : 'h4321);
+    check_field("health_window", 64'(lif.margin_ctrl.health_window),
                 model.rw[16'h0040][1] ? 1024 : 'h12_3456);
     phase = "margin region status";
     ms = dnb_margin_pkg::margin_status_t'({$urandom, $urandom, $urandom});
