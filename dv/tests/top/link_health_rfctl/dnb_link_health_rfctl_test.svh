@@ -130,9 +130,9 @@ class dnb_link_health_rfctl_test extends dnb_regs_top_test_base;
     int x5;
     int none[$];
     int repaired[$];
-    xa = die[DIE_B].afe_rx.data_lane(0, LANE_A);
-    xb = die[DIE_B].afe_rx.data_lane(0, LANE_B);
-    x5 = die[DIE_B].afe_rx.data_lane(0, DATA_LANE);
+    xa   = die[DIE_B].afe_rx.data_lane(0, LANE_A);
+    xb   = die[DIE_B].afe_rx.data_lane(0, LANE_B);
+    x5   = die[DIE_B].afe_rx.data_lane(0, DATA_LANE);
     none = {};
     // 1.
     expect_remote(DIE_B, 1'b1, R_MARGIN_CTRL, 32'h0000_8802, MBOX_OK);
