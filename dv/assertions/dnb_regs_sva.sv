@@ -225,7 +225,7 @@ module dnb_regs_sva (
 
   assign irq_w1c = wr_hit(wr.sel, dnb_reg_pkg::ADDR_IRQ_STATUS) ? NI'(wr.data & wr.mask) : '0;
   assign irq_w1s = wr_hit(wr.sel, dnb_reg_pkg::ADDR_IRQ_SET) ? NI'(wr.data & wr.mask) : '0;
-  // A cause bit without a cause in the map (IRQ_MASK 0, bit 12) is reserved: never set.
+  // A cause bit without a cause in the map (IRQ_MASK 0) is reserved: never set.
   assign irq_set = (irq_cause | irq_w1s) & NI'(dnb_reg_pkg::IRQ_MASK);
 
   for (genvar b = 0; b < NI; b++) begin : g_irq_bit

@@ -1278,7 +1278,7 @@ class dnb_regs_apb_test;
     lif.margin_status = '0;
     agent.wait_cycles(4);
     phase = "margin region events";
-    wr(16'h0600, 32'h6FFF);
+    wr(16'h0600, 32'h7FFF);
     margin_event(0);
     margin_event(1);
     margin_event(2);  // AUTO_RETRAIN is 1: one retrain request
