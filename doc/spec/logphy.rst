@@ -39,7 +39,9 @@ Terms and conventions
    * - ``NM``
      - ``cfg.num_modules``
    * - ``M``
-     - active modules (``module_active``): always modules 0..M-1, M in {1, 2, 4}
+     - active modules (``module_active``): M in {1, 2, 4}; modules 0..M-1 after training, any
+       subset of them after a module failover (chapter "Link training state machine", "Module
+       failover"). The *rank* of active module ``p`` is the number of active modules below it.
    * - ``Lb``
      - negotiated base width in lanes per module (chapter "Link training state machine",
        MBINIT.PARAM): ``min`` of the two dies' offered lanes
@@ -99,7 +101,10 @@ Word strobes and rates
 * **Receive strobes** ``afe_rx_strobe[m]``, one per module: the receive words of module ``m`` are
   valid in the cycles where its strobe is high. Different modules may strobe in different cycles of
   the strobe period (each has its own forwarded clock); the deskew FIFOs absorb the difference.
-  The *read strobe* of the receive path after the deskew FIFOs is ``afe_rx_strobe[0]``.
+  The *read strobe* of the receive path after the deskew FIFOs is ``afe_rx_strobe[r]``, ``r`` the
+  lowest active module whose receive clock is locked (a registered select; module 0 on a link
+  without failover). A module whose forwarded clock stops therefore never stops the read of the
+  other modules: its own FIFOs stop being written, which the alignment of the next DATATRAIN finds.
 * During a rate change (PLL relock) the strobes may stop or be irregular; no training pattern or
   data is sent or checked then.
 
@@ -143,8 +148,9 @@ An RDI word is sent as ``G`` slices of ``Bs`` bytes, slice ``g`` (0..G-1) = RDI 
 Byte-to-lane striping
 ~~~~~~~~~~~~~~~~~~~~~
 
-Within a slice, byte ``s`` (0..Bs-1) goes to logical lane ``i`` of active module ``m``, byte
-position ``j`` of the lane word:
+Within a slice, byte ``s`` (0..Bs-1) goes to logical lane ``i`` of the active module of rank
+``m`` (module ``m`` itself unless a module below it failed over), byte position ``j`` of the lane
+word:
 
 .. code-block:: text
 
@@ -193,6 +199,16 @@ de-striping is the exact inverse. Examples:
 
 Example, Baseband-DFE full width: RDI byte 70 goes to module 1, lane 6, bits [7:0]; byte 200 to
 module 1, lane 8, bits [15:8].
+
+**Striping over a module subset.** After a module failover the active mask may be any
+power-of-two subset of the negotiated modules (Baseband-DFE: ``{1}`` alone; four modules: ``{0, 2}``
+and so on). Striping and de-striping use the rank: the formula above with ``m`` the rank, and the
+bytes of rank ``m`` go to the ``m``-th active module in ascending order. The scrambler LFSR of a
+lane stays that of its physical module and lane, on both dies, so the seeds do not depend on the
+mask. The select of each lane byte is one AND-OR mux over the pairs (combination, rank) that can
+place a byte there, with registered selects decoded from width and mask: a module ``p`` can hold the
+ranks ``0..p``, so the mux grows by at most the ranks below ``p`` (Baseband-DFE, module 1: one more
+input) and the path stays one level.
 
 Valid-lane framing
 ~~~~~~~~~~~~~~~~~~

@@ -515,7 +515,8 @@ MBINIT.REPAIRMB
   "Repair records and verdicts"), verdicts at the base width.
 * **Exit** with the link verdict ``V`` (largest of all records of both dies):
 
-  - PASS or REPAIR: width = base; WIDTH: width = the next narrower width. Apply the maps (receive
+  - PASS, REPAIR or FAILOVER (section "Module failover", FO2: the active mask shrinks): width =
+    base; WIDTH: width = the next narrower width. Apply the maps (receive
     from the local records, transmit from the partner's records and reversed mask), set
     ``F_hard = F`` and ``width_hard`` = this width, go to MBTRAIN.SPEEDCHANGE.
   - SPEED: TRAINERROR ``ERR_LANE_REPAIR`` (context ``[23:16]`` failed lanes, ``[25:24]`` module of
@@ -536,8 +537,11 @@ RETRAIN
   receive framing off.
 * **Sideband:** handshake RETRAIN (``RETRAIN_REQ`` bits [31:24] reason: 0 adapter request, 1 L1
   exit, 2 partner request), sent at entry.
+* **Entry, module failover:** failed-over modules are powered on again; they rejoin the active
+  mask in the DATATRAIN that follows (section "Module failover", FO5).
 * **Exit** to MBTRAIN.DATATRAIN at the current rate, width and map when the handshake is complete
-  and ``afe_rx_clk_lock`` is 1 on every active module.
+  and ``afe_rx_clk_lock`` is 1 on every active module, or, ``TMR_PLL_RELOCK`` cycles after entry,
+  on at least one of them (FO6).
 
 MBTRAIN.SPEEDCHANGE
 ~~~~~~~~~~~~~~~~~~~
@@ -564,8 +568,9 @@ MBTRAIN.DATATRAIN
   ``PAT_PRBS``, which it keeps until exit. The receiver aligns, sees the end of ALIGN (scrambler
   synchronization, ``rx_scr_sync``), then compares PRBS. Failing lanes are added to ``F[m]``.
 * **Result:** one ``DATATRAIN_RESULT_REQ`` per active module (records at the current width).
-* **Exit** with the link verdict ``V``: PASS: LINKINIT; REPAIR or WIDTH: MBTRAIN.REPAIR; SPEED:
-  MBTRAIN.SPEEDDEGRADE when the rate is above 2 GT/s, else TRAINERROR ``ERR_SPEED_DEGRADE``.
+* **Exit** with the link verdict ``V``: PASS: LINKINIT; REPAIR, FAILOVER (section "Module
+  failover", FO2) or WIDTH: MBTRAIN.REPAIR; SPEED: MBTRAIN.SPEEDDEGRADE when the rate is above
+  2 GT/s, else TRAINERROR ``ERR_SPEED_DEGRADE``.
 
 MBTRAIN.REPAIR
 ~~~~~~~~~~~~~~
@@ -679,20 +684,109 @@ its direction (layout ``repair_rec_t``, chapter "Sideband controller"). ``F[m]``
      problem): WIDTH.
   5. otherwise: SPEED.
 
-Degrade rules, in short: lanes are repaired by the spares at the current width (REPAIR); a module
-with more failed lanes than spares makes every active module go to half width (the other modules
-keep their own spare repair in their chosen half); below that the rate steps down (SPEEDDEGRADE),
-at which point the failures seen only at speed are forgotten; at 2 GT/s with no repair left the
-link fails. A mixed pair of a 64-lane and a 16-lane module runs quarter width on the 64-lane side
-from the start (base width), and has no narrower width below it. A pair of equal configurations
-degrades to half width and no further (rule 4 needs the base width): the requirements name
-half-width degrade only, and a failure beyond the spares of the chosen half steps the rate down
-instead.
+Degrade rules, in short, in the order they are tried: lanes are repaired by the spares at the
+current width (REPAIR); a module that cannot be repaired is taken out of the link (module failover,
+section "Module failover") while the largest power-of-two count of the other modules can carry the
+link; only when no module is left to fail over to do all active modules go to half width (WIDTH;
+the other modules keep their own spare repair in their chosen half); below that the rate steps
+down (SPEEDDEGRADE), at which point the failures seen only at speed are forgotten; at 2 GT/s with no
+repair left the link fails. A mixed pair of a 64-lane and a 16-lane module runs quarter width on the
+64-lane side from the start (base width), and has no narrower width below it. A pair of equal
+configurations degrades to half width and no further (rule 4 needs the base width): the
+requirements name half-width degrade only, and a failure beyond the spares of the chosen half steps
+the rate down instead.
+
+Why module failover comes before half width: a module with more failed lanes than spares, or a
+failed clock, track or valid lane, points to a fault of that module (its bump field, forwarded
+clock or supply), not of the link. Half width would keep the faulty module in the link, halve the
+bandwidth of every healthy module as well and spend their spares' headroom on a narrower region;
+failover keeps every healthy module at full width and rate, so with two or four modules the link
+keeps at least the bandwidth that half width would give (one of two modules, or two of four), and
+the faulty module no longer corrupts flits. Half width still serves a link whose every module has
+lost lanes (nothing to fail over to), and a one-module link. The speed step stays last: it costs
+every module and is the remedy of a rate problem, which shows on all modules at once.
 
 The maps follow from the records: a direction's mask is the set of lanes in its records' ``lane[]``;
 ``half_upper`` is the record's; the width is common. The receiver applies its own records
 (``rx_fail``, ``rx_half_upper``), the transmitter the partner's (``tx_fail``, ``tx_half_upper``,
 with ``tx_reversed`` from REVERSAL).
+
+Module failover
+---------------
+
+A module that cannot be repaired is taken out of the link at a training substate boundary, and the
+link runs on the remaining modules at reduced width: no flit is lost, duplicated or reordered (the
+adapter's replay covers the flits of the failing module, as for any retrain) and no AXI request is
+left without its response (the link stays up: ``pl_state_sts`` is RETRAIN, never LINKERROR).
+
+Terms: ``Mneg`` is the negotiated module mask (modules ``0..M-1``, MBINIT.PARAM); ``A`` the active
+module mask (``module_active``, ``pl_modules`` in ACTIVE); ``Fo = Mneg & ~A`` the failed-over
+modules.
+
+FO1. **Unrepairable module.** In MBINIT.REPAIRMB and MBTRAIN.DATATRAIN, after the records of both
+dies are exchanged, module ``m`` of ``A`` is *unrepairable* when its local or its partner's record
+has verdict WIDTH or SPEED: more failed lanes in the current region than ``Sc`` (a failed lane
+needs no other cause), or ``valid_fail`` (its valid lane or its alignment failed, which is also
+what a module whose forwarded clock or track lane is dead shows: no strobe, no lane aligns). Both
+dies hold the same records, so both find the same set ``U``.
+
+FO2. **Failover verdict.** With ``Wm = A & ~U`` (the working modules) not empty and ``U`` not
+empty, the new active mask is the largest power-of-two count of working modules, the lowest ones
+first: ``|Wm|`` 4: all four; 2 or 3: the two lowest of ``Wm``; 1: that one. This is the link
+verdict FAILOVER, between REPAIR and WIDTH: DATATRAIN exits to MBTRAIN.REPAIR, REPAIRMB to
+MBTRAIN.SPEEDCHANGE as for REPAIR, with the maps of the remaining modules applied from their
+records (their own spare repair) and the width and rate kept. With ``Wm`` empty, FO2 does not
+apply and the old verdicts (WIDTH, SPEED) follow. A working module outside the new mask (the third
+of three) is idle, not failed.
+
+FO3. **What changes with the mask.** ``module_active`` changes only together with a map: at the
+map build of MBTRAIN.REPAIR or of the exit of REPAIRMB (a failover), and in MBTRAIN.DATATRAIN once
+``tx_pattern_cur`` has left ``PAT_DATA`` (a rejoin, rule FO5), in both cases while the receive
+framing is off, followed by ``MAP_SETTLE_CYCLES`` before the next pattern or compare; the
+partner's ``START_REQ`` waits at the head of the queue meanwhile. A failed-over module is powered
+off (``MB_OFF``), sends nothing and its receive lanes are not expected to lock. The logical PHY
+stripes over the modules of ``A`` in ascending order (chapter "Logical PHY", "Byte-to-lane
+striping") and reads its deskew FIFOs on the strobe of the lowest module of ``A`` with a locked
+receive clock.
+
+FO4. **Agreement.** Both dies compute ``U`` and the new mask from the same exchanged records
+(FO1, FO2). ``LINKINIT_REQ`` carries the mask (bits [31:28]) and LINKINIT checks it against the
+local one (else ``ERR_CAP_MISMATCH``), so a die never reaches ACTIVE on a mask its partner does not
+use.
+
+FO5. **Rejoin.** At every entry to RETRAIN the failed-over modules are powered on again
+(``MB_ON``; RETRAIN waits for their receive clocks as for the active ones, FO6), and in the
+MBTRAIN.DATATRAIN that follows ``A`` returns to ``Mneg`` (FO3): the rejoining modules keep the
+lane map they had (a module that never trained keeps a straight map) with their failed-lane masks
+``F[m]`` cleared, so the compare tries them afresh; a module that trains rejoins (link verdict PASS
+or REPAIR with the full mask), one that does not is failed over again. ``FAILOVER_CMD.REJOIN``
+(register) requests such a retrain at once, through the same path as ``LINK_CMD.RETRAIN``. Both
+dies enter every RETRAIN together, so both restore ``Mneg``.
+
+FO6. **Receive clock lock in RETRAIN.** RETRAIN waits for ``afe_rx_clk_lock`` on every module of
+``A`` for at most ``TMR_PLL_RELOCK`` cycles from its entry (the time a relock of the partner's
+forwarded clock may take); after that it exits with the locked modules, provided at least one is
+locked, and a module without lock goes into DATATRAIN, fails its alignment (``valid_fail``) and is
+failed over by FO1 with reason CLOCK. Without that bound a dead forwarded clock would hold RETRAIN
+until ``TMR_MBTRAIN_TIMEOUT`` and end in TRAINERROR.
+
+FO7. **Reasons, counter and interrupt.** For each module that FO2 fails over the LTSM records its
+reason (``FAILOVER_REASON``, chapter "Register map"): CLOCK when the local receive clock of the
+module was not locked at the RETRAIN exit, VALID when its record has ``valid_fail``, LANES
+otherwise; bit 3 is set when only the partner's record (the other direction) failed. Each failover
+(each exit with the FAILOVER verdict) is one ``phy.module_failover`` event: ``CNT_MODULE_FAILOVER``
+(link counter 24) and ``IRQ_STATUS.MODULE_FAILOVER`` (cause 15).
+
+FO8. **Not built in this release.** A clock, track or valid lane failure found in MBINIT.REPAIRCLK
+or MBINIT.REPAIRVAL of a first training is still TRAINERROR (``ERR_CLOCK_REPAIR``,
+``ERR_VALID_REPAIR``): those substates have no records and fail the link before REPAIRMB; a module
+with such a fault is failed over only from the first retrain on, or when its failure shows in
+REPAIRMB as failed lanes.
+
+Timers and bounds: the failover adds no timer of its own; the lock bound of FO6 is
+``TMR_PLL_RELOCK``, and the retrain that fails a module over takes one extra MBTRAIN.REPAIR and
+DATATRAIN pass (about 1,000 cycles with test-length timers, chapter section "Cycle budget with
+test-length timers").
 
 Adapter interface and what ACTIVE exposes
 -----------------------------------------

@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x450``
+   * - ``0x400`` - ``0x460``
      - ``CNT_*``
      - RO
-     - 21 saturating 32-bit link counters (19 reserved)
+     - 25 saturating 32-bit link counters (19 and 21-23 reserved)
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -265,6 +265,10 @@ Address map summary
      - ``MARGIN_*``, ``HEALTH_*``
      - RW / W1S / RO
      - margin region: margin sweeps and link health (next release, not yet in the register block)
+   * - ``0xA00`` - ``0xA08``
+     - ``FAILOVER_*``
+     - RO / W1S
+     - module failover region: active and failed-over modules, reasons, rejoin command
 
 Every address in ``0x000`` - ``0xFFF`` not in this table is unmapped (``PSLVERR``).
 
@@ -1015,7 +1019,7 @@ training state machine" and "Adapter".
 Link counters (RO)
 ------------------
 
-Twenty-one 32-bit counters at ``0x400 + 4*i`` (index 19 reserved, reads 0). Each counts the events
+Twenty-five 32-bit counters at ``0x400 + 4*i`` (indices 19 and 21-23 reserved, read 0). Each counts the events
 of one kind in ``lclk``, saturates at ``0xFFFFFFFF`` (stays there until cleared), resets to 0 and
 is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
 
@@ -1148,6 +1152,18 @@ is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
      - partner resets seen in ACTIVE, L1 or L2: the partner's reset notice or SBINIT reported by
        the sideband controller as a partner restart (chapter "Link training state machine",
        "Partner reset"; ``phy.partner_reset``)
+     - implemented
+   * - ``0x454`` - ``0x45C``
+     - 21-23
+     - reserved
+     - read 0
+     - reserved
+   * - ``0x460``
+     - 24
+     - ``CNT_MODULE_FAILOVER``
+     - module failovers: exits of MBINIT.REPAIRMB or MBTRAIN.DATATRAIN with the FAILOVER verdict,
+       one per exit whatever the number of modules taken out (chapter "Link training state
+       machine", "Module failover"; ``phy.module_failover``)
      - implemented
 
 Per-lane error counters
@@ -1572,25 +1588,25 @@ Interrupts
      - Release 1
    * - ``0x600``
      - ``IRQ_STATUS``
-     - 11:0
+     - 15, 11:0
      - W1C
      - one bit per cause (table below), set by the event, reset 0
      - implemented
    * - ``0x604``
      - ``IRQ_ENABLE``
-     - 11:0
+     - 15, 11:0
      - RW
      - 1 enables the cause onto the interrupt output, reset 0
      - implemented
    * - ``0x608``
      - ``IRQ_SET``
-     - 11:0
+     - 15, 11:0
      - W1S
      - writing 1 sets the ``IRQ_STATUS`` bit (software test of the interrupt path)
      - implemented
    * - ``0x60C``
      - ``IRQ_PENDING``
-     - 11:0
+     - 15, 11:0
      - RO
      - ``IRQ_STATUS & IRQ_ENABLE``
      - implemented
@@ -1642,6 +1658,73 @@ top level through a two-flop synchronizer into the ``pclk`` domain, as a level. 
    * - 11
      - ``WIDTH_MISMATCH``
      - ``LINK_STATUS.WIDTH_MISMATCH`` rises
+   * - 12-14
+     - reserved
+     - read 0
+   * - 15
+     - ``MODULE_FAILOVER``
+     - a module failover (``phy.module_failover``, chapter "Link training state machine", "Module
+       failover")
+
+Module failover region
+----------------------
+
+Region ``0xA00`` - ``0xA3F``; addresses of the region not listed are unmapped (``PSLVERR``). The
+rules are in chapter "Link training state machine", section "Module failover".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 8 38 12
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Field
+     - Release 1
+   * - ``0xA00``
+     - ``FAILOVER_STATUS``
+     - 3:0
+     - RO
+     - 0
+     - ``ACTIVE_MASK``: modules in use (``module_active``; equals ``LINK_PARAMS.MODULE_MASK`` in
+       ACTIVE)
+     - implemented
+   * -
+     -
+     - 7:4
+     - RO
+     - 0
+     - ``FAILED_MASK``: modules failed over and not rejoined (cleared at every RETRAIN entry, set
+       again by a failover)
+     -
+   * -
+     -
+     - 11:8
+     - RO
+     - 0
+     - ``NEG_MASK``: the negotiated modules (``Mneg``)
+     -
+   * - ``0xA04``
+     - ``FAILOVER_REASON``
+     - 15:0
+     - RO
+     - 0
+     - ``REASON_M<m>`` at bits ``[4m+3:4m]``: reason of the last failover of module ``m``
+       (``[2:0]``: 0 none, 1 LANES: more failed lanes than spares, 2 VALID: valid lane or
+       alignment failed, 3 CLOCK: receive clock not locked; ``[3]``: found only by the partner,
+       in the other direction). Kept until the module fails over again or the link trains from
+       RESET
+     - implemented
+   * - ``0xA08``
+     - ``FAILOVER_CMD``
+     - 0
+     - W1S
+     - 0
+     - ``REJOIN``: request a retrain now (as ``LINK_CMD.RETRAIN``), at which every failed-over
+       module is tried again; reads 0
+     - implemented
 
 Remote register access mailbox
 ------------------------------
