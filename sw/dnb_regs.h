@@ -389,7 +389,8 @@
 #define DNB_CNT_PM_ABORT          17u
 #define DNB_CNT_PM_RESEND         18u
 #define DNB_CNT_PARTNER_RESET     20u
-#define DNB_NUM_COUNTERS          21u
+#define DNB_CNT_MODULE_FAILOVER   24u /* 19 and 21..23 reserved, read 0 */
+#define DNB_NUM_COUNTERS          25u
 #define DNB_CNT_MAX               0xFFFFFFFFu
 
 /* ---------------------------------------------------------------------------------------------
@@ -503,8 +504,9 @@
 #define DNB_IRQ_PM_EXIT           (1u << 9)
 #define DNB_IRQ_FIRST_ERROR       (1u << 10)
 #define DNB_IRQ_WIDTH_MISMATCH    (1u << 11)
-#define DNB_IRQ_ALL               0x00000FFFu
-#define DNB_NUM_IRQ               12u
+#define DNB_IRQ_MODULE_FAILOVER   (1u << 15) /* 12..14 reserved */
+#define DNB_IRQ_ALL               0x00008FFFu
+#define DNB_NUM_IRQ               16u
 #define DNB_IRQ_ENABLE_RESET      0x00000000u
 
 /* ---------------------------------------------------------------------------------------------
@@ -543,5 +545,28 @@
 /* Extract and insert a field: DNB_FIELD_GET(DNB_LINK_STATUS_LSM_STATE, value). */
 #define DNB_FIELD_GET(f, v) (((v) & f##_MASK) >> f##_SHIFT)
 #define DNB_FIELD_PUT(f, x) (((unsigned)(x) << f##_SHIFT) & f##_MASK)
+
+/* ---------------------------------------------------------------------------------------------
+ * Module failover region 0xA00 - 0xA3F
+ * ------------------------------------------------------------------------------------------- */
+#define DNB_REG_FAILOVER_STATUS 0xA00u /* RO  */
+#define DNB_REG_FAILOVER_REASON 0xA04u /* RO  */
+#define DNB_REG_FAILOVER_CMD    0xA08u /* W1S */
+
+#define DNB_FAILOVER_STATUS_ACTIVE_SHIFT 0u
+#define DNB_FAILOVER_STATUS_ACTIVE_MASK  0x0000000Fu
+#define DNB_FAILOVER_STATUS_FAILED_SHIFT 4u
+#define DNB_FAILOVER_STATUS_FAILED_MASK  0x000000F0u
+#define DNB_FAILOVER_STATUS_NEG_SHIFT    8u
+#define DNB_FAILOVER_STATUS_NEG_MASK     0x00000F00u
+/* FAILOVER_REASON: 4 bits per module at [4m+3:4m]; [2:0] reason, [3] found by the partner */
+#define DNB_FAILOVER_REASON_SHIFT(m)     (4u * (m))
+#define DNB_FAILOVER_REASON_MASK         0x7u
+#define DNB_FAILOVER_REASON_PARTNER      0x8u
+#define DNB_FAILOVER_REASON_NONE         0u
+#define DNB_FAILOVER_REASON_LANES        1u
+#define DNB_FAILOVER_REASON_VALID        2u
+#define DNB_FAILOVER_REASON_CLOCK        3u
+#define DNB_FAILOVER_CMD_REJOIN          0x00000001u
 
 #endif /* DNB_REGS_H */

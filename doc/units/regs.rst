@@ -193,11 +193,12 @@ the strobed bytes and keep reserved bits 0 (each register's field mask of ``dnb_
 W1C registers act on the bits written as 1 in strobed lanes (``data & mask``). A write with
 ``PSTRB = 0`` therefore changes nothing and raises no error.
 
-Reads. ``rd_words`` holds one 32-bit word per word address of ``0x000`` - ``0x7FF`` (512 words);
-the top assigns every register's read value to its word, and every other word is 0 (unmapped words
-are refused anyway; the W1S registers ``LINK_CMD``, ``CNT_CTRL``, ``IRQ_SET`` and ``MBOX_CMD`` read
-0). An elaboration check (``map_error``) verifies that no address above ``0x7FF`` is mapped by
-``reg_access`` and that every timer address is RW. Synthesis removes the constant words, so the
+Reads. ``rd_words`` holds one 32-bit word per word address of ``0x000`` - ``0xFFF`` (1024 words,
+16 groups of 64, so that the regions above ``0x7FF`` fit); the top assigns every register's read
+value to its word, and every other word is 0 (unmapped words are refused anyway; the W1S registers
+``LINK_CMD``, ``CNT_CTRL``, ``IRQ_SET``, ``MBOX_CMD`` and ``FAILOVER_CMD`` read 0). An elaboration
+check (``map_error``) verifies that no address outside the array is mapped by ``reg_access`` and
+that every timer address is RW. Synthesis removes the constant words, so the
 first level is a sparse multiplexer per group.
 
 Register groups
@@ -209,6 +210,14 @@ Control (``dnb_regs_ctrl``). ``LINK_CTRL``, ``LINK_CFG``, ``TRAIN_CFG``, ``CRC_E
 of ``dnb_reg_pkg`` (``LINK_CFG`` from ``link_cfg_reset(CFG)``). Reserved field encodings are stored
 and read back as written. ``LINK_CTRL.LOOPBACK`` is stored whatever ``LINK_EN`` is; changing it
 only while ``LINK_EN`` is 0 is a rule for software. ``LINK_CMD`` and ``CNT_CTRL`` are W1S.
+``FAILOVER_CMD.REJOIN`` (W1S) gives the same ``retrain_req`` pulse as ``LINK_CMD.RETRAIN``.
+
+Module failover region. ``FAILOVER_STATUS`` and ``FAILOVER_REASON`` are field placements of
+``status.phy`` (``fo_active``, ``fo_failed``, ``fo_neg``, ``fo_reason``) in ``dnb_regs_status``;
+``CNT_MODULE_FAILOVER`` (index 24) counts ``phy.module_failover`` and the same event sets
+``IRQ_STATUS.MODULE_FAILOVER`` (bit 15). Counter indices 19 and 21..23 and interrupt bits 12..14
+are reserved: the counters read 0, and the interrupt bits are masked by ``IRQ_MASK`` on set and
+enable, so they read 0 whatever is written.
 
 ``ctrl`` is registered and carries the effective values the comments of ``dnb_reg_pkg`` describe:
 

@@ -225,7 +225,8 @@ module dnb_regs_sva (
 
   assign irq_w1c = wr_hit(wr.sel, dnb_reg_pkg::ADDR_IRQ_STATUS) ? NI'(wr.data & wr.mask) : '0;
   assign irq_w1s = wr_hit(wr.sel, dnb_reg_pkg::ADDR_IRQ_SET) ? NI'(wr.data & wr.mask) : '0;
-  assign irq_set = irq_cause | irq_w1s;
+  // Reserved cause bits are never set (a_irq_reserved_zero checks that they stay 0).
+  assign irq_set = (irq_cause | irq_w1s) & NI'(dnb_reg_pkg::IRQ_MASK);
 
   for (genvar b = 0; b < NI; b++) begin : g_irq_bit
     a_irq_set_wins :

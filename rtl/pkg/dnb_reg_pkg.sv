@@ -149,6 +149,11 @@ package dnb_reg_pkg;
   localparam reg_addr_t ADDR_MBOX_FIRST = 16'h0700;
   localparam reg_addr_t ADDR_MBOX_LAST = 16'h07FF;
 
+  // Module failover region 0xA00 - 0xA3F
+  localparam reg_addr_t ADDR_FAILOVER_STATUS = 16'h0A00;
+  localparam reg_addr_t ADDR_FAILOVER_REASON = 16'h0A04;
+  localparam reg_addr_t ADDR_FAILOVER_CMD = 16'h0A08;
+
   // ---------------------------------------------------------------------------------------------
   // Fields: <REGISTER>_<FIELD>_LSB and _W. Bits not listed are reserved: read 0, writes ignored.
   // ---------------------------------------------------------------------------------------------
@@ -412,10 +417,11 @@ package dnb_reg_pkg;
     CNT_STREAM_DROP = 5'd16,
     CNT_PM_ABORT = 5'd17,
     CNT_PM_RESEND = 5'd18,
-    CNT_PARTNER_RESET = 5'd20
+    CNT_PARTNER_RESET = 5'd20,
+    CNT_MODULE_FAILOVER = 5'd24
   } cnt_idx_e;
 
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 25;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // LANE_SEL (RW) and LANE_ERR (RO)
@@ -427,6 +433,22 @@ package dnb_reg_pkg;
   localparam logic [REG_DATA_W-1:0] LANE_SEL_MASK = 32'h0000_037F;
   localparam int LANE_ERR_COUNT_LSB = 0;
   localparam int LANE_ERR_COUNT_W = LANE_ERR_W;
+
+  // FAILOVER_STATUS (RO), FAILOVER_REASON (RO: one reason per module), FAILOVER_CMD (W1S)
+  localparam int FAILOVER_STATUS_ACTIVE_LSB = 0;
+  localparam int FAILOVER_STATUS_FAILED_LSB = 4;
+  localparam int FAILOVER_STATUS_NEG_LSB = 8;
+  localparam int FAILOVER_REASON_W = 4;  // per module: [2:0] failover_reason_e, [3] partner
+  localparam int FAILOVER_REASON_PEER_BIT = 3;
+  localparam int FAILOVER_CMD_REJOIN_LSB = 0;
+  localparam logic [REG_DATA_W-1:0] FAILOVER_CMD_MASK = 32'h0000_0001;
+
+  typedef enum logic [2:0] {
+    FO_REASON_NONE  = 3'd0,
+    FO_REASON_LANES = 3'd1,  // more failed lanes than spares in the current region
+    FO_REASON_VALID = 3'd2,  // valid lane or alignment failed
+    FO_REASON_CLOCK = 3'd3   // receive forwarded clock not locked at the end of RETRAIN
+  } failover_reason_e;
 
   // FERR_STATUS (W1C)
   localparam int FERR_STATUS_VALID_LSB = 0;
@@ -462,11 +484,12 @@ package dnb_reg_pkg;
     IRQ_PM_ENTRY = 4'd8,
     IRQ_PM_EXIT = 4'd9,
     IRQ_FIRST_ERROR = 4'd10,
-    IRQ_WIDTH_MISMATCH = 4'd11
+    IRQ_WIDTH_MISMATCH = 4'd11,
+    IRQ_MODULE_FAILOVER = 4'd15
   } irq_cause_e;
 
-  localparam int NUM_IRQ = 12;
-  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_0FFF;
+  localparam int NUM_IRQ = 16;
+  localparam logic [REG_DATA_W-1:0] IRQ_MASK = 32'h0000_8FFF;  // 12..14 reserved
   localparam logic [REG_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h0000_0000;
 
   // MBOX_ADDR (RW)
@@ -674,6 +697,10 @@ package dnb_reg_pkg;
     repair_entry_t [NUM_MODULE_SLOTS-1:0][MAX_SPARES-1:0] repair_map;  // ascending lane order
     logic [LANE_ERR_W-1:0] lane_err_count;  // counter of the lane ctrl_t.lane selects
     partner_phy_cap_t partner;
+    logic [NUM_MODULE_SLOTS-1:0] fo_active;  // modules in use now (module_active)
+    logic [NUM_MODULE_SLOTS-1:0] fo_failed;  // modules failed over and not rejoined
+    logic [NUM_MODULE_SLOTS-1:0] fo_neg;  // negotiated modules
+    logic [NUM_MODULE_SLOTS-1:0][FAILOVER_REASON_W-1:0] fo_reason;  // last reason per module
   } status_phy_t;
 
   // Partner parameters received in the adapter parameter exchange (LM_PARAM_REQ/RSP).
@@ -723,6 +750,7 @@ package dnb_reg_pkg;
     logic train_error;  // the LTSM entered TRAINERROR
     logic stale_msg;  // the LTSM discarded a training message of an earlier attempt
     logic partner_reset;  // the partner's reset notice or SBINIT seen in ACTIVE, L1 or L2
+    logic module_failover;  // a training exit took one or more modules out of the link
   } ev_phy_t;
 
   typedef struct packed {
@@ -924,6 +952,8 @@ package dnb_reg_pkg;
       ADDR_MBOX_CMD: return ACC_W1S;
       ADDR_MBOX_STATUS: return ACC_W1C;
       ADDR_MBOX_RDATA: return ACC_RO;
+      ADDR_FAILOVER_STATUS, ADDR_FAILOVER_REASON: return ACC_RO;
+      ADDR_FAILOVER_CMD: return ACC_W1S;
       default: return ACC_NONE;
     endcase
   endfunction

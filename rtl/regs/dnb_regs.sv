@@ -225,6 +225,8 @@ module dnb_regs #(
   logic                                                      width_mismatch_rise;
   word_t                                                     rd_link_status;
   word_t                                                     rd_link_params;
+  word_t                                                     rd_failover_status;
+  word_t                                                     rd_failover_reason;
   word_t                                                     rd_train_status;
   word_t                                                     rd_lane_repair;
   word_t               [                            NMS-1:0] rd_repair_map;
@@ -259,7 +261,9 @@ module dnb_regs #(
       .rd_partner_link    (rd_partner_link),
       .rd_partner_pools0  (rd_partner_pools0),
       .rd_partner_pools1  (rd_partner_pools1),
-      .rd_lane_err        (rd_lane_err)
+      .rd_lane_err        (rd_lane_err),
+      .rd_failover_status (rd_failover_status),
+      .rd_failover_reason (rd_failover_reason)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -380,6 +384,7 @@ module dnb_regs #(
     irq_cause[dnb_reg_pkg::IRQ_PM_EXIT]           = ev_q.adapter.pm_exit;
     irq_cause[dnb_reg_pkg::IRQ_FIRST_ERROR]       = ferr_capture;
     irq_cause[dnb_reg_pkg::IRQ_WIDTH_MISMATCH]    = width_mismatch_rise;
+    irq_cause[dnb_reg_pkg::IRQ_MODULE_FAILOVER]   = ev_q.phy.module_failover;
   end
 
   dnb_regs_irq u_irq (
@@ -476,6 +481,9 @@ module dnb_regs #(
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_WDATA)] = rd_mbox_wdata;
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_STATUS)] = rd_mbox_status;
     rd_words[word_of(dnb_reg_pkg::ADDR_MBOX_RDATA)] = rd_mbox_rdata;
+    // Module failover region (FAILOVER_CMD is W1S and reads 0)
+    rd_words[word_of(dnb_reg_pkg::ADDR_FAILOVER_STATUS)] = rd_failover_status;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FAILOVER_REASON)] = rd_failover_reason;
   end
 
 endmodule

@@ -65,6 +65,7 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_PM_ABORT] = inc_t'(ev.adapter.pm_abort);
     inc[dnb_reg_pkg::CNT_PM_RESEND] = inc_t'(ev.adapter.pm_resend);
     inc[dnb_reg_pkg::CNT_PARTNER_RESET] = inc_t'(ev.phy.partner_reset);
+    inc[dnb_reg_pkg::CNT_MODULE_FAILOVER] = inc_t'(ev.phy.module_failover);
   end
 
   // ---------------------------------------------------------------------------------------------

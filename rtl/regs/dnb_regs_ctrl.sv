@@ -139,6 +139,14 @@ module dnb_regs_ctrl #(
   ) ? CMD_W'(wr.data & wr.mask) : '0;
   assign cnt_clear = cnt_ctrl_bits[dnb_reg_pkg::CNT_CTRL_CLEAR_LSB];
 
+  // FAILOVER_CMD.REJOIN: a retrain, at which every failed-over module is tried again.
+  logic failover_rejoin;
+
+  assign failover_rejoin = wr_hit(
+      wr.sel, dnb_reg_pkg::ADDR_FAILOVER_CMD
+  ) && wr.data[dnb_reg_pkg::FAILOVER_CMD_REJOIN_LSB] &&
+      wr.mask[dnb_reg_pkg::FAILOVER_CMD_REJOIN_LSB];
+
   // ---------------------------------------------------------------------------------------------
   // Effective control values
   // ---------------------------------------------------------------------------------------------
@@ -186,7 +194,7 @@ module dnb_regs_ctrl #(
     ctrl_d = '0;
     // Link
     ctrl_d.link.link_en = link_ctrl_q[dnb_reg_pkg::LINK_CTRL_LINK_EN_LSB];
-    ctrl_d.link.retrain_req = link_cmd_bits[dnb_reg_pkg::LINK_CMD_RETRAIN_LSB];
+    ctrl_d.link.retrain_req = link_cmd_bits[dnb_reg_pkg::LINK_CMD_RETRAIN_LSB] || failover_rejoin;
     ctrl_d.link.link_error_req = link_cmd_bits[dnb_reg_pkg::LINK_CMD_LINK_ERROR_LSB];
     ctrl_d.link.pm_req = (pm_req == dnb_reg_pkg::PM_REQ_RSVD) ? dnb_reg_pkg::PM_REQ_NONE :
         dnb_reg_pkg::pm_req_e'(pm_req);

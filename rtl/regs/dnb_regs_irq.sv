@@ -37,9 +37,12 @@ module dnb_regs_irq (
   logic [NI-1:0] pending;
   logic          irq_level_q;
 
-  assign status_set = cause | (wr_hit(
+  // Reserved cause bits (IRQ_MASK) are never set and read 0.
+  localparam logic [NI-1:0] CAUSE_MASK = dnb_reg_pkg::IRQ_MASK[NI-1:0];
+
+  assign status_set = CAUSE_MASK & (cause | (wr_hit(
       wr_sel, dnb_reg_pkg::ADDR_IRQ_SET
-  ) ? (wr_data & wr_mask) : '0);
+  ) ? (wr_data & wr_mask) : '0));
   assign status_clear = wr_hit(wr_sel, dnb_reg_pkg::ADDR_IRQ_STATUS) ? (wr_data & wr_mask) : '0;
   assign pending = status_q & enable_q;
 
@@ -52,7 +55,7 @@ module dnb_regs_irq (
       status_q    <= (status_q & ~status_clear) | status_set;
       irq_level_q <= (pending != '0);
       if (wr_hit(wr_sel, dnb_reg_pkg::ADDR_IRQ_ENABLE)) begin
-        enable_q <= (enable_q & ~wr_mask) | (wr_data & wr_mask);
+        enable_q <= CAUSE_MASK & ((enable_q & ~wr_mask) | (wr_data & wr_mask));
       end
     end
   end

@@ -1,7 +1,7 @@
 // dnb_regs_pkg: internal definitions of the register block (dnb_regs).
 //
-// Holds the layout of the read-word array (one 32-bit word per word address of 0x000 - 0x7FF,
-// index = byte address bits 10:2), the write bus from the access pipeline to the register
+// Holds the layout of the read-word array (one 32-bit word per word address of 0x000 - 0xFFF,
+// index = byte address bits 11:2), the write bus from the access pipeline to the register
 // groups, the host numbering of the register access bus, the table of the timer registers
 // (address, field width, reset and test-length values) and small field helpers. Register
 // addresses, fields and reset values themselves are those of dnb_reg_pkg.
@@ -11,8 +11,8 @@ package dnb_regs_pkg;
   // Read-word array and write bus
   // ---------------------------------------------------------------------------------------------
 
-  localparam int MAP_WORDS = 512;  // word addresses of 0x000 - 0x7FF; 0x800 - 0xFFF is unmapped
-  localparam int WORD_IDX_W = 9;  // byte address bits 10:2
+  localparam int MAP_WORDS = 1024;  // word addresses of 0x000 - 0xFFF
+  localparam int WORD_IDX_W = 10;  // byte address bits 11:2
   localparam int WORD_LSB = 2;  // byte address bit of word index bit 0
   localparam int GROUP_WORDS = 64;  // words per first-stage read multiplexer (256 bytes)
   localparam int GROUP_WORD_W = 6;

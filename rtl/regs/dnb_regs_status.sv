@@ -41,7 +41,10 @@ module dnb_regs_status #(
     output dnb_regs_pkg::word_t                                        rd_partner_link,
     output dnb_regs_pkg::word_t                                        rd_partner_pools0,
     output dnb_regs_pkg::word_t                                        rd_partner_pools1,
-    output dnb_regs_pkg::word_t                                        rd_lane_err
+    output dnb_regs_pkg::word_t                                        rd_lane_err,
+    // Module failover region
+    output dnb_regs_pkg::word_t                                        rd_failover_status,
+    output dnb_regs_pkg::word_t                                        rd_failover_reason
 );
 
   localparam int NMS = dnb_reg_pkg::NUM_MODULE_SLOTS;
@@ -104,6 +107,19 @@ module dnb_regs_status #(
                    dnb_reg_pkg::LINK_PARAMS_MODULE_MASK_W] = st_q.phy.module_mask;
     rd_link_params[dnb_reg_pkg::LINK_PARAMS_ACTIVE_LANES_LSB+:
                    dnb_reg_pkg::LINK_PARAMS_ACTIVE_LANES_W] = st_q.phy.active_lanes;
+  end
+
+  // Module failover region: active, failed-over and negotiated masks; one reason per module.
+  always_comb begin
+    rd_failover_status = '0;
+    rd_failover_status[dnb_reg_pkg::FAILOVER_STATUS_ACTIVE_LSB+:NMS] = st_q.phy.fo_active;
+    rd_failover_status[dnb_reg_pkg::FAILOVER_STATUS_FAILED_LSB+:NMS] = st_q.phy.fo_failed;
+    rd_failover_status[dnb_reg_pkg::FAILOVER_STATUS_NEG_LSB+:NMS] = st_q.phy.fo_neg;
+    rd_failover_reason = '0;
+    for (int m = 0; m < NMS; m++) begin
+      rd_failover_reason[m*dnb_reg_pkg::FAILOVER_REASON_W+:dnb_reg_pkg::FAILOVER_REASON_W] =
+          st_q.phy.fo_reason[m];
+    end
   end
 
   always_comb begin

@@ -218,7 +218,7 @@ class dnb_regs_apb_test;
                         pif.irq,
                         model.irq_level(),
                         model.irq_status,
-                        model.rw[16'h0604][11:0]
+                        model.rw[16'h0604][15:0]
                         ));
   endtask
 
@@ -327,7 +327,7 @@ class dnb_regs_apb_test;
         16'h2FC,
         16'h338,
         16'h3FC,
-        16'h454,
+        16'h464,
         16'h47C,
         16'h488,
         16'h4FC,
@@ -338,7 +338,8 @@ class dnb_regs_apb_test;
         16'h714,
         16'h7FC,
         16'h800,
-        16'hA00,
+        16'hA0C,
+        16'hA3C,
         16'hFFC
     };
     phase = "RO writes";
@@ -385,7 +386,7 @@ class dnb_regs_apb_test;
     end
     // Aliases of command registers must not act
     wr(16'h1044, 32'h3);
-    wr(16'h8608, 32'hFFF);
+    wr(16'h8608, IRQ_ALL);
     wr(16'h3054, 32'h3);
     phase = "after refused accesses";
     check_all();
@@ -514,7 +515,7 @@ class dnb_regs_apb_test;
     agent.set_status(quiet_status());
     agent.settle();
     read_status_regs();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     check_irq_pin();
   endtask
 
@@ -549,7 +550,7 @@ class dnb_regs_apb_test;
     phase = "counters";
     dnb_regs_log::info("=== link counters ===");
     wr(16'h0050, $urandom_range(30, 300));
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, $urandom);
     agent.random_pct = 50;
     agent.random_on  = 1;
@@ -564,7 +565,7 @@ class dnb_regs_apb_test;
     for (int i = 0; i < NUM_CNT; i++) rd(16'('h400 + 4 * unsigned'(i)));
     // CRC threshold: directed steps (prev < threshold <= current)
     phase = "CRC threshold";
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0050, 12);
     ev = '0;
     ev.adapter.crc_error = 3;
@@ -635,7 +636,7 @@ class dnb_regs_apb_test;
     phase = "counters";
     wr(16'h0054, 32'h1, 4'h1);
     check_all();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     check_irq_pin();
   endtask
 
@@ -665,7 +666,7 @@ class dnb_regs_apb_test;
     agent.set_status(quiet_status());
     agent.settle();
     wr(16'h0500, 32'h3);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     read_ferr();
     for (int it = 0; it < 16; it++) begin
       // The first report (one to four sources in one cycle: the lowest source is captured)
@@ -698,7 +699,7 @@ class dnb_regs_apb_test;
       if ($urandom_range(0, 1) != 0) wr(16'h0600, 32'h400);
     end
     wr(16'h0500, 32'h3);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
   endtask
 
   // Produces interrupt cause b by its source (table "Interrupt causes").
@@ -725,6 +726,7 @@ class dnb_regs_apb_test;
       5: ev.adapter.escalation = 1;
       8: ev.adapter.pm_entry = 1;
       9: ev.adapter.pm_exit = 1;
+      15: ev.phy.module_failover = 1;
       4: begin
         wr(16'h0054, 32'h1, 4'h1);
         wr(16'h0050, 5);
@@ -743,7 +745,7 @@ class dnb_regs_apb_test;
       end
       default: ;
     endcase
-    if (b inside {2, 3, 5, 8, 9}) agent.pulse(ev);
+    if (b inside {2, 3, 5, 8, 9, 15}) agent.pulse(ev);
     agent.settle();
   endtask
 
@@ -758,10 +760,11 @@ class dnb_regs_apb_test;
     dnb_regs_log::info("=== interrupts ===");
     agent.set_status(quiet_status());
     agent.settle();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, 0);
     check_irq_pin(" (all clear)");
     for (int b = 0; b < 12; b++) order.push_back(b);
+    order.push_back(15);  // MODULE_FAILOVER (12..14 reserved)
     order.shuffle();
     foreach (order[i]) begin
       int b = order[i];
@@ -777,7 +780,7 @@ class dnb_regs_apb_test;
       rd(16'h0600);
       rd(16'h060C);
       check_irq_pin(" (after W1C)");
-      wr(16'h0600, 32'hFFF);
+      wr(16'h0600, IRQ_ALL);
       check_irq_pin(" (all cleared)");
     end
     phase = "IRQ_SET";
@@ -796,12 +799,12 @@ class dnb_regs_apb_test;
     // irq falls within 3 pclk cycles after the write that clears the last pending bit completes
     phase = "irq fall";
     repeat (4) begin
-      wr(16'h0608, 32'hFFF);
+      wr(16'h0608, IRQ_ALL);
       wr(16'h0604, 32'h1 << $urandom_range(0, 11));
       check_irq_pin(" (before the clearing write)");
-      apb.access(1, 16'h0600, 32'hFFF, 4'hF, v, e, t0, t1, ok);
+      apb.access(1, 16'h0600, IRQ_ALL, 4'hF, v, e, t0, t1, ok);
       dnb_regs_log::check(ok && !e, "irq fall: IRQ_STATUS write failed");
-      model.write(16'h0600, 32'hFFF, 4'hF);
+      model.write(16'h0600, IRQ_ALL, 4'hF);
       repeat (3) @(negedge pif.pclk);
       dnb_regs_log::check(
           pif.irq === 1'b0, $sformatf(
@@ -818,7 +821,7 @@ class dnb_regs_apb_test;
       agent.settle();
       rd(16'h0600);
     end
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, $urandom);
     check_irq_pin();
   endtask
@@ -849,7 +852,7 @@ class dnb_regs_apb_test;
     phase = "mailbox";
     dnb_regs_log::info("=== mailbox ===");
     wr(16'h070C, 32'h6);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, $urandom);
     for (int it = 0; it < 10; it++) begin
       bit write = 1'($urandom);
@@ -895,7 +898,7 @@ class dnb_regs_apb_test;
     check_pulses();
     rd(16'h070C);
     wr(16'h070C, 32'h6);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
   endtask
 
   task automatic t_remote();
@@ -1069,8 +1072,8 @@ class dnb_regs_apb_test;
     agent.set_status(quiet_status());
     agent.settle();
     wr(16'h007C, $urandom | 32'h1);
-    wr(16'h0608, 32'hFFF);
-    wr(16'h0604, 32'hFFF);
+    wr(16'h0608, IRQ_ALL);
+    wr(16'h0604, IRQ_ALL);
     check_irq_pin(" (before the reset)");
     for (int it = 0; it < 2; it++) begin
       bit write = (it == 1);
@@ -1098,8 +1101,8 @@ class dnb_regs_apb_test;
       check_ctrl();
       check_irq_pin(" (after the reset)");
       wr(16'h007C, $urandom);
-      wr(16'h0608, 32'hFFF);
-      wr(16'h0604, 32'hFFF);
+      wr(16'h0608, IRQ_ALL);
+      wr(16'h0604, IRQ_ALL);
     end
     phase = "pclk reset alone";
     wr(16'h0048, $urandom);

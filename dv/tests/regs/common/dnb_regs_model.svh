@@ -28,7 +28,7 @@ class dnb_regs_model;
   // State
   bit [31:0] rw[bit [15:0]];  // RW registers
   longint unsigned cnt[NUM_CNT];
-  bit [11:0] irq_status;
+  bit [15:0] irq_status;  // bits 12..14 reserved (never set)
   bit ferr_any;  // a capture happened since reset
   bit ferr_valid;
   bit ferr_more;
@@ -172,9 +172,9 @@ class dnb_regs_model;
     add("FERR_STATE", 'h514, ACC_RO, 0, 0);
     add("FERR_MORE_COUNT", 'h518, ACC_RO, 0, 0);
     // Interrupts
-    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_0FFF);
-    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_0FFF);
-    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_0FFF);
+    add("IRQ_STATUS", 'h600, ACC_W1C, 0, 32'h0000_8FFF);
+    add("IRQ_ENABLE", 'h604, ACC_RW, 0, 32'h0000_8FFF);
+    add("IRQ_SET", 'h608, ACC_W1S, 0, 32'h0000_8FFF);
     add("IRQ_PENDING", 'h60C, ACC_RO, 0, 0);
     // Mailbox (MBOX_STATUS: BUSY and ERR_CODE are RO fields of a W1C register)
     add("MBOX_ADDR", 'h700, ACC_RW, 32'h000F_0000, 32'h000F_FFFC);
@@ -182,6 +182,10 @@ class dnb_regs_model;
     add("MBOX_CMD", 'h708, ACC_W1S, 0, 32'h0000_0003);
     add("MBOX_STATUS", 'h70C, ACC_W1C, 0, 32'h0000_0006);
     add("MBOX_RDATA", 'h710, ACC_RO, 0, 0);
+    // Module failover region
+    add("FAILOVER_STATUS", 'hA00, ACC_RO, 0, 0);
+    add("FAILOVER_REASON", 'hA04, ACC_RO, 0, 0);
+    add("FAILOVER_CMD", 'hA08, ACC_W1S, 0, 32'h0000_0001);
   endfunction
 
   static function string cnt_name(int i);
@@ -206,7 +210,11 @@ class dnb_regs_model;
         "CNT_PM_ABORT",
         "CNT_PM_RESEND",
         "CNT_19",
-        "CNT_PARTNER_RESET"
+        "CNT_PARTNER_RESET",
+        "CNT_21",
+        "CNT_22",
+        "CNT_23",
+        "CNT_MODULE_FAILOVER"
     };
     return n[i];
   endfunction
@@ -321,7 +329,8 @@ class dnb_regs_model;
             end
             exp_lane_clear += int'(ones[1]);
           end
-          16'h0608: irq_status |= ones[11:0];
+          16'h0608: irq_status |= ones[15:0];
+          16'h0A08: exp_retrain += int'(ones[0]);  // FAILOVER_CMD.REJOIN: a retrain
           16'h0708: begin
             if (ones[1:0] == 2'b01 || ones[1:0] == 2'b10) begin
               mbox_busy = 1;
@@ -350,7 +359,7 @@ class dnb_regs_model;
               ferr_more_cnt = 0;
             end
           end
-          16'h0600: irq_status &= ~ones[11:0];
+          16'h0600: irq_status &= ~ones[15:0];
           16'h070C: begin
             if (ones[1]) mbox_done = 0;
             if (ones[2]) mbox_error = 0;
@@ -395,6 +404,7 @@ class dnb_regs_model;
     cnt_add(17, int'(e.adapter.pm_abort));
     cnt_add(18, int'(e.adapter.pm_resend));
     cnt_add(20, int'(e.phy.partner_reset));
+    cnt_add(24, int'(e.phy.module_failover));
     // Interrupt causes (table "Interrupt causes")
     if (thr != 0 && prev < 64'(thr) && cnt[2] >= 64'(thr)) irq_status[4] = 1;
     if (e.phy.train_error) irq_status[2] = 1;
@@ -402,6 +412,7 @@ class dnb_regs_model;
     if (e.adapter.escalation) irq_status[5] = 1;
     if (e.adapter.pm_entry) irq_status[8] = 1;
     if (e.adapter.pm_exit) irq_status[9] = 1;
+    if (e.phy.module_failover) irq_status[15] = 1;
   endfunction
 
   // A new status input level: edge causes, then the mirror
@@ -464,7 +475,7 @@ class dnb_regs_model;
   endfunction
 
   function bit irq_level();
-    return |(irq_status & rw[16'h0604][11:0]);
+    return |(irq_status & rw[16'h0604][15:0]);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
@@ -552,7 +563,14 @@ class dnb_regs_model;
             16'h0514: v = ferr_state;
             16'h0518: v = unsigned'(ferr_more_cnt);
             16'h0600: v = 32'(irq_status);
-            16'h060C: v = 32'(irq_status & rw[16'h0604][11:0]);
+            16'h060C: v = 32'(irq_status & rw[16'h0604][15:0]);
+            16'h0A00:
+            v = put(int'(st.phy.fo_active), 0) | put(int'(st.phy.fo_failed), 4) |
+                put(int'(st.phy.fo_neg), 8);
+            16'h0A04: begin
+              v = 0;
+              for (int k = 0; k < 4; k++) v |= put(int'(st.phy.fo_reason[k]), 4 * k);
+            end
             16'h070C:
             v = put(int'(mbox_busy), 0) | put(int'(mbox_done), 1) | put(int'(mbox_error), 2) |
                 put(int'(mbox_err_code), 4);

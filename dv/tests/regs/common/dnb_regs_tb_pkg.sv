@@ -5,7 +5,8 @@
 // from dnb_reg_pkg; every address, mask and value is typed from the specification.
 package dnb_regs_tb_pkg;
 
-  localparam int NUM_CNT = 21;  // link counters
+  localparam int NUM_CNT = 25;  // link counters
+  localparam bit [31:0] IRQ_ALL = 32'h0000_8FFF;  // every interrupt cause (12..14 reserved)
 
   // Access type of a register (section "Access types"); a W1C register may hold RO fields.
   typedef enum int {

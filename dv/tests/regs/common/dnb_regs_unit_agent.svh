@@ -141,6 +141,7 @@ class dnb_regs_unit_agent;
     e.phy.train_error = ($urandom_range(0, 7) == 0);
     e.phy.stale_msg = 1'($urandom);
     e.phy.partner_reset = ($urandom_range(0, 7) == 0);
+    e.phy.module_failover = ($urandom_range(0, 7) == 0);
     e.sb.crc_drop = 1'($urandom);
     e.proto.id_drop = 1'($urandom);
     e.proto.msg_error = 1'($urandom);
@@ -175,6 +176,10 @@ class dnb_regs_unit_agent;
     inc[18] = int'(e.adapter.pm_resend);
     inc[19] = 0;  // index 19 counts no event in this release
     inc[20] = int'(e.phy.partner_reset);
+    inc[21] = 0;  // indices 21..23 count no event in this release
+    inc[22] = 0;
+    inc[23] = 0;
+    inc[24] = int'(e.phy.module_failover);
   endfunction
 
   // ----------------------------------------------------------------------------------------------

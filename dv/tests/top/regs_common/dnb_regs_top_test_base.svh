@@ -58,7 +58,7 @@ virtual class dnb_regs_top_test_base extends dnb_traffic_test_base;
   localparam int CNT_PM_ABORT = 17;
   localparam int CNT_PM_RESEND = 18;
   localparam int CNT_PARTNER_RESET = 20;
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 25;
   // MBOX_STATUS fields and ERR_CODE values
   localparam int MBOX_BUSY = 0;
   localparam int MBOX_DONE = 1;
