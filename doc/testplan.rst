@@ -506,9 +506,15 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
        toward B (as many as spares)
      - REPAIR per module, LANE_REPAIR and REPAIR_MAP per module, 8 GT/s; traffic
    * - ``train_repair_half_bbdfe``
-     - five stuck lanes of module 0 (low half) and lane 50 of module 1 toward B
+     - five stuck lanes of module 0 (low half) and five of module 1 (upper half) toward B: no
+       module left to fail over to
      - half width on every module, module 0 upper half, module 1 lower half, nothing repaired;
        traffic
+   * - ``failover_train_bbdfe``
+     - five stuck lanes of module 0 (low half) and lane 50 of module 1 toward B
+     - module failover in MBINIT.REPAIRMB: trains on module 1 alone (mask 0x2), full width, 8 GT/s,
+       lane 50 of module 1 on a spare; FAILOVER_STATUS 0x312, FAILOVER_REASON.M0 LANES (B) and
+       0x9 (A), CNT_MODULE_FAILOVER 1, IRQ_STATUS.MODULE_FAILOVER; traffic
    * - ``train_reversal_bbdfe``
      - module 1 reversed toward A, module 0 reversed toward B with lane 20 stuck
      - REVERSED per module (A 0b10, B 0b01), B repairs lane 20 of module 0; traffic
@@ -557,6 +563,14 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
      - as ``train_retrain_repair_rfctl`` on a Baseband-DFE pair (module 0 lane 6 toward B)
      - back to ACTIVE at 8 GT/s, full width, lane 6 on a spare; nothing lost or duplicated;
        ``LATENCY retrain_repair cycles=N target=4000``, fails when missed
+   * - ``failover_bbdfe``
+     - under AXI writes, reads and stream both ways: module 1's forwarded clock toward B stops;
+       repaired, FAILOVER_CMD.REJOIN; five lanes of module 0 toward A stick at 0; repaired,
+       LINK_CMD.RETRAIN
+     - failover to module 0 (reason CLOCK on B, 0xA on A), rejoin (mask 0x3), failover to
+       module 1 (LANES on A, 0x9 on B), rejoin at the retrain; after each step LINK_PARAMS and
+       FAILOVER_STATUS masks, reasons, CNT_MODULE_FAILOVER, IRQ_STATUS.MODULE_FAILOVER, link never
+       down; the scoreboard checks every byte
    * - ``train_sb_stale_rfctl``
      - as ``train_sb_delay_rfctl``, and lane 9 toward A sticks at 0 in ACTIVE under traffic
      - RETRAIN and MBTRAIN.REPAIR with the delayed sideband; CNT_SB_STALE of A grows across the
@@ -601,8 +615,9 @@ values depend on the configuration. Two seeds each.
      - class ``train_retrain_lane_cfg``: lane 6 of the last module toward B sticks at 0 in ACTIVE
        under writes both ways
      - RETRAIN back to ACTIVE at the same rate: with spares lane 6 on a spare and ``LATENCY
-       retrain_repair`` within 4,000 cycles; without spares (``m2x16``) half width on both dies;
-       nothing lost or duplicated; CNT_RETRAIN
+       retrain_repair`` within 4,000 cycles; without spares (``m2x16``) module failover to module
+       0 alone at full width (``LATENCY retrain_failover``); nothing lost or duplicated;
+       CNT_RETRAIN
    * - ``train_degrade_m2x16``
      - no spares; module 0 lane 3 toward A stuck at 0, module 1 lane 12 toward B stuck at 1
      - WIDTH verdict: half width on both dies, 8 GT/s, F68, nothing repaired; writes both ways
@@ -615,6 +630,11 @@ values depend on the configuration. Two seeds each.
        random bit skew per lane, 191 bits between the earliest and the latest lane
        (``16 * (Dlim - 1) + 15``, the range of ``phy/phy_pair_skew``)
      - full width on four modules, 8 GT/s, F256, nothing repaired; writes both ways
+   * - ``failover_m4x16``
+     - four modules, writes, reads and stream both ways: module 1's clock toward B stops and
+       module 2 lane 5 toward B sticks; then three lanes each of modules 0 and 3 toward A stick
+     - four to two (mask 0x5, module 3 idle, module 2 lane 5 on a spare), then two to one (mask
+       0x4, gearbox 4); masks, reasons, counter and interrupt as in ``failover_bbdfe``; scoreboard
    * - ``train_reversal_m4x16``
      - four modules; modules 1 and 3 reversed toward A, 0 and 2 toward B; stuck lanes in a
        reversed and a straight module toward B, a noisy lane in a reversed module toward A

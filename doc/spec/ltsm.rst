@@ -744,7 +744,8 @@ map build of MBTRAIN.REPAIR or of the exit of REPAIRMB (a failover), and in MBTR
 ``tx_pattern_cur`` has left ``PAT_DATA`` (a rejoin, rule FO5), in both cases while the receive
 framing is off, followed by ``MAP_SETTLE_CYCLES`` before the next pattern or compare; the
 partner's ``START_REQ`` waits at the head of the queue meanwhile. A failed-over module is powered
-off (``MB_OFF``), sends nothing and its receive lanes are not expected to lock. The logical PHY
+off (``MB_OFF``), sends nothing, its receive lanes are not expected to lock, and its
+``LANE_REPAIR`` and ``REPAIR_MAP_M<m>`` fields read 0 (a module out of the link repairs nothing). The logical PHY
 stripes over the modules of ``A`` in ascending order (chapter "Logical PHY", "Byte-to-lane
 striping") and reads its deskew FIFOs on the strobe of the lowest module of ``A`` with a locked
 receive clock.

@@ -85,7 +85,16 @@ Structure
    * - ``dnb_ltsm_lane_scan``
      - per module, one lane per cycle: counts, lane lists and decisions of a result
    * - ``dnb_ltsm_map``
-     - receive and transmit lane maps, width, active modules, map settle time
+     - receive and transmit lane maps, width, active modules (loaded from the mask of the
+       failover unit at the end of every map build and on a rejoin), map settle time
+   * - ``dnb_ltsm_failover``
+     - module failover (chapter "Link training state machine", section "Module failover"): the
+       unrepairable modules from the records of both dies, the failover verdict and the mask of
+       the next map build (the largest power-of-two count of working modules, lowest first), the
+       excluded and failed-over modules and their reasons, the rejoin (power-on at RETRAIN entry,
+       the active mask and the cleared failed-lane masks in DATATRAIN once the pattern has left
+       ``PAT_DATA``), the receive clock wait of RETRAIN (``TMR_PLL_RELOCK``) and the
+       ``module_failover`` event
    * - ``dnb_ltsm_repair_status``
      - repaired lanes inside the active region for ``status.phy``
    * - ``dnb_ltsm_drive``
@@ -247,8 +256,25 @@ instead of RESET on the retrain path (from RETRAIN, or from an L2 exit, until AC
      - 1
      - LINKERROR
 
-Modules outside ``module_active`` are ``MB_OFF`` in every state; before MBINIT.PARAM sets the
-active modules the mainband is off anyway. ``scr_en`` is tied to 1. Equalization presets are
+Modules outside ``module_active`` are ``MB_OFF`` in every state, except failed-over modules
+between RETRAIN entry and their rejoin in DATATRAIN, which are powered on so that their forwarded
+clocks can lock (``power_mask`` of ``dnb_ltsm_failover``); before MBINIT.PARAM sets the active
+modules the mainband is off anyway.
+
+Module failover. ``dnb_ltsm_failover`` looks at the records of the current REPAIRMB or DATATRAIN
+(both dies' records of the active modules, the ones the link verdict also uses): a module whose
+local or partner record has verdict WIDTH or SPEED is unrepairable. With at least one working
+module left the failover verdict holds, and the top replaces the link verdict given to the state
+machine by REPAIR, so REPAIRMB exits as for a repair (base width, maps applied, ``F_hard``
+saved) and DATATRAIN goes to MBTRAIN.REPAIR with the width unchanged. At that transition the unit
+adds the modules outside the kept mask to its excluded set; the map build that the transition
+starts (it runs ``REC_LANES + 1`` cycles) sets failed lanes only for the modules of the new mask
+and loads it as ``module_active`` at its end, so the new mask is in place when the map settles.
+Both dies hold the same records, so both take the same decision; LINKINIT compares the masks. The
+register fields (``fo_active``, ``fo_failed``, ``fo_neg``, ``fo_reason``) and the event are
+added to the status and events of ``dnb_ltsm_drive`` in ``dnb_ltsm``. RETRAIN exits with the
+locked modules once ``TMR_PLL_RELOCK`` has passed since its entry (``fsm.clk_lock_ok``), and the
+modules still unlocked then are remembered for the reason CLOCK. ``scr_en`` is tied to 1. Equalization presets are
 loaded at entry to MBINIT.CAL (``RATE_GT2``) and MBTRAIN.DATATRAIN (the current rate).
 ``pl_rate``, ``pl_width`` and ``pl_modules`` and the link part of ``status.phy`` are captured at
 entry to ACTIVE and held.

@@ -262,8 +262,17 @@ the block position returns to 0 and nothing is delivered). Per read strobe with 
   ``Sb = G * blk_words``, so a block always runs ``Sb`` strobes.
 
 The logical lane words are XORed with the descrambler words (when ``scr_en``) and their bytes
-placed as slice ``c mod G`` of the output register: per RDI byte one AND-OR over the width
-combinations, with a byte enable per slice. After slice ``G - 1`` the word leaves with
+placed as slice ``c mod G`` of the output register: per RDI byte one AND-OR over the pairs (width
+combination, physical module that can hold the byte's rank), selected by the registered
+combination and rank one-hots (the rank of a module is the count of active modules below it, so
+the same mux serves the subsets a module failover leaves; Baseband-DFE: 9 inputs per byte, 6
+without failover), with a byte enable per slice.
+
+Read strobe. The read strobe is the strobe of the lowest active module whose (synchronized)
+receive clock is locked, through a registered one-hot select: module 0 on a link without
+failover; the next module when module 0 is failed over or its forwarded clock stops, so that the
+deskew FIFOs of the other modules keep being read and the alignment of the next DATATRAIN can
+find the dead module. After slice ``G - 1`` the word leaves with
 ``pl_valid`` and ``pl_frame_err`` = OR of its strobes' errors.
 
 Receive lane enables: every lane of the active modules while ``rx_frame_en`` is 0 (training), the

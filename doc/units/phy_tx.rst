@@ -158,10 +158,15 @@ output registers), the block position ``blk`` (position of the next strobe in it
 Datapath
 --------
 
-Striping. Byte ``j`` of logical lane ``i`` of module ``m`` is slice byte ``i + L*m + L*M*j``
-(``L = N >> width``), the rule of the chapter "Logical PHY", "Byte-to-lane striping". Each lane
-byte is an AND-OR over the combinations that use it (at most ``3 * (log2 NM + 1)`` inputs: 6 at
-Baseband-DFE, 3 at RF-control); lanes a combination does not use carry don't-care words that the
+Striping. Byte ``j`` of logical lane ``i`` of the active module of rank ``r`` is slice byte
+``i + L*r + L*M*j`` (``L = N >> width``), the rule of the chapter "Logical PHY", "Byte-to-lane
+striping"; the rank of module ``p`` is the number of active modules below it (``p`` itself
+unless a module failover took a lower module out). ``dnb_phy_tx_ctrl`` registers the combination
+one-hot and the rank one-hot of every module (``place[p][r]``, from ``module_active``). Each lane
+byte of module ``p`` is an AND-OR over the pairs (combination, rank) that can place a byte there:
+rank ``r`` of a combination of ``M`` modules fits module ``p`` when ``r <= p`` and
+``p - r <= NM - M``; the select is the AND of the two registered one-hot bits. Inputs per lane
+byte: 9 at Baseband-DFE module 1 (6 without failover), 3 at RF-control; lanes a combination does not use carry don't-care words that the
 lane map never selects. Slice 0 is ``lp_data``; the holding register (``R - R/8`` bytes) takes the
 source shifted down by ``Bs = R / G`` bytes at every data strobe, so slice ``g`` is its low bytes.
 

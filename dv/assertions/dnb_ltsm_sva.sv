@@ -15,11 +15,18 @@
 //   in L1 or L2 is TRAINERROR in the next cycle, in ACTIVE after the stall handshake, within
 //   PARTNER_RESET_STALL_CYCLES;
 // - equalization: from MBINIT.REPAIRCLK to MBINIT.REPAIRMB every active module drives the 2 GT/s
-//   presets of EQ_PRESET_M<m>, and in LINKINIT and ACTIVE the presets of the current rate.
+//   presets of EQ_PRESET_M<m>, and in LINKINIT and ACTIVE the presets of the current rate;
+// - module failover (section "Module failover"): in ACTIVE the active modules are 1, 2 or 4 of
+//   the configuration; a failover event only at an exit of MBINIT.REPAIRMB (to SPEEDCHANGE) or
+//   MBTRAIN.DATATRAIN (to MBTRAIN.REPAIR); the active mask shrinks only at such a failover and
+//   grows only in MBTRAIN.DATATRAIN (a rejoin); a failed-over module has its reason set.
 // Covergroups (sampled at every state change): every state, every transition the chapter lists;
 // once per stay in ACTIVE (when the adapter has chosen the flit format) the rate x width x
 // format, lanes replaced by spares, a width below
-// the base width, a rate below the negotiated target (speed degrade) and reversed wiring.
+// the base width, a rate below the negotiated target (speed degrade) and reversed wiring; at
+// every failover the new mask (module 0 alone, one higher module alone, two modules) and the
+// reasons (lanes, valid, clock; found here or by the partner), and in ACTIVE a rejoin to all
+// modules after a failover.
 // +LTSM_TRACE prints state changes and the TRAIN messages sent and acted on.
 module dnb_ltsm_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
@@ -54,7 +61,11 @@ module dnb_ltsm_sva #(
     input logic [1:0] rate_target,
     input logic [CFG.num_modules-1:0] reversed,
     input logic [CFG.num_modules-1:0][dnb_reg_pkg::SPARE_CNT_W-1:0] repaired,
-    input logic [1:0] flit_fmt
+    input logic [1:0] flit_fmt,
+    // Module failover: the event, the failed-over modules and their reasons
+    input logic failover_event,
+    input logic [CFG.num_modules-1:0] fo_failed,
+    input logic [CFG.num_modules-1:0][3:0] fo_reason
 );
 
   localparam int NM = CFG.num_modules;
@@ -411,7 +422,99 @@ module dnb_ltsm_sva #(
     x_rate_width_format: cross cp_rate, cp_width, cp_format;
   endgroup
 
-  cg_state   u_cg_state = new();
-  cg_outcome u_cg_outcome = new();
+  // ---- Module failover --------------------------------------------------------------------
+  logic [NM-1:0] active_q;
+  logic          failed_once_q;
+  always_ff @(posedge clk) begin
+    active_q <= module_active;
+    if (!rst_n || state == S_RESET) failed_once_q <= 1'b0;
+    else if (failover_event) failed_once_q <= 1'b1;
+  end
+
+  function automatic bit count_legal(logic [NM-1:0] act);
+    int c;
+    c = $countones(act);
+    return c == 1 || c == 2 || c == 4;
+  endfunction
+
+  a_failover_active_count :
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_ACTIVE |-> count_legal(
+      module_active
+  ))
+  else $error("dnb_ltsm_sva: ACTIVE on %0d modules", $countones(module_active));
+
+  a_failover_event_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) failover_event |-> ($past(
+      state
+  ) == S_REPAIRMB && state == S_SPEEDCHANGE) || ($past(
+      state
+  ) == S_DATATRAIN && state == S_REPAIR))
+  else $error("dnb_ltsm_sva: a failover event outside an exit of REPAIRMB or DATATRAIN");
+
+  // A module leaves the active mask only in the map build after a failover (REPAIR or
+  // SPEEDCHANGE entered from the failover exit), never in ACTIVE or LINKINIT.
+  a_failover_shrink :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ((active_q & ~module_active) != '0) && state != S_RESET &&
+      state != S_PARAM |-> state inside {S_REPAIR, S_SPEEDCHANGE, S_CAL})
+  else $error("dnb_ltsm_sva: an active module left the mask outside a failover map build");
+
+  // A module joins the active mask only at a rejoin in DATATRAIN (or at the negotiation).
+  a_failover_grow :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ((module_active & ~active_q) != '0) |-> state inside {S_DATATRAIN, S_CAL, S_PARAM, S_RESET})
+  else $error("dnb_ltsm_sva: a module joined the mask outside DATATRAIN");
+
+  for (genvar m = 0; m < NM; m++) begin : g_fo_reason
+    a_failover_reason :
+    assert property (@(posedge clk) disable iff (!rst_n) fo_failed[m] |-> fo_reason[m][2:0] != '0)
+    else $error("dnb_ltsm_sva: module %0d failed over without a reason", m);
+  end
+
+  logic [3:0] fo_mask4;
+  logic [3:0] fo_reasons_seen;
+  assign fo_mask4 = 4'(module_active);
+  always_comb begin
+    fo_reasons_seen = '0;
+    for (int m = 0; m < NM; m++) begin
+      if (fo_failed[m]) fo_reasons_seen = fo_reason[m];
+    end
+  end
+
+  // Sampled one cycle after the failover event (the reasons are registered with it) and while
+  // the new mask is in place from the map build on.
+  logic fo_sample_q;
+  logic fo_mask_q;
+  always_ff @(posedge clk) begin
+    fo_sample_q <= rst_n && failover_event;
+    if (!rst_n || failover_event) fo_mask_q <= rst_n && failover_event;
+    else if (state == S_ACTIVE) fo_mask_q <= 1'b0;
+  end
+
+  covergroup cg_failover @(posedge clk);
+    option.per_instance = 1;
+    cp_mask: coverpoint fo_mask4 iff (rst_n && fo_mask_q && state == S_ACTIVE) {
+      bins module0 = {4'b0001};
+      bins higher_one = {4'b0010, 4'b0100, 4'b1000};
+      bins two = {4'b0011, 4'b0101, 4'b0110, 4'b1001, 4'b1010, 4'b1100};
+    }
+    cp_reason: coverpoint fo_reasons_seen iff (rst_n && fo_sample_q) {
+      bins lanes = {4'h1};
+      bins valid = {4'h2};
+      bins clock = {4'h3};
+      bins partner_lanes = {4'h9};
+      bins partner_valid = {4'hA};
+    }
+    cp_rejoin: coverpoint (module_active == NM'('1))
+        iff (rst_n && failed_once_q && state == S_ACTIVE && NM > 1) {
+      bins all = {1'b1};
+    }
+  endgroup
+
+  cg_state    u_cg_state = new();
+  cg_outcome  u_cg_outcome = new();
+  cg_failover u_cg_failover = new();
 
 endmodule

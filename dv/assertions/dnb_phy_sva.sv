@@ -9,7 +9,7 @@
 //   no transmit lane driver enabled in PAT_DATA that the map does not use (and every used one
 //   enabled), no receiver enabled in mission mode that the map does not use, no lane of an
 //   inactive module enabled in any pattern; the select of each lane one-hot or zero. Legal
-//   controls from the LTSM: width never WIDTH_RSVD, module_active 0 or modules 0..M-1 with M in
+//   controls from the LTSM: width never WIDTH_RSVD, module_active 0 or M modules with M in
 //   {1, 2, 4}, a gearbox ratio of at most 8 in PAT_DATA, a legal tx_pattern and a legal cmp_mode
 //   at cmp_start; the map of a direction changes only while it carries no data (tx_pattern_cur
 //   not PAT_DATA, rx_frame_en 0) and is left alone MAP_SETTLE_CYCLES before data or a compare
@@ -255,13 +255,13 @@ module dnb_phy_sva #(
     end
   end
 
-  // Legal controls: module_active 0 or modules 0..M-1 with M in {1, 2, 4} (within NM); the
-  // gearbox ratio G = (NM / M) * (N / L) at most 8.
+  // Legal controls: module_active 0 or M modules with M in {1, 2, 4} (within NM): modules
+  // 0..M-1 after training, any such subset after a module failover (chapter "Link training state
+  // machine", "Module failover"); the gearbox ratio G = (NM / M) * (N / L) at most 8.
   function automatic bit active_legal(input logic [NM-1:0] act);
-    logic [3:0] a4;
-    a4 = 4'(act);
-    return (a4 == 4'b0000) || (a4 == 4'b0001) || (NM >= 2 && a4 == 4'b0011) ||
-        (NM >= 4 && a4 == 4'b1111);
+    int cnt;
+    cnt = $countones(act);
+    return (cnt == 0) || (cnt == 1) || (cnt == 2) || (cnt == 4);
   endfunction
 
   function automatic int log2_ratio(input logic [NM-1:0] act, input width_e w);
@@ -355,7 +355,7 @@ module dnb_phy_sva #(
   ) && active_legal(
       rx_module_active
   ))
-  else $error("dnb_phy_sva: module_active is not modules 0..M-1 with M = 1, 2 or 4");
+  else $error("dnb_phy_sva: module_active is not 1, 2 or 4 modules");
 
   a_ratio_legal :
   assert property (@(posedge clk) disable iff (!rst_n) tx_data_on |-> log2_ratio(

@@ -233,7 +233,10 @@ bind dnb_d2d_top dnb_ltsm_sva #(
     .rate_target(u_ltsm.rate_target),
     .reversed(u_ltsm.reversed_local),
     .repaired(u_ltsm.repaired),
-    .flit_fmt(u_link.flit_fmt)
+    .flit_fmt(u_link.flit_fmt),
+    .failover_event(u_ltsm.fo_event),
+    .fo_failed(u_ltsm.fo_failed),
+    .fo_reason(u_ltsm.fo_reason)
 );
 
 // The packer checker at every DUT top, so that it reads the link's data-width ratio

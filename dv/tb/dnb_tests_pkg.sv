@@ -118,6 +118,10 @@ package dnb_tests_pkg;
   `include "dv/tests/top/wconv_perf_rfctl/dnb_wconv_perf_rfctl_test.svh"
   `include "dv/tests/top/err_nop_idle_f68/dnb_err_nop_idle_f68_test.svh"
   `include "dv/tests/top/err_nop_idle_f256/dnb_err_nop_idle_f256_test.svh"
+  `include "dv/tests/top/failover_bbdfe/dnb_failover_bbdfe_test.svh"
+  `include "dv/tests/top/failover_train_bbdfe/dnb_failover_train_bbdfe_test.svh"
+  `include "dv/tests/top/failover_m4x16/dnb_failover_m4x16_test.svh"
+  `include "dv/tests/top/perf_failover_bbdfe/dnb_perf_failover_bbdfe_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -532,6 +536,22 @@ package dnb_tests_pkg;
         dnb_err_nop_idle_f256_test t = new();
         test = t;
       end
+      "failover_bbdfe": begin
+        dnb_failover_bbdfe_test t = new();
+        test = t;
+      end
+      "failover_train_bbdfe": begin
+        dnb_failover_train_bbdfe_test t = new();
+        test = t;
+      end
+      "failover_m4x16": begin
+        dnb_failover_m4x16_test t = new();
+        test = t;
+      end
+      "perf_failover_bbdfe": begin
+        dnb_perf_failover_bbdfe_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -566,7 +586,8 @@ package dnb_tests_pkg;
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
       " f68_zero_word sb_corrupt die_reset pm_lost_ack",
       " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
-      " err_nop_idle_f68 err_nop_idle_f256"
+      " err_nop_idle_f68 err_nop_idle_f256",
+      " failover_bbdfe failover_train_bbdfe failover_m4x16 perf_failover_bbdfe"
     };
   endfunction
 

@@ -195,6 +195,22 @@ module dnb_ltsm #(
 
   logic                          [   LCNT_W-1:0]                               peer_offer_lanes_q;
 
+  // Module failover
+  logic                                                                        failover;
+  verdict_e                                                                    verdict_eff;
+  logic                          [       NM-1:0]                               use_mask;
+  logic                                                                        lock_wait_over;
+  logic                                                                        rejoin_load;
+  logic                          [       NM-1:0]                               power_mask;
+  logic                          [       NM-1:0]                               rejoin_clear;
+  logic                          [       NM-1:0]                               fo_failed;
+  logic                          [       NM-1:0][                         3:0] fo_reason;
+  logic                                                                        fo_event;
+  dnb_reg_pkg::status_phy_t                                                    drive_status;
+  dnb_reg_pkg::ev_phy_t                                                        drive_events;
+  logic                          [       NM-1:0][dnb_reg_pkg::SPARE_CNT_W-1:0] repaired_active;
+  dnb_reg_pkg::repair_entry_t    [       NM-1:0][ dnb_reg_pkg::MAX_SPARES-1:0] repair_map_active;
+
   assign peer_offer = phy_param_t'(act_data);
 
   // ---------------------------------------------------------------------------------------------
@@ -337,7 +353,7 @@ module dnb_ltsm #(
       .local_mask_b      (local_mask_b),
       .peer_mask_a       (peer_mask_a),
       .peer_mask_b       (peer_mask_b),
-      .link_verdict      (link_verdict),
+      .link_verdict      (verdict_eff),
       .worst_module      (worst_module),
       .worst_count       (worst_count),
       .f_clear           (f_clear),
@@ -351,6 +367,8 @@ module dnb_ltsm #(
       .map_ready         (map_ready),
       .width             (width),
       .module_active     (module_active),
+      .lock_mask         (power_mask),
+      .lock_wait_over    (lock_wait_over),
       .afe_rate          (afe_rate),
       .afe_pll_relock_req(afe_pll_relock_req),
       .sb_module_up      (sb_module_up),
@@ -416,6 +434,7 @@ module dnb_ltsm #(
       .f_clear        (f_clear),
       .f_save         (f_save),
       .f_restore      (f_restore),
+      .f_clear_modules(rejoin_clear),
       .module_mask    (module_active),
       .base_width     (base_width),
       .base_lanes     (base_lanes),
@@ -453,9 +472,10 @@ module dnb_ltsm #(
       .apply        (map_apply),
       .restore      (map_restore),
       .save_hard    (f_save),
+      .load_active  (rejoin_load),
       .apply_width  (apply_width),
       .base_width   (base_width),
-      .module_mask  (neg_module_mask),
+      .module_mask  (use_mask),
       .peer_reversed(peer_reversed),
       .rec_local    (rec_local),
       .rec_peer     (rec_peer),
@@ -469,6 +489,44 @@ module dnb_ltsm #(
       .ready        (map_ready),
       .rx_rec       (rx_rec)
   );
+
+  // Module failover: the verdict between REPAIR and WIDTH (a failover goes the REPAIR way, with
+  // the unrepairable modules out of the mask the map applies), rejoin and the RETRAIN lock wait.
+  dnb_ltsm_failover #(
+      .CFG(CFG)
+  ) u_failover (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .state         (state),
+      .state_next    (state_next),
+      .state_change  (state_change),
+      .neg_mask      (neg_module_mask),
+      .module_active (module_active),
+      .rec_local     (rec_local),
+      .rec_peer      (rec_peer),
+      .rx_clk_lock   (rx_clk_lock),
+      .tx_pattern_cur(phy.tx_pattern_cur),
+      .lock_wait     (ltsm_ctrl.pll_relock),
+      .lock_wait_over(lock_wait_over),
+      .failover      (failover),
+      .use_mask      (use_mask),
+      .power_mask    (power_mask),
+      .rejoin_load   (rejoin_load),
+      .rejoin_clear  (rejoin_clear),
+      .failed_mask   (fo_failed),
+      .reason        (fo_reason),
+      .failover_event(fo_event)
+  );
+
+  assign verdict_eff = failover ? VERDICT_REPAIR : link_verdict;
+
+  // A module out of the link (failed over or idle) repairs nothing: its repair status reads 0.
+  always_comb begin
+    for (int m = 0; m < NM; m++) begin
+      repaired_active[m]   = module_active[m] ? repaired[m] : '0;
+      repair_map_active[m] = module_active[m] ? repair_map[m] : '0;
+    end
+  end
 
   dnb_ltsm_repair_status #(
       .CFG(CFG)
@@ -509,9 +567,10 @@ module dnb_ltsm #(
       .rate              (afe_rate),
       .width             (width),
       .module_active     (module_active),
+      .power_mask        (power_mask),
       .reversed          (reversed_local),
-      .repaired          (repaired),
-      .repair_map        (repair_map),
+      .repaired          (repaired_active),
+      .repair_map        (repair_map_active),
       .partner_cap       (partner_cap),
       .eq_ctrl           (eq_ctrl),
       .tx_pattern        (phy.tx_pattern),
@@ -528,10 +587,22 @@ module dnb_ltsm #(
       .afe_tx_eq_preset  (afe_tx_eq_preset),
       .afe_rx_eq_preset  (afe_rx_eq_preset),
       .sbinit_active     (sbinit_active),
-      .phy_status        (phy_status),
-      .phy_events        (phy_events),
+      .phy_status        (drive_status),
+      .phy_events        (drive_events),
       .err_report        (err_report)
   );
+
+  // Status and events with the module failover fields.
+  always_comb begin
+    phy_status           = drive_status;
+    phy_status.fo_active = 4'(module_active);
+    phy_status.fo_failed = 4'(fo_failed);
+    phy_status.fo_neg    = 4'(neg_module_mask);
+    phy_status.fo_reason = '0;
+    for (int m = 0; m < NM; m++) phy_status.fo_reason[m] = fo_reason[m];
+    phy_events                 = drive_events;
+    phy_events.module_failover = fo_event;
+  end
 
   // Remaining logical PHY controls.
   assign phy.rate           = afe_rate;

@@ -40,6 +40,7 @@ module dnb_ltsm_drive #(
     input dnb_pkg::rate_e rate,
     input dnb_pkg::width_e width,
     input logic [CFG.num_modules-1:0] module_active,
+    input logic [CFG.num_modules-1:0] power_mask,  // active, or rejoining after a failover
     input logic [CFG.num_modules-1:0] reversed,
     input logic [CFG.num_modules-1:0][dnb_reg_pkg::SPARE_CNT_W-1:0] repaired,
     input dnb_reg_pkg::repair_entry_t [CFG.num_modules-1:0][dnb_reg_pkg::MAX_SPARES-1:0] repair_map,
@@ -206,7 +207,7 @@ module dnb_ltsm_drive #(
     end else begin
       sb_init_q <= (state == LTSM_SBINIT);
       for (int m = 0; m < NM; m++) begin
-        if (!module_active[m]) power_q[2*m+:2] <= MB_OFF;
+        if (!power_mask[m]) power_q[2*m+:2] <= MB_OFF;
         else if (state == LTSM_L1) power_q[2*m+:2] <= MB_STANDBY;
         else if (state_mb_on(state)) power_q[2*m+:2] <= MB_ON;
         else power_q[2*m+:2] <= MB_OFF;

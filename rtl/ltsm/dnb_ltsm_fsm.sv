@@ -109,6 +109,8 @@ module dnb_ltsm_fsm #(
     input  logic                                                     map_ready,
     input  dnb_pkg::width_e                                          width,
     input  logic                        [       CFG.num_modules-1:0] module_active,
+    input  logic                        [       CFG.num_modules-1:0] lock_mask,
+    input  logic                                                     lock_wait_over,
     // Rate, relock and sideband module state
     output dnb_pkg::rate_e                                           afe_rate,
     output logic                                                     afe_pll_relock_req,
@@ -180,6 +182,8 @@ module dnb_ltsm_fsm #(
       .apply_width      (apply_width),
       .width            (width),
       .module_active    (module_active),
+      .lock_mask        (lock_mask),
+      .lock_wait_over   (lock_wait_over),
       .fsm              (fsm_if.core)
   );
 

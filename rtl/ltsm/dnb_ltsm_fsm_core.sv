@@ -72,6 +72,10 @@ module dnb_ltsm_fsm_core #(
     output dnb_pkg::width_e                                       apply_width,
     input  dnb_pkg::width_e                                       width,
     input  logic                     [       CFG.num_modules-1:0] module_active,
+    // Module failover: modules powered on (active, or rejoining in RETRAIN), the end of the
+    // receive clock wait of RETRAIN
+    input  logic                     [       CFG.num_modules-1:0] lock_mask,
+    input  logic                                                  lock_wait_over,
     // Units of the state machine
            dnb_ltsm_fsm_if.core                                   fsm
 );
@@ -117,7 +121,11 @@ module dnb_ltsm_fsm_core #(
   assign fsm.entry = entry_q;
   assign fsm.attempt = attempt_q;
   assign fsm.peer_info = peer_info_q;
-  assign fsm.clk_lock_all = (rx_clk_lock | ~module_active) == '1;
+  assign fsm.clk_lock_all = (rx_clk_lock | ~lock_mask) == '1;
+  // A module whose forwarded clock does not lock within the wait goes on unlocked and fails its
+  // alignment in DATATRAIN, where the module failover takes it out.
+  assign
+      fsm.clk_lock_ok = fsm.clk_lock_all || (lock_wait_over && ((rx_clk_lock & lock_mask) != '0));
   assign fsm.main_done = req_answered && peer_req && !rsp_pending;
   assign fsm.res_mask = is_record_state(state_q) ? module_active : NM'(1);
   assign fsm.mod_done = ((mreq_answered | ~fsm.res_mask) == '1) &&

@@ -23,6 +23,7 @@ interface dnb_ltsm_fsm_if #(
   logic mod_done;  // every per-module handshake of the state is complete
   logic [NM-1:0] res_mask;  // modules that send a RESULT_REQ in the state
   logic clk_lock_all;  // forwarded clock locked on every active module
+  logic clk_lock_ok;  // RETRAIN: every active module locked, or some after the lock wait
   logic [3:0] mask4;  // active modules, 4 bits
   logic peer_lanes_ok;  // the partner's active lanes (peer_info width) equal the local ones
   logic st_expired;  // state timer expired
@@ -63,7 +64,8 @@ interface dnb_ltsm_fsm_if #(
 
   modport core(
       output state, entry, change, state_d, attempt, peer_info, main_done, mod_done, res_mask,
-      output clk_lock_all, mask4, peer_lanes_ok, st_expired, wait_expired, to_error, exit_sel,
+      output clk_lock_all, clk_lock_ok, mask4, peer_lanes_ok, st_expired, wait_expired, to_error,
+      output exit_sel,
       input init_exit, init_issue_req, init_issue_mreq, settle, settle_start, cal_relock_start,
       input peer_attempt, train_exit, train_issue_req, train_issue_mreq, afe_rate, rate_tgt,
       input link_exit, link_issue_req, stall_start, reason, own_l2, error_exit, error_base,
@@ -84,7 +86,7 @@ interface dnb_ltsm_fsm_if #(
   );
 
   modport link(
-      input state, entry, change, state_d, peer_info, main_done, clk_lock_all, mask4,
+      input state, entry, change, state_d, peer_info, main_done, clk_lock_ok, mask4,
       input peer_lanes_ok, afe_rate,
       output link_exit, link_issue_req, stall_start, reason, own_l2
   );

@@ -2,7 +2,7 @@
 // machine.
 //
 // Function: RETRAIN (to DATATRAIN when its handshake is complete and every active module's
-//   forwarded clock is locked), LINKINIT (checks of the partner's rate, lanes and module mask,
+//   forwarded clock is locked, or some of them after the lock wait of the module failover), LINKINIT (checks of the partner's rate, lanes and module mask,
 //   receive scrambler sync), ACTIVE with its phases (run; the stall handshake with the adapter;
 //   the PM handshake) and the causes of leaving it, first applicable and never lowered: link
 //   error (lp_state_req = LINKERROR or a partner restart; TRAINERROR without a report), retrain
@@ -162,7 +162,7 @@ module dnb_ltsm_fsm_link (
     fsm.link_exit = '0;
     case (fsm.state)
       LTSM_RETRAIN: begin
-        fsm.link_exit.go       = fsm.main_done && fsm.clk_lock_all;
+        fsm.link_exit.go       = fsm.main_done && fsm.clk_lock_ok;
         fsm.link_exit.go_state = LTSM_MBTRAIN_DATATRAIN;
       end
       LTSM_LINKINIT: begin

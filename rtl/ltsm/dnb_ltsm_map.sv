@@ -6,10 +6,13 @@
 //   receive map from the local records, the transmit map from the partner's records. A build
 //   loads the records and sets one mask bit per listed lane and per cycle (8 cycles, no wide
 //   decode); apply builds from the current records, restore from the hard copies kept at
-//   MBINIT.REPAIRMB (save_hard). ready is 1 when no build runs and MAP_SETTLE_CYCLES have passed
+//   MBINIT.REPAIRMB (save_hard). The active modules follow module_mask (the negotiated modules
+//   less those a module failover excluded) at the end of every build and on load_active (the
+//   rejoin at RETRAIN entry). ready is 1 when no build runs and MAP_SETTLE_CYCLES have passed
 //   since the last change. The half selects are 0 at the base width (the region starts at lane 0).
 // Latency: a build takes REC_LANES + 1 cycles; ready follows MAP_SETTLE_CYCLES later.
-// Handshakes: none; clear, set_base, apply and restore are one-cycle pulses, at most one at a time.
+// Handshakes: none; clear, set_base, apply, restore and load_active are one-cycle pulses, at most
+//   one at a time.
 module dnb_ltsm_map #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
@@ -22,6 +25,7 @@ module dnb_ltsm_map #(
     input  logic                                                                     apply,
     input  logic                                                                     restore,
     input  logic                                                                     save_hard,
+    input  logic                                                                     load_active,
     input  dnb_pkg::width_e                                                          apply_width,
     // Negotiated parameters and records
     input  dnb_pkg::width_e                                                          base_width,
@@ -141,6 +145,10 @@ module dnb_ltsm_map #(
       idx_q    <= idx_q + 1'b1;
       build_q  <= !build_last;
       settle_q <= SETTLE_W'(MAP_SETTLE_CYCLES);
+      if (build_last) active_q <= module_mask;
+    end else if (load_active) begin
+      active_q <= module_mask;
+      settle_q <= SETTLE_W'(MAP_SETTLE_CYCLES);
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
     end
@@ -153,7 +161,7 @@ module dnb_ltsm_map #(
   assign tx_reversed   = tx_reversed_q;
   assign width         = width_q;
   assign module_active = active_q;
-  assign ready         = !build_q && (settle_q == '0) && !start;
+  assign ready         = !build_q && (settle_q == '0) && !start && !load_active;
   assign rx_rec        = rx_app_q;
 
 endmodule

@@ -6,7 +6,7 @@
 //   (track/clock failures), REPAIRVAL (valid-lane failures, modules without an aligned data lane)
 //   and REVERSAL (reversed, inconclusive), or one repair record per module (REPAIRMB, DATATRAIN)
 //   through the per-module lane scans. Keeps the failed-lane masks F (receive numbering, lanes
-//   [0, Lb + Sc)) and F_hard, records the partner's results (RESULT_REQ fields and records), and
+//   [0, Lb + Sc)) and F_hard (cleared per module when a failed-over module rejoins), records the partner's results (RESULT_REQ fields and records), and
 //   gives the link verdict (largest verdict of all records of both dies) with its worst record.
 // Latency: result_ready rises 1 cycle after cmp_done (REPAIRCLK) or NP + 4 cycles after it
 //   (scanned results); it clears when the state changes.
@@ -37,6 +37,7 @@ module dnb_ltsm_results #(
     input logic f_clear,
     input logic f_save,
     input logic f_restore,
+    input logic [CFG.num_modules-1:0] f_clear_modules,
     // Negotiated parameters
     input logic [CFG.num_modules-1:0] module_mask,
     input dnb_pkg::width_e base_width,
@@ -224,6 +225,14 @@ module dnb_ltsm_results #(
     if (!rst_n || f_clear) begin
       f_q      <= '0;
       f_hard_q <= '0;
+    end else if (f_clear_modules != '0) begin
+      // Rejoin: failed-over modules are tried again with no failed lane.
+      for (int m = 0; m < NM; m++) begin
+        if (f_clear_modules[m]) begin
+          f_q[m]      <= '0;
+          f_hard_q[m] <= '0;
+        end
+      end
     end else begin
       if (f_save) f_hard_q <= f_q;
       if (f_restore) begin

@@ -4,6 +4,7 @@ rtl/ltsm/dnb_ltsm_negotiate.sv
 rtl/ltsm/dnb_ltsm_lane_scan.sv
 rtl/ltsm/dnb_ltsm_results.sv
 rtl/ltsm/dnb_ltsm_map.sv
+rtl/ltsm/dnb_ltsm_failover.sv
 rtl/ltsm/dnb_ltsm_repair_status.sv
 rtl/ltsm/dnb_ltsm_msg_rx.sv
 rtl/ltsm/dnb_ltsm_handshake.sv

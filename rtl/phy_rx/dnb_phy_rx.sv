@@ -3,8 +3,8 @@
 // Function: chapter "Logical PHY", receive path. Per module (dnb_phy_rx_frontend): per-lane bit
 //   alignment and lock hunt, deskew FIFOs written at the module's strobe, lane ID and PRBS checks.
 //   dnb_phy_rx_deskew aligns all lanes of all modules to one word; the read stage
-//   (dnb_phy_rx_read, read strobe = afe_rx_strobe[0]) unmaps the lanes, the
-//   output stage (dnb_phy_rx_frame) descrambles, frames, de-stripes and rebuilds the RDI word
+//   (dnb_phy_rx_read, read strobe of the lowest active module with clock lock) unmaps the lanes,
+//   the output stage (dnb_phy_rx_frame) descrambles, frames, de-stripes and rebuilds the RDI word
 //   over G strobes. dnb_phy_rx_scr_sync finds the end of ALIGN; dnb_phy_rx_cmp runs the compares
 //   with the per-physical-lane error counters of dnb_phy_rx_err_cnt. Near-end loopback takes the
 //   transmit unit's lane words and strobe in place of the AFE (lock taken as 1).
@@ -104,12 +104,33 @@ module dnb_phy_rx #(
 
   assign clk_lock = loopback ? '1 : lock_sync;
 
-  // Read strobe: module 0's strobe itself (a lane of a module that strobes in the same cycle is
-  // read through the FIFO write bypass). It enables the read registers, the read pointers and
-  // the descramblers; it comes from a flop of the AFE (chapter "Analog front-end ports").
-  logic rd_stb;
+  // Read strobe: the strobe of the lowest active module with a locked receive clock (module 0
+  // unless a module failover took it out or its clock stopped), selected by a register (a lane of
+  // a module that strobes in the same cycle is read through the FIFO write bypass). It enables
+  // the read registers, the read pointers and the descramblers; it comes from a flop of the AFE
+  // (chapter "Analog front-end ports"). With no such module the select falls back to the lowest
+  // active module, then to module 0.
+  logic          rd_stb;
+  logic [NM-1:0] rd_sel_q;
+  logic [NM-1:0] rd_sel_d;
 
-  assign rd_stb = rx_strobe[0];
+  always_comb begin
+    logic [NM-1:0] cand;
+    cand = ctrl.module_active & clk_lock;
+    if (cand == '0) cand = ctrl.module_active;
+    if (cand == '0) cand = NM'(1);
+    rd_sel_d = cand & ~(cand - NM'(1));  // lowest set bit
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_sel_q <= NM'(1);
+    end else begin
+      rd_sel_q <= rd_sel_d;
+    end
+  end
+
+  assign rd_stb = (rx_strobe & rd_sel_q) != '0;
 
   // Alignment control
   logic                                       hunt_start;

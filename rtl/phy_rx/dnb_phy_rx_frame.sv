@@ -8,7 +8,9 @@
 //   VALID_IDLE). c != 0: next strobe of the block (error if not VALID_DATA). A block always runs
 //   Sb = G * blk_words strobes. The logical lane words are XORed with the descrambler words and
 //   their bytes placed by inverse striping as slice c mod G of the RDI word: per RDI byte one
-//   AND-OR mux over the width combinations. After slice G - 1 the word leaves with pl_valid for
+//   AND-OR mux over the pairs (width combination, physical module) that can hold the byte's rank
+//   (the rank of an active module is the count of active modules below it, so the inverse
+//   striping also covers the subsets a module failover leaves). After slice G - 1 the word leaves with pl_valid for
 //   one cycle and pl_frame_err = OR of its strobes' errors. Each flagged word and each discarded
 //   non-idle strobe is one evt_framing_error.
 // Latency: one cycle: pl_valid in the cycle after b_stb of the word's last slice.
@@ -59,16 +61,18 @@ module dnb_phy_rx_frame #(
   localparam logic [2:0] MAX_LOG2G_V = MAX_LOG2G[2:0];
 
   // Registered configuration: combination one-hot, G - 1, Sb - 1
-  logic [   NCOMBO-1:0] combo_q;
-  logic [          2:0] gmask_q;
-  logic [BLK_CNT_W-1:0] sb_mask_q;
-  logic [   NCOMBO-1:0] combo_d;
-  logic [          2:0] gmask_d;
-  logic [BLK_CNT_W-1:0] sb_mask_d;
-  logic [          1:0] log2m;
-  logic [          1:0] wsel;
-  logic [          2:0] log2g_wide;
-  logic [          1:0] log2g;
+  logic [   NCOMBO-1:0]         combo_q;
+  logic [       NM-1:0][NM-1:0] place_q;  // place_q[p][r]: module p holds rank r
+  logic [       NM-1:0][NM-1:0] place_d;
+  logic [          2:0]         gmask_q;
+  logic [BLK_CNT_W-1:0]         sb_mask_q;
+  logic [   NCOMBO-1:0]         combo_d;
+  logic [          2:0]         gmask_d;
+  logic [BLK_CNT_W-1:0]         sb_mask_d;
+  logic [          1:0]         log2m;
+  logic [          1:0]         wsel;
+  logic [          2:0]         log2g_wide;
+  logic [          1:0]         log2g;
 
   always_comb begin
     int active_count;
@@ -101,6 +105,27 @@ module dnb_phy_rx_frame #(
           ) == int'(log2m)) begin
         combo_d[k] = 1'b1;
       end
+    end
+  end
+
+  // Rank of each active module: the count of active modules below it.
+  always_comb begin
+    int below;
+    below   = 0;
+    place_d = '0;
+    for (int p = 0; p < NM; p++) begin
+      if (module_active[p]) begin
+        place_d[p][below] = 1'b1;
+        below = below + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      place_q <= '0;
+    end else begin
+      place_q <= place_d;
     end
   end
 
@@ -196,25 +221,42 @@ module dnb_phy_rx_frame #(
     end
   end
 
+  // Module p can hold rank r in a combination of M modules when r <= p and the ranks above r
+  // fit into the modules above p.
+  function automatic bit rank_fits(int k, int p, int r);
+    int mods;
+    mods = 1 << combo_log2m(NM, k);
+    return (r < mods) && (r <= p) && (p - r <= NM - mods);
+  endfunction
+
   for (genvar b = 0; b < R; b++) begin : g_byte
-    logic [NCOMBO-1:0][7:0] part;
-    logic [NCOMBO-1:0]      part_en;
+    logic [NCOMBO-1:0][NM-1:0][7:0] part;
+    logic [NCOMBO-1:0]              part_en;
     for (genvar k = 0; k < NCOMBO; k++) begin : g_combo
       if (combo_valid(NM, k)) begin : g_used
         localparam int LANE = destripe_lane(NM, N, k, b);
         localparam int HALF = destripe_byte(NM, N, k, b);
         localparam int SLICE = destripe_slice(NM, N, k, b);
-        assign part[k] = {8{combo_q[k]}} & desc[LANE/N][LANE%N][HALF*8+:8];
+        localparam int RANK = LANE / N;
+        for (genvar p = 0; p < NM; p++) begin : g_mod
+          if (rank_fits(k, p, RANK)) begin : g_fit
+            assign part[k][p] = {8{combo_q[k] && place_q[p][RANK]}} & desc[p][LANE%N][HALF*8+:8];
+          end else begin : g_nofit
+            assign part[k][p] = '0;
+          end
+        end
         assign part_en[k] = combo_q[k] && slice_is[SLICE];
       end else begin : g_unused
-        assign part[k] = '0;
+        assign part[k]    = '0;
         assign part_en[k] = 1'b0;
       end
     end
     always_comb begin
       byte_d[b] = '0;
       for (int k = 0; k < NCOMBO; k++) begin
-        byte_d[b] = byte_d[b] | part[k];
+        for (int p = 0; p < NM; p++) begin
+          byte_d[b] = byte_d[b] | part[k][p];
+        end
       end
       byte_en[b] = data_strobe && (|part_en);
     end

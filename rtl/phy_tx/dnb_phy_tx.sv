@@ -60,16 +60,17 @@ module dnb_phy_tx #(
   end
 
   // Controls of the strobe
-  logic                             slice0;
-  logic                             data_valid;
-  logic                             hold_en;
-  logic                             scr_reload;
-  logic                             prbs_strobe;
-  logic           [    LOG2G_W-1:0] log2g;
-  logic           [     NCOMBO-1:0] combo;
-  train_pattern_e                   pat_strobe;
-  logic           [ALIGN_POS_W-1:0] pos_strobe;
-  vcode_e                           vcode_strobe;
+  logic                                     slice0;
+  logic                                     data_valid;
+  logic                                     hold_en;
+  logic                                     scr_reload;
+  logic                                     prbs_strobe;
+  logic           [    LOG2G_W-1:0]         log2g;
+  logic           [     NCOMBO-1:0]         combo;
+  logic           [         NM-1:0][NM-1:0] place;  // module failover: rank of each active module
+  train_pattern_e                           pat_strobe;
+  logic           [ALIGN_POS_W-1:0]         pos_strobe;
+  vcode_e                                   vcode_strobe;
 
   dnb_phy_tx_ctrl #(
       .CFG(CFG)
@@ -91,6 +92,7 @@ module dnb_phy_tx #(
       .prbs_strobe   (prbs_strobe),
       .log2g         (log2g),
       .combo         (combo),
+      .place         (place),
       .pat_strobe    (pat_strobe),
       .pos_strobe    (pos_strobe),
       .vcode_strobe  (vcode_strobe),
@@ -134,6 +136,7 @@ module dnb_phy_tx #(
       .prbs_strobe(prbs_strobe),
       .log2g      (log2g),
       .combo      (combo),
+      .place      (place),
       .scr_seq    (scr_seq),
       .scr_en     (ctrl.scr_en),
       .lane_word  (lane_word)

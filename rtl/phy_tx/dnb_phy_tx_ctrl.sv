@@ -8,7 +8,9 @@
 //   pattern of the strobe and the one on the lanes) and the gearbox is at slice 0. A word
 //   boundary inside a block without an accepted word sends a zero word (data_valid 0);
 //   prbs_strobe marks a strobe of PAT_PRBS (the lane LFSRs then run even while scr_init). Also
-//   derives the gearbox ratio and the striping combination from width and module_active.
+//   derives the gearbox ratio and the striping combination from width and module_active, and the
+//   rank of each active module (place[p][r]: module p carries the bytes of rank r, the number of
+//   active modules below p), so that striping runs over any subset left by a module failover.
 // Latency: the decision is combinational in the strobe cycle (pat_strobe, pos_strobe,
 //   vcode_strobe: the input of the transmit stage's output registers); tx_pattern_cur and
 //   tx_align_wrap describe the output registers (the lanes).
@@ -19,35 +21,36 @@ module dnb_phy_tx_ctrl #(
     localparam int NCOMBO = dnb_phy_pkg::num_combos(CFG.num_modules)
 ) (
     // Clock and reset
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
     // Transmit word strobe of the AFE
-    input  logic                                                       strobe,
+    input  logic                                                               strobe,
     // Control from the LTSM
-    input  dnb_phy_pkg::train_pattern_e                                tx_pattern,
-    input  logic                                                       tx_data_en,
-    input  dnb_pkg::width_e                                            width,
-    input  logic                        [                      NM-1:0] module_active,
-    input  logic                        [                         1:0] blk_words_log2,
+    input  dnb_phy_pkg::train_pattern_e                                        tx_pattern,
+    input  logic                                                               tx_data_en,
+    input  dnb_pkg::width_e                                                    width,
+    input  logic                        [                      NM-1:0]         module_active,
+    input  logic                        [                         1:0]         blk_words_log2,
     // RDI handshake
-    input  logic                                                       lp_valid,
-    output logic                                                       pl_trdy,
+    input  logic                                                               lp_valid,
+    output logic                                                               pl_trdy,
     // Controls of the strobe (valid in strobe cycles)
-    output logic                                                       slice0,
-    output logic                                                       data_valid,
-    output logic                                                       hold_en,
-    output logic                                                       scr_reload,
-    output logic                                                       prbs_strobe,
+    output logic                                                               slice0,
+    output logic                                                               data_valid,
+    output logic                                                               hold_en,
+    output logic                                                               scr_reload,
+    output logic                                                               prbs_strobe,
     // Configuration derived from width and module_active (registered)
-    output logic                        [ dnb_phy_tx_pkg::LOG2G_W-1:0] log2g,
-    output logic                        [                  NCOMBO-1:0] combo,
+    output logic                        [ dnb_phy_tx_pkg::LOG2G_W-1:0]         log2g,
+    output logic                        [                  NCOMBO-1:0]         combo,
+    output logic                        [                      NM-1:0][NM-1:0] place,
     // Pattern, ALIGN position and valid code of the strobe (into the output registers)
-    output dnb_phy_pkg::train_pattern_e                                pat_strobe,
-    output logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0] pos_strobe,
-    output dnb_phy_tx_pkg::vcode_e                                     vcode_strobe,
+    output dnb_phy_pkg::train_pattern_e                                        pat_strobe,
+    output logic                        [dnb_phy_pkg::ALIGN_POS_W-1:0]         pos_strobe,
+    output dnb_phy_tx_pkg::vcode_e                                             vcode_strobe,
     // Lanes: pattern now on the lanes, and the strobe that sends ALIGN position 63
-    output dnb_phy_pkg::train_pattern_e                                tx_pattern_cur,
-    output logic                                                       tx_align_wrap
+    output dnb_phy_pkg::train_pattern_e                                        tx_pattern_cur,
+    output logic                                                               tx_align_wrap
 );
 
   import dnb_pkg::*;
@@ -65,36 +68,38 @@ module dnb_phy_tx_ctrl #(
   end
 
   // Registered configuration
-  logic           [  LOG2G_W-1:0] log2g_q;
-  logic           [   NCOMBO-1:0] combo_q;
-  logic           [          2:0] gmask_q;  // G - 1
-  logic           [BLK_CNT_W-1:0] sb_mask_q;  // Sb - 1 (strobes per block - 1)
-  logic           [  LOG2G_W-1:0] log2g_d;
-  logic           [   NCOMBO-1:0] combo_d;
-  logic           [          2:0] gmask_d;
-  logic           [BLK_CNT_W-1:0] sb_mask_d;
+  logic [LOG2G_W-1:0] log2g_q;
+  logic [NCOMBO-1:0] combo_q;
+  logic [2:0] gmask_q;  // G - 1
+  logic [BLK_CNT_W-1:0] sb_mask_q;  // Sb - 1 (strobes per block - 1)
+  logic [LOG2G_W-1:0] log2g_d;
+  logic [NCOMBO-1:0] combo_d;
+  logic [2:0] gmask_d;
+  logic [BLK_CNT_W-1:0] sb_mask_d;
+  logic [NM-1:0][NM-1:0] place_q;
+  logic [NM-1:0][NM-1:0] place_d;
 
   // Pipeline control state: pattern and ALIGN position on the lanes (the output registers)
-  train_pattern_e                 pat1_q;
-  logic           [    POS_W-1:0] pos1_q;
-  logic           [BLK_CNT_W-1:0] blk_q;  // position of the next strobe in its block; 0: none
-  logic                           word_valid_q;  // the word in the gearbox was accepted (not zero)
+  train_pattern_e pat1_q;
+  logic [POS_W-1:0] pos1_q;
+  logic [BLK_CNT_W-1:0] blk_q;  // position of the next strobe in its block; 0: none
+  logic word_valid_q;  // the word in the gearbox was accepted (not zero)
 
   // Decision of the strobe
-  train_pattern_e                 pat_req;
-  train_pattern_e                 pat_eff;
-  logic           [    POS_W-1:0] pos_eff;
-  logic                           in_block;
-  logic                           align_busy;
-  logic                           accept;
-  logic                           data_strobe;
-  vcode_e                         vcode_eff;
-  logic           [BLK_CNT_W-1:0] blk_d;
+  train_pattern_e pat_req;
+  train_pattern_e pat_eff;
+  logic [POS_W-1:0] pos_eff;
+  logic in_block;
+  logic align_busy;
+  logic accept;
+  logic data_strobe;
+  vcode_e vcode_eff;
+  logic [BLK_CNT_W-1:0] blk_d;
 
   // Configuration: log2(M) from the contiguous active mask, log2(G), combination, masks.
-  logic           [          1:0] log2m;
-  logic           [          1:0] wsel;
-  logic           [          2:0] log2g_wide;
+  logic [1:0] log2m;
+  logic [1:0] wsel;
+  logic [2:0] log2g_wide;
 
   always_comb begin
     int active_count;
@@ -131,17 +136,32 @@ module dnb_phy_tx_ctrl #(
     end
   end
 
+  // Rank of each active module: the count of active modules below it.
+  always_comb begin
+    int below;
+    below   = 0;
+    place_d = '0;
+    for (int p = 0; p < NM; p++) begin
+      if (module_active[p]) begin
+        place_d[p][below] = 1'b1;
+        below = below + 1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log2g_q   <= '0;
       combo_q   <= '0;
       gmask_q   <= '0;
       sb_mask_q <= '0;
+      place_q   <= '0;
     end else begin
       log2g_q   <= log2g_d;
       combo_q   <= combo_d;
       gmask_q   <= gmask_d;
       sb_mask_q <= sb_mask_d;
+      place_q   <= place_d;
     end
   end
 
@@ -202,6 +222,7 @@ module dnb_phy_tx_ctrl #(
 
   assign log2g          = log2g_q;
   assign combo          = combo_q;
+  assign place          = place_q;
   assign pat_strobe     = pat_eff;
   assign pos_strobe     = pos_eff;
   assign vcode_strobe   = vcode_eff;

@@ -4,9 +4,9 @@
 // Function: takes the slice of the strobe (slice 0 straight from lp_data, slices 1..G-1 from the
 //   holding register, which is loaded with the RDI word shifted down by Bs bytes at every gearbox
 //   strobe), stripes its bytes onto the logical lanes and XORs the scrambler word. Byte j of
-//   logical lane i of module m is slice byte i + L*m + L*M*j: one AND-OR mux per lane byte over
-//   the striping combinations (active width, module count) that use the lane, at most 3 * (log2
-//   NM + 1) inputs. A strobe without accepted data (idle, or a zero word inside a block) sends
+//   logical lane i of the active module of rank r is slice byte i + L*r + L*M*j: one AND-OR mux
+//   per lane byte over the pairs (striping combination, rank) that can place a byte on the lane
+//   (module p holds ranks p - (NM - M) .. min(p, M - 1)), selected by combo and place. A strobe without accepted data (idle, or a zero word inside a block) sends
 //   the scrambler word alone (scrambled zeros). Words of lanes a combination does not use are
 //   don't-care: the lane map sends no logical lane there. In a PAT_PRBS strobe (prbs_strobe) every
 //   lane's word is its LFSR word, whatever scr_en: the PRBS pattern of physical lane a is the
@@ -26,21 +26,22 @@ module dnb_phy_tx_stripe #(
     localparam int NCOMBO = dnb_phy_pkg::num_combos(CFG.num_modules)
 ) (
     // Clock
-    input  logic                                             clk,
+    input  logic                                              clk,
     // RDI word (slice 0 of a word accepted in this strobe)
-    input  logic [                    R*8-1:0]               lp_data,
+    input  logic [                    R*8-1:0]                lp_data,
     // Gearbox control from dnb_phy_tx_ctrl
-    input  logic                                             slice0,
-    input  logic                                             data_valid,
-    input  logic                                             hold_en,
-    input  logic                                             prbs_strobe,
-    input  logic [dnb_phy_tx_pkg::LOG2G_W-1:0]               log2g,
-    input  logic [                 NCOMBO-1:0]               combo,
+    input  logic                                              slice0,
+    input  logic                                              data_valid,
+    input  logic                                              hold_en,
+    input  logic                                              prbs_strobe,
+    input  logic [dnb_phy_tx_pkg::LOG2G_W-1:0]                log2g,
+    input  logic [                 NCOMBO-1:0]                combo,
+    input  logic [                     NM-1:0][NM-1:0]        place,
     // LFSR words of every lane (data lanes: the scramblers), and the scrambler enable
-    input  logic [                     NM-1:0][P-1:0][W-1:0] scr_seq,
-    input  logic                                             scr_en,
+    input  logic [                     NM-1:0][ P-1:0][W-1:0] scr_seq,
+    input  logic                                              scr_en,
     // One word per logical lane (data lanes), and the PRBS words of the spare lanes
-    output logic [                     NM-1:0][P-1:0][W-1:0] lane_word
+    output logic [                     NM-1:0][ P-1:0][W-1:0] lane_word
 );
 
   import dnb_phy_tx_pkg::*;
@@ -82,23 +83,35 @@ module dnb_phy_tx_stripe #(
     assign combo_unused[k] = dnb_phy_pkg::combo_valid(NM, k) ? 1'b0 : combo[k];
   end
 
-  // Striping mux: per logical lane byte, one input per combination that uses the lane.
+  // Module p can carry rank r in a combination of M modules when r <= p and the ranks above r
+  // fit into the modules above p.
+  function automatic bit rank_fits(int k, int p, int r);
+    int mods;
+    mods = 1 << dnb_phy_pkg::combo_log2m(NM, k);
+    return (r < mods) && (r <= p) && (p - r <= NM - mods);
+  endfunction
+
+  // Striping mux: per logical lane byte, one input per (combination, rank) that uses the lane.
   for (genvar m = 0; m < NM; m++) begin : g_mod
     for (genvar i = 0; i < N; i++) begin : g_lane
       for (genvar j = 0; j < 2; j++) begin : g_byte
-        logic [NCOMBO-1:0][7:0] part;
+        logic [NCOMBO-1:0][NM-1:0][7:0] part;
         for (genvar k = 0; k < NCOMBO; k++) begin : g_combo
-          localparam int SRC = stripe_src_byte(NM, N, k, m, i, j);
-          if (SRC >= 0) begin : g_used
-            assign part[k] = {8{combo[k]}} & slice_src[SRC*8+:8];
-          end else begin : g_unused
-            assign part[k] = '0;
+          for (genvar r = 0; r < NM; r++) begin : g_rank
+            localparam int SRC = rank_fits(k, m, r) ? stripe_src_byte(NM, N, k, r, i, j) : -1;
+            if (SRC >= 0) begin : g_used
+              assign part[k][r] = {8{combo[k] && place[m][r]}} & slice_src[SRC*8+:8];
+            end else begin : g_unused
+              assign part[k][r] = '0;
+            end
           end
         end
         always_comb begin
           striped[m][i][j*8+:8] = '0;
           for (int k = 0; k < NCOMBO; k++) begin
-            striped[m][i][j*8+:8] = striped[m][i][j*8+:8] | part[k];
+            for (int r = 0; r < NM; r++) begin
+              striped[m][i][j*8+:8] = striped[m][i][j*8+:8] | part[k][r];
+            end
           end
         end
       end

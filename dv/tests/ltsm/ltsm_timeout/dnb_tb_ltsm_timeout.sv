@@ -10,7 +10,8 @@
 //     resend (the unit's request is answered), TMR_MBINIT_TIMEOUT ends the state;
 //   pll_never: the PLL never relocks in SPEEDCHANGE: ERR_PLL_LOCK at TMR_PLL_RELOCK;
 //   repairmb_speed_module1: the partner's REPAIRMB record of module 1 is SPEED (5 lanes) at the
-//     bottom rate: ERR_LANE_REPAIR with module 1 and the lane count in its context.
+//     bottom rate and that of module 0 WIDTH (no module left to fail over to): ERR_LANE_REPAIR
+//     with module 1 and the lane count in its context.
 // Checked: number and spacing of the sends, the time of TRAINERROR, one error report with its
 // code and context (state, attempt or rate), one phy_events.train_error, TRAINERROR_NOTIFY with
 // the code, TRAIN_STATUS.TRAINERROR_STATE, RESET after TRAINERROR_HOLD_CYCLES and a new SBINIT,
@@ -367,10 +368,14 @@ module dnb_tb_ltsm_timeout;
     end
 
     // The partner's REPAIRMB record of module 1 says SPEED (at 2 GT/s, the bottom of the
-    // ladder): TRAINERROR ERR_LANE_REPAIR whose context names module 1 and its failed lanes.
+    // ladder) and that of module 0 WIDTH, so no working module is left for a module failover:
+    // TRAINERROR ERR_LANE_REPAIR whose context names module 1 (the worst record) and its failed
+    // lanes.
     s = new("repairmb_speed_module1");
     s.partner_repairmb_rec[1].verdict = VERDICT_SPEED;
     s.partner_repairmb_rec[1].count = 4'd5;
+    s.partner_repairmb_rec[0].verdict = VERDICT_WIDTH;
+    s.partner_repairmb_rec[0].count = 4'd5;
     run_to_error(s, LTSM_MBINIT_REPAIRMB, ERR_LANE_REPAIR, 0, t_te);
     if (t_te >= 0) begin
       foreach (env.chk.errs[k]) begin

@@ -56,6 +56,11 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
     void'($value$plusargs("ENFORCE=%s", enforce));
   endfunction
 
+  // Raw lane bandwidth in bytes per link-clock cycle of the link under test.
+  protected virtual function real raw_bytes();
+    return real'(FLIT_BYTES);
+  endfunction
+
   // True when target (fdi, axi, payload) is named in the +ENFORCE list.
   protected function bit enforced(string target);
     string item;
@@ -280,7 +285,7 @@ class dnb_perf_stream_test extends dnb_traffic_test_base;
       real fdi_mean;
       real lat_mean;
       o = (x == DIE_A) ? DIE_B : DIE_A;
-      pct = 100.0 * real'(w_bytes[o] + s_bytes[o]) / (real'(window_cycles) * FLIT_BYTES);
+      pct = 100.0 * real'(w_bytes[o] + s_bytes[o]) / (real'(window_cycles) * raw_bytes());
       w_rate = real'(w_beats[o]) / real'(window_cycles);
       s_rate = real'(s_beats[o]) / real'(window_cycles);
       verdict("THROUGHPUT", "payload", $sformatf(

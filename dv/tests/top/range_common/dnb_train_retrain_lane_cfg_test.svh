@@ -8,10 +8,14 @@
 // - with spare lanes (REPAIR): full width, die B LANE_REPAIR of that module 1, REPAIR_MAP lane 6;
 //   the time from die B leaving ACTIVE to its return is printed as "LATENCY retrain_repair
 //   cycles=N target=4000" and the test fails when it is longer (the requirement's retrain target);
-// - without spares (WIDTH: the region [0, 16) holds a failure and Sc = 0, the width is the base
-//   width, half of 16 lanes is at least a quarter of 16, the gearbox 2 is at most 8, the upper
-//   half [8, 16) is clean and one failure is at most Lb / 4): every module of both dies at half
-//   width (8 active lanes), nothing repaired; "LATENCY retrain_degrade cycles=N" is printed.
+// - without spares, the module's record is unrepairable (the region [0, 16) holds a failure and
+//   Sc = 0); with other modules working the verdict is a module failover (section "Module
+//   failover"): the largest power-of-two count of the other modules, lowest first, carries the
+//   link at full width (two modules: module 0 alone) and "LATENCY retrain_failover cycles=N" is
+//   printed; with one module the verdict is WIDTH (the width is the base width, half of 16 lanes
+//   is at least a quarter of 16, the gearbox 2 is at most 8, the upper half [8, 16) is clean and
+//   one failure is at most Lb / 4): half width (8 active lanes), nothing repaired, "LATENCY
+//   retrain_degrade cycles=N" is printed.
 // The scoreboard checks that no write is lost or duplicated across the retrain; CNT_RETRAIN
 // counts at least one retrain on both dies; the link checks of dnb_train_test_base run again
 // after the traffic.
@@ -75,6 +79,12 @@ class dnb_train_retrain_lane_cfg_test extends dnb_train_test_base;
         fail($sformatf("retrain took %0d cycles, target %0d", t_back - t_left, TARGET));
       end
       expect_repair(DIE_B, m, LANE);
+    end else if (die[DIE_B].cfg.num_modules > 1) begin
+      int others;
+      others = (m >= 4) ? 4 : ((m >= 2) ? 2 : 1);  // power-of-two count of modules 0..m-1
+      $display("LATENCY retrain_failover cycles=%0d (lane fault to ACTIVE: %0d cycles)",
+               t_back - t_left, t_back - t_fault);
+      exp_module_mask = (1 << others) - 1;
     end else begin
       $display("LATENCY retrain_degrade cycles=%0d (lane fault to ACTIVE: %0d cycles)",
                t_back - t_left, t_back - t_fault);

@@ -29,6 +29,7 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
   int exp_rate;
   int exp_format;
   int exp_modules;
+  int exp_module_mask = -1;  // -1: modules 0..exp_modules-1; else the mask after a failover
   int exp_width[NUM_DIES];
   int exp_reversed[NUM_DIES] = '{default: 0};
   int exp_repair_n[NUM_DIES][4] = '{default: '{default: 0}};
@@ -239,7 +240,8 @@ virtual class dnb_train_test_base extends dnb_traffic_test_base;
     check_field(d, REG_LINK_PARAMS, LINK_PARAMS_FORMAT_LSB, 2, exp_format, "LINK_PARAMS.FORMAT",
                 errors);
     check_field(d, REG_LINK_PARAMS, LINK_PARAMS_WIDTH_LSB, 2, width, "LINK_PARAMS.WIDTH", errors);
-    check_field(d, REG_LINK_PARAMS, LINK_PARAMS_MODULES_LSB, 4, (1 << exp_modules) - 1,
+    check_field(d, REG_LINK_PARAMS, LINK_PARAMS_MODULES_LSB, 4,
+                (exp_module_mask >= 0) ? exp_module_mask : (1 << exp_modules) - 1,
                 "LINK_PARAMS.MODULE_MASK", errors);
     check_field(d, REG_LINK_PARAMS, LINK_PARAMS_LANES_LSB, 7, lanes, "LINK_PARAMS.ACTIVE_LANES",
                 errors);
