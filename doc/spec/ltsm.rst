@@ -762,7 +762,8 @@ lane map they had (a module that never trained keeps a straight map) with their 
 ``F[m]`` cleared, so the compare tries them afresh; a module that trains rejoins (link verdict PASS
 or REPAIR with the full mask), one that does not is failed over again. ``FAILOVER_CMD.REJOIN``
 (register) requests such a retrain at once, through the same path as ``LINK_CMD.RETRAIN``. Both
-dies enter every RETRAIN together, so both restore ``Mneg``.
+dies enter every RETRAIN together, so both restore ``Mneg``. A full training (RESET, or
+MBINIT.PARAM after L2) starts with every negotiated module and no failover history.
 
 FO6. **Receive clock lock in RETRAIN.** RETRAIN waits for ``afe_rx_clk_lock`` on every module of
 ``A`` for at most ``TMR_PLL_RELOCK`` cycles from its entry (the time a relock of the partner's

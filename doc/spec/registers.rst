@@ -1714,8 +1714,8 @@ rules are in chapter "Link training state machine", section "Module failover".
      - ``REASON_M<m>`` at bits ``[4m+3:4m]``: reason of the last failover of module ``m``
        (``[2:0]``: 0 none, 1 LANES: more failed lanes than spares, 2 VALID: valid lane or
        alignment failed, 3 CLOCK: receive clock not locked; ``[3]``: found only by the partner,
-       in the other direction). Kept until the module fails over again or the link trains from
-       RESET
+       in the other direction). Kept until the module fails over again or a full training starts
+       (entry to RESET or MBINIT.PARAM, which also clears the failed-over modules)
      - implemented
    * - ``0xA08``
      - ``FAILOVER_CMD``

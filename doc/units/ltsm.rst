@@ -354,9 +354,11 @@ Transitions
 Results of the pattern substates: REPAIRCLK: a failing module on either side is
 ``ERR_CLOCK_REPAIR``; REPAIRVAL: valid-lane failure ``ERR_VALID_REPAIR``, a module without an
 aligned data lane ``ERR_MODULE_FAIL``; REVERSAL: an inconclusive module ``ERR_REVERSAL``; REPAIRMB:
-verdict SPEED is ``ERR_LANE_REPAIR``, otherwise SPEEDCHANGE with the maps applied at the base
-width (WIDTH: one step narrower) and F_hard saved; DATATRAIN: PASS to LINKINIT, REPAIR or WIDTH to
-MBTRAIN.REPAIR, SPEED to SPEEDDEGRADE, or ``ERR_SPEED_DEGRADE`` at 2 GT/s. Every report's context
+the failover verdict (an unrepairable module with a working module left) goes as REPAIR, with
+the unrepairable modules out of the new mask; otherwise verdict SPEED is ``ERR_LANE_REPAIR``,
+else SPEEDCHANGE with the maps applied at the base width (WIDTH: one step narrower) and F_hard
+saved; DATATRAIN: PASS to LINKINIT, REPAIR, failover or WIDTH to MBTRAIN.REPAIR, SPEED to
+SPEEDDEGRADE, or ``ERR_SPEED_DEGRADE`` at 2 GT/s. Every report's context
 holds the state in ``[4:0]`` and the attempt in ``[15:8]``; ``[25:24]`` is the lowest failing
 module, or for ``ERR_LANE_REPAIR`` and ``ERR_SPEED_DEGRADE`` the module of the worst record with
 its failed-lane count in ``[23:16]``; ``ERR_PLL_LOCK`` has the rate in ``[17:16]``.

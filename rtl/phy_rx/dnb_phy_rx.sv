@@ -110,6 +110,8 @@ module dnb_phy_rx #(
   // the read registers, the read pointers and the descramblers; it comes from a flop of the AFE
   // (chapter "Analog front-end ports"). With no such module the select falls back to the lowest
   // active module, then to module 0.
+  localparam logic [NM-1:0] MODULE0 = NM'(1'b1);
+
   logic          rd_stb;
   logic [NM-1:0] rd_sel_q;
   logic [NM-1:0] rd_sel_d;
@@ -118,13 +120,13 @@ module dnb_phy_rx #(
     logic [NM-1:0] cand;
     cand = ctrl.module_active & clk_lock;
     if (cand == '0) cand = ctrl.module_active;
-    if (cand == '0) cand = NM'(1);
-    rd_sel_d = cand & ~(cand - NM'(1));  // lowest set bit
+    if (cand == '0) cand = MODULE0;
+    rd_sel_d = cand & ~(cand - MODULE0);  // lowest set bit
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_sel_q <= NM'(1);
+      rd_sel_q <= MODULE0;
     end else begin
       rd_sel_q <= rd_sel_d;
     end

@@ -34,6 +34,7 @@ class dnb_failover_train_bbdfe_test extends dnb_train_test_base;
 
   virtual task check_after();
     reg_data_t v;
+    int n;
     int exp_reason[NUM_DIES] = '{'h9, 'h1};  // module 0: die A partner LANES, die B LANES
     foreach (die[d]) begin
       die[d].apb.read(REG_FAILOVER_STATUS, v);
@@ -47,8 +48,8 @@ class dnb_failover_train_bbdfe_test extends dnb_train_test_base;
             "die %s: FAILOVER_REASON 0x%04h, expected M0 0x%0h, M1 0", die[d].name, v, exp_reason[d]
             ));
       end
-      read_counter(die[d], CNT_MODULE_FAILOVER, v);
-      if (v != 1) fail($sformatf("die %s: CNT_MODULE_FAILOVER %0d, expected 1", die[d].name, v));
+      read_counter(die[d], CNT_MODULE_FAILOVER, n);
+      if (n != 1) fail($sformatf("die %s: CNT_MODULE_FAILOVER %0d, expected 1", die[d].name, n));
       die[d].apb.read(REG_IRQ_STATUS, v);
       if (!v[IRQ_MODULE_FAILOVER]) begin
         fail($sformatf("die %s: IRQ_STATUS.MODULE_FAILOVER not set", die[d].name));
