@@ -273,6 +273,16 @@ Top level
        when missed: ``+ENFORCE`` in ``test.cfg`` names those targets (``fdi``, ``axi``,
        ``payload``); a target not named is reported with its figure, not failed. The scoreboard
        checks every write and beat; the FDI flit counts of the two dies must agree.
+   * - ``perf_failover_bbdfe``
+     - As ``perf_stream`` after a module failover: on the idle link module 1's forwarded clock
+       toward B stops and the link runs on module 0 alone (LINK_PARAMS.MODULE_MASK 0x1 checked on
+       both dies), 128 bytes per link-clock cycle per direction. Seed 1.
+     - As ``perf_stream`` with the payload divided by 128 bytes per cycle (the raw bandwidth of
+       the remaining lanes); ``axi`` and ``payload`` enforced, ``fdi`` printed (the gearbox of one
+       module adds a strobe to a target stated for the full link). Run on this tree, seed 1:
+       payload 90.5 % both directions (target 85 %), W 0.477 and stream 0.428 beats per cycle,
+       AXI-to-AXI idle 26.1 cycles (target 32), FDI-to-FDI idle 15 cycles (14 on the full link,
+       not enforced here); ``perf_stream`` seeds 1 and 2 on the same tree: 89.6 %.
    * - ``mixed_width``
      - Mixed pair (``dv/tb/tb_mixed.f``): Baseband-DFE die A (1024-bit AXI) against RF-control
        die B (256-bit AXI), trained with lane skew; 200 random legal writes and reads (every burst
@@ -583,9 +593,20 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
 Every top-level test also runs the bound LTSM checker ``dnb_ltsm_sva`` (legal states and
 transitions of the chapter, messages acted on only in their state and attempt, the TRAIN
 transmit handshake, relock pulse and rate changes only with it, the relock floor of
-SPEEDCHANGE, the stall handshake, equalization presets from EQ_PRESET_M<m> per rate) and its
-covergroups (states, transitions, rate x width x format, spare used, narrower width, speed
-degrade, reversal).
+SPEEDCHANGE, the stall handshake, equalization presets from EQ_PRESET_M<m> per rate; module
+failover: 1, 2 or 4 active modules in ACTIVE, the failover event only at an exit of REPAIRMB or
+DATATRAIN, the mask shrinking only in the map build of a failover and growing only in DATATRAIN,
+a reason for every failed-over module) and its covergroups (states, transitions, rate x width x
+format, spare used, narrower width, speed degrade, reversal; failover masks, reasons and
+rejoin).
+
+Module failover, what was run on this tree (one CI seed each, 2 jobs, a heavily loaded
+machine): ``failover_bbdfe`` passed (after the clock loss the link was ACTIVE again on module 0
+about 3,180 cycles after the fault, after the five stuck lanes on module 1 about 3,610 cycles
+after the fault, both through the replay or deskew detection, RETRAIN, the failed DATATRAIN,
+MBTRAIN.REPAIR and the second DATATRAIN); ``failover_train_bbdfe`` passed; ``failover_m4x16``
+passed (four to two about 3,620 cycles after the faults, two to one about 3,830). There is no
+target for the time of a failover.
 
 Parameter range at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

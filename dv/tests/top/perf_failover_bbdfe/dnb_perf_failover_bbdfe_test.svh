@@ -4,10 +4,11 @@
 // on the idle link: the retrain fails module 1 over and the link runs on module 0 alone (checked:
 // LINK_PARAMS.MODULE_MASK 0x1 on both dies), 64 lanes at 8 GT/s, 128 bytes per link-clock cycle
 // per direction (gearbox 2: one 256-byte flit every two strobes). Then perf_stream runs as on the
-// full link: the idle latencies (printed, not enforced: the gearbox adds a strobe) and, under 4 KB
-// writes with saturated streams in both directions, the payload per direction, now divided by the
-// raw bandwidth of the remaining lanes, 128 bytes per cycle; target at least 85 %, enforced as
-// +ENFORCE=payload in test.cfg.
+// full link: the idle latencies (the AXI-to-AXI one enforced; the FDI-to-FDI one printed only,
+// since the gearbox of the one-module link adds a strobe to a target stated for the full link)
+// and, under 4 KB writes with saturated streams in both directions, the payload per direction,
+// now divided by the raw bandwidth of the remaining lanes, 128 bytes per cycle; target at least
+// 85 %, enforced (+ENFORCE=axi,payload in test.cfg).
 class dnb_perf_failover_bbdfe_test extends dnb_perf_stream_test;
 
   localparam int MODULE_BYTES = 128;  // 64 lanes x 16 bits per strobe, one module
