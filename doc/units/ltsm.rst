@@ -546,6 +546,12 @@ release, ``CNT_PARTNER_RESET`` + 1, SLVERR for its outstanding requests, trainin
 What was run
 ------------
 
+Module failover: ``ltsm_bringup``, ``ltsm_early_msg`` and ``ltsm_timeout`` (seeds 1 2 3; in
+``repairmb_speed_module1`` module 0's partner record is now WIDTH too, so that no module is left
+to fail over to and the expected ``ERR_LANE_REPAIR`` still follows) passed; the top-level failover
+tests of chapter "Test plan" passed with the failover checks of ``dnb_ltsm_sva``. The LTSM unit
+bench has no failover scenario of its own.
+
 On the tree of this chapter (Verilator 5.052, assertions on, random initial values),
 ``python3 scripts/run_tests.py --build <folder> -j 3 <tests>``: the unit tests ``ltsm_bringup``,
 ``ltsm_early_msg`` and ``ltsm_timeout`` passed with seeds 1, 2 and 3 each (9 of 9; the attempt

@@ -472,6 +472,10 @@ The unit is part of ``dnb_d2d_top`` and runs inside the top-level tests (``dv/te
 What was run
 ------------
 
+De-striping by rank and the read strobe of the lowest locked active module (module failover):
+``phy_pair_skew`` passed on this tree; at the top level the failover tests listed in chapter "Test
+plan" passed, including a read strobe from module 1 (mask 0x2) and from module 2 (mask 0x4).
+
 On commit bdad3b6 (one transmit stage, bit alignment at offsets 1 to 16, the lock rule of 3 marker
 words, the window of ``Dlim + 1`` strobes), Verilator 5.052 with assertions on and random initial
 values, through ``make test JOBS=4 TESTS="phy perf_stream wr_4k_throughput bringup train_ repair

@@ -354,6 +354,11 @@ started compare, and the compare results change only at ``cmp_done`` or after ``
 What was run
 ------------
 
+Striping by rank (module failover): ``phy_pair_skew`` and the margin sweeps passed on this tree;
+at the top level ``failover_bbdfe`` (masks 0x1 and 0x2), ``failover_train_bbdfe`` (0x2),
+``failover_m4x16`` (0x5 and 0x4) and ``perf_failover_bbdfe`` passed with the bound PHY checker,
+whose legal masks are now any 1, 2 or 4 modules.
+
 The results of ``phy_pair_skew``, ``phy_pair_skew_rfctl`` and ``phy_align_phase_rfctl`` are in the
 chapter "Logical PHY receive", section "What was run": every seed passed, with no transmit port
 error. The checker's new properties were each driven into a violation by a scratch testbench of

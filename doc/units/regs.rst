@@ -366,6 +366,10 @@ coverage data of a build with Verilator's ``--coverage-user``.
 What was run
 ------------
 
+Module failover region (this change): ``regs_apb`` (seeds 1 2 3) and ``regs_apb_rfctl`` (seed
+1) passed with the model extended by the region, counter 24 and interrupt 15; ``regs_top`` seed
+1 passed at the top level.
+
 In a scratch folder outside the repository, on a harness that instantiates ``dnb_regs`` with
 ``CFG_BASEBAND_DFE`` and with ``CFG_RF_CONTROL`` and brings every port and every interface signal
 out: ``verilator --lint-only -Wall`` with ``lint/verilator.vlt`` and ``slang -f lint/slang.f``
