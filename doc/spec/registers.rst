@@ -237,10 +237,10 @@ Address map summary
      - ``TIME_LO``, ``TIME_HI``
      - RO
      - free-running ``lclk`` cycle counter
-   * - ``0x400`` - ``0x45C``
+   * - ``0x400`` - ``0x47C``
      - ``CNT_*``
      - RO
-     - 24 saturating 32-bit link counters (19 reserved)
+     - 32 saturating 32-bit link counters (19 and 25-27 reserved)
    * - ``0x480``
      - ``LANE_SEL``
      - RW
@@ -269,6 +269,10 @@ Address map summary
      - ``MARGIN_*``, ``HEALTH_*``
      - RW / W1S / W1C / RO
      - margin region: margin sweeps and link health
+   * - ``0xA00`` - ``0xA08``
+     - ``FAILOVER_*``
+     - RO / W1S
+     - module failover region: active and failed-over modules, reasons, rejoin command
 
 Every address in ``0x000`` - ``0xFFF`` not in this table is unmapped (``PSLVERR``).
 
@@ -1172,6 +1176,13 @@ is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
      - received flits the FEC decoder flagged uncorrectable; each is also a CRC error
        (``adapter.fec_uncorr``)
      - implemented
+   * - ``0x460``
+     - 24
+     - ``CNT_MODULE_FAILOVER``
+     - module failovers: exits of MBINIT.REPAIRMB or MBTRAIN.DATATRAIN with the FAILOVER verdict,
+       one per exit whatever the number of modules taken out (chapter "Link training state
+       machine", "Module failover"; ``phy.module_failover``)
+     - implemented
    * - ``0x470``
      - 28
      - ``CNT_MARGIN_SWEEP``
@@ -1621,25 +1632,25 @@ Interrupts
      - Release 1
    * - ``0x600``
      - ``IRQ_STATUS``
-     - 14:0
+     - 15:0
      - W1C
      - one bit per cause (table below), set by the event, reset 0
      - implemented
    * - ``0x604``
      - ``IRQ_ENABLE``
-     - 14:0
+     - 15:0
      - RW
      - 1 enables the cause onto the interrupt output, reset 0
      - implemented
    * - ``0x608``
      - ``IRQ_SET``
-     - 14:0
+     - 15:0
      - W1S
      - writing 1 sets the ``IRQ_STATUS`` bit (software test of the interrupt path)
      - implemented
    * - ``0x60C``
      - ``IRQ_PENDING``
-     - 14:0
+     - 15:0
      - RO
      - ``IRQ_STATUS & IRQ_ENABLE``
      - implemented
@@ -1702,6 +1713,10 @@ top level through a two-flop synchronizer into the ``pclk`` domain, as a level. 
    * - 14
      - ``MARGIN_DONE``
      - a margin sweep ends, normally or by an abort (``MARGIN_STATUS.BUSY`` falls)
+   * - 15
+     - ``MODULE_FAILOVER``
+     - a module failover (``phy.module_failover``, chapter "Link training state machine", "Module
+       failover")
 
 FEC region
 ----------
@@ -1749,6 +1764,66 @@ and cannot be set, and ``FEC_CAPABLE`` is 0.
 
 At 16 GT/s and above FEC is on by rule whatever ``FEC_REQ`` holds (PX5; the rate is not built in
 this release).
+
+Module failover region
+----------------------
+
+Region ``0xA00`` - ``0xA3F``; addresses of the region not listed are unmapped (``PSLVERR``). The
+rules are in chapter "Link training state machine", section "Module failover".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 8 38 12
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Field
+     - Release 1
+   * - ``0xA00``
+     - ``FAILOVER_STATUS``
+     - 3:0
+     - RO
+     - 0
+     - ``ACTIVE_MASK``: modules in use (``module_active``; equals ``LINK_PARAMS.MODULE_MASK`` in
+       ACTIVE)
+     - implemented
+   * -
+     -
+     - 7:4
+     - RO
+     - 0
+     - ``FAILED_MASK``: modules failed over and not rejoined (cleared at every RETRAIN entry, set
+       again by a failover)
+     -
+   * -
+     -
+     - 11:8
+     - RO
+     - 0
+     - ``NEG_MASK``: the negotiated modules (``Mneg``)
+     -
+   * - ``0xA04``
+     - ``FAILOVER_REASON``
+     - 15:0
+     - RO
+     - 0
+     - ``REASON_M<m>`` at bits ``[4m+3:4m]``: reason of the last failover of module ``m``
+       (``[2:0]``: 0 none, 1 LANES: more failed lanes than spares, 2 VALID: valid lane or
+       alignment failed, 3 CLOCK: receive clock not locked; ``[3]``: found only by the partner,
+       in the other direction). Kept until the module fails over again or a full training starts
+       (entry to RESET or MBINIT.PARAM, which also clears the failed-over modules)
+     - implemented
+   * - ``0xA08``
+     - ``FAILOVER_CMD``
+     - 0
+     - W1S
+     - 0
+     - ``REJOIN``: request a retrain now (as ``LINK_CMD.RETRAIN``), at which every failed-over
+       module is tried again; reads 0
+     - implemented
 
 Remote register access mailbox
 ------------------------------

@@ -11,7 +11,7 @@
 //   mission mode the receivers enabled are the used lanes, or every lane of the active modules
 //   while the margin engine or link-health monitor uses the idle ones (rx_monitor_idle); no lane
 //   of an inactive module enabled in any pattern; the select of each lane one-hot or zero. Legal
-//   controls from the LTSM: width never WIDTH_RSVD, module_active 0 or modules 0..M-1 with M in
+//   controls from the LTSM: width never WIDTH_RSVD, module_active 0 or M modules with M in
 //   {1, 2, 4}, a gearbox ratio of at most 8 in PAT_DATA, a legal tx_pattern and a legal cmp_mode
 //   at cmp_start; the map of a direction changes only while it carries no data (tx_pattern_cur
 //   not PAT_DATA, rx_frame_en 0) and is left alone MAP_SETTLE_CYCLES before data or a compare
@@ -274,13 +274,13 @@ module dnb_phy_sva #(
     end
   end
 
-  // Legal controls: module_active 0 or modules 0..M-1 with M in {1, 2, 4} (within NM); the
-  // gearbox ratio G = (NM / M) * (N / L) at most 8.
+  // Legal controls: module_active 0 or M modules with M in {1, 2, 4} (within NM): modules
+  // 0..M-1 after training, any such subset after a module failover (chapter "Link training state
+  // machine", "Module failover"); the gearbox ratio G = (NM / M) * (N / L) at most 8.
   function automatic bit active_legal(input logic [NM-1:0] act);
-    logic [3:0] a4;
-    a4 = 4'(act);
-    return (a4 == 4'b0000) || (a4 == 4'b0001) || (NM >= 2 && a4 == 4'b0011) ||
-        (NM >= 4 && a4 == 4'b1111);
+    int cnt;
+    cnt = $countones(act);
+    return (cnt == 0) || (cnt == 1) || (cnt == 2) || (cnt == 4);
   endfunction
 
   function automatic int log2_ratio(input logic [NM-1:0] act, input width_e w);
@@ -374,7 +374,7 @@ module dnb_phy_sva #(
   ) && active_legal(
       rx_module_active
   ))
-  else $error("dnb_phy_sva: module_active is not modules 0..M-1 with M = 1, 2 or 4");
+  else $error("dnb_phy_sva: module_active is not 1, 2 or 4 modules");
 
   a_ratio_legal :
   assert property (@(posedge clk) disable iff (!rst_n) tx_data_on |-> log2_ratio(

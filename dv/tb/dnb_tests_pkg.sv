@@ -127,6 +127,10 @@ package dnb_tests_pkg;
   `include "dv/tests/top/fec_errors_bbdfe/dnb_fec_errors_bbdfe_test.svh"
   `include "dv/tests/top/fec_wr_4k_bbdfe/dnb_fec_wr_4k_bbdfe_test.svh"
   `include "dv/tests/top/fec_perf_stream_bbdfe/dnb_fec_perf_stream_bbdfe_test.svh"
+  `include "dv/tests/top/failover_bbdfe/dnb_failover_bbdfe_test.svh"
+  `include "dv/tests/top/failover_train_bbdfe/dnb_failover_train_bbdfe_test.svh"
+  `include "dv/tests/top/failover_m4x16/dnb_failover_m4x16_test.svh"
+  `include "dv/tests/top/perf_failover_bbdfe/dnb_perf_failover_bbdfe_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -570,6 +574,22 @@ package dnb_tests_pkg;
         dnb_fec_perf_stream_bbdfe_test t = new();
         test = t;
       end
+      "failover_bbdfe": begin
+        dnb_failover_bbdfe_test t = new();
+        test = t;
+      end
+      "failover_train_bbdfe": begin
+        dnb_failover_train_bbdfe_test t = new();
+        test = t;
+      end
+      "failover_m4x16": begin
+        dnb_failover_m4x16_test t = new();
+        test = t;
+      end
+      "perf_failover_bbdfe": begin
+        dnb_perf_failover_bbdfe_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -606,7 +626,8 @@ package dnb_tests_pkg;
       " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
       " err_nop_idle_f68 err_nop_idle_f256",
       " margin_active_rfctl margin_active_bbdfe link_health_rfctl sw_margin",
-      " fec_bringup_bbdfe fec_errors_bbdfe fec_wr_4k_bbdfe fec_perf_stream_bbdfe"
+      " fec_bringup_bbdfe fec_errors_bbdfe fec_wr_4k_bbdfe fec_perf_stream_bbdfe",
+      " failover_bbdfe failover_train_bbdfe failover_m4x16 perf_failover_bbdfe"
     };
   endfunction
 

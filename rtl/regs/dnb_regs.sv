@@ -236,6 +236,8 @@ module dnb_regs #(
   logic                                                      width_mismatch_rise;
   word_t                                                     rd_link_status;
   word_t                                                     rd_link_params;
+  word_t                                                     rd_failover_status;
+  word_t                                                     rd_failover_reason;
   word_t                                                     rd_train_status;
   word_t                                                     rd_lane_repair;
   word_t               [                            NMS-1:0] rd_repair_map;
@@ -270,7 +272,9 @@ module dnb_regs #(
       .rd_partner_link    (rd_partner_link),
       .rd_partner_pools0  (rd_partner_pools0),
       .rd_partner_pools1  (rd_partner_pools1),
-      .rd_lane_err        (rd_lane_err)
+      .rd_lane_err        (rd_lane_err),
+      .rd_failover_status (rd_failover_status),
+      .rd_failover_reason (rd_failover_reason)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -470,6 +474,7 @@ module dnb_regs #(
     irq_cause[dnb_reg_pkg::IRQ_LINK_HEALTH]       = irq_link_health;
     irq_cause[dnb_reg_pkg::IRQ_MARGIN_DONE]       = irq_margin_done;
     irq_cause[dnb_reg_pkg::IRQ_FEC_THRESHOLD]     = fec_event;
+    irq_cause[dnb_reg_pkg::IRQ_MODULE_FAILOVER]   = ev_q.phy.module_failover;
   end
 
   dnb_regs_irq u_irq (
@@ -584,6 +589,9 @@ module dnb_regs #(
     rd_words[word_of(dnb_reg_pkg::ADDR_FEC_CTRL)] = rd_fec_ctrl;
     rd_words[word_of(dnb_reg_pkg::ADDR_FEC_STATUS)] = rd_fec_status;
     rd_words[word_of(dnb_reg_pkg::ADDR_FEC_THRESHOLD)] = rd_fec_threshold;
+    // Module failover region (FAILOVER_CMD is W1S and reads 0)
+    rd_words[word_of(dnb_reg_pkg::ADDR_FAILOVER_STATUS)] = rd_failover_status;
+    rd_words[word_of(dnb_reg_pkg::ADDR_FAILOVER_REASON)] = rd_failover_reason;
   end
 
 endmodule

@@ -75,6 +75,7 @@ module dnb_regs_counters (
     inc[dnb_reg_pkg::CNT_FEC_CORR_SYM] = inc_t'(ev.adapter.fec_corr_sym);
     inc[dnb_reg_pkg::CNT_FEC_CORR_FLIT] = inc_t'(ev.adapter.fec_corr_flit);
     inc[dnb_reg_pkg::CNT_FEC_UNCORR] = inc_t'(ev.adapter.fec_uncorr);
+    inc[dnb_reg_pkg::CNT_MODULE_FAILOVER] = inc_t'(ev.phy.module_failover);
   end
 
   // ---------------------------------------------------------------------------------------------

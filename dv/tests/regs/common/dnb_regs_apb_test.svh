@@ -221,7 +221,7 @@ class dnb_regs_apb_test;
                         pif.irq,
                         model.irq_level(),
                         model.irq_status,
-                        model.rw[16'h0604][14:0]
+                        model.rw[16'h0604][15:0]
                         ));
   endtask
 
@@ -344,7 +344,8 @@ class dnb_regs_apb_test;
         16'h93C,
         16'h944,
         16'h9FC,
-        16'hA00,
+        16'hA0C,
+        16'hA3C,
         16'hFFC
     };
     phase = "RO writes";
@@ -391,7 +392,7 @@ class dnb_regs_apb_test;
     end
     // Aliases of command registers must not act
     wr(16'h1044, 32'h3);
-    wr(16'h8608, 32'hFFF);
+    wr(16'h8608, IRQ_ALL);
     wr(16'h3054, 32'h3);
     phase = "after refused accesses";
     check_all();
@@ -520,7 +521,7 @@ class dnb_regs_apb_test;
     agent.set_status(quiet_status());
     agent.settle();
     read_status_regs();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     check_irq_pin();
   endtask
 
@@ -555,7 +556,7 @@ class dnb_regs_apb_test;
     phase = "counters";
     dnb_regs_log::info("=== link counters ===");
     wr(16'h0050, $urandom_range(30, 300));
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, $urandom);
     agent.random_pct = 50;
     agent.random_on  = 1;
@@ -570,7 +571,7 @@ class dnb_regs_apb_test;
     for (int i = 0; i < NUM_CNT; i++) rd(16'('h400 + 4 * unsigned'(i)));
     // CRC threshold: directed steps (prev < threshold <= current)
     phase = "CRC threshold";
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0050, 12);
     ev = '0;
     ev.adapter.crc_error = 3;
@@ -641,7 +642,7 @@ class dnb_regs_apb_test;
     phase = "counters";
     wr(16'h0054, 32'h1, 4'h1);
     check_all();
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     check_irq_pin();
   endtask
 
@@ -671,7 +672,7 @@ class dnb_regs_apb_test;
     agent.set_status(quiet_status());
     agent.settle();
     wr(16'h0500, 32'h3);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     read_ferr();
     for (int it = 0; it < 16; it++) begin
       // The first report (one to four sources in one cycle: the lowest source is captured)
@@ -704,7 +705,7 @@ class dnb_regs_apb_test;
       if ($urandom_range(0, 1) != 0) wr(16'h0600, 32'h400);
     end
     wr(16'h0500, 32'h3);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
   endtask
 
   // Produces interrupt cause b by its source (table "Interrupt causes").
@@ -731,6 +732,7 @@ class dnb_regs_apb_test;
       5: ev.adapter.escalation = 1;
       8: ev.adapter.pm_entry = 1;
       9: ev.adapter.pm_exit = 1;
+      15: ev.phy.module_failover = 1;
       4: begin
         wr(16'h0054, 32'h1, 4'h1);
         wr(16'h0050, 5);
@@ -756,7 +758,7 @@ class dnb_regs_apb_test;
       end
       default: ;
     endcase
-    if (b inside {2, 3, 5, 8, 9}) agent.pulse(ev);
+    if (b inside {2, 3, 5, 8, 9, 15}) agent.pulse(ev);
     agent.settle();
   endtask
 
@@ -771,10 +773,11 @@ class dnb_regs_apb_test;
     dnb_regs_log::info("=== interrupts ===");
     agent.set_status(quiet_status());
     agent.settle();
-    wr(16'h0600, 32'h1FFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, 0);
     check_irq_pin(" (all clear)");
     for (int b = 0; b < 13; b++) order.push_back(b);
+    order.push_back(15);  // MODULE_FAILOVER (13 and 14 are driven by the margin region test)
     order.shuffle();
     foreach (order[i]) begin
       int b = order[i];
@@ -790,7 +793,7 @@ class dnb_regs_apb_test;
       rd(16'h0600);
       rd(16'h060C);
       check_irq_pin(" (after W1C)");
-      wr(16'h0600, 32'h1FFF);
+      wr(16'h0600, IRQ_ALL);
       check_irq_pin(" (all cleared)");
     end
     phase = "IRQ_SET";
@@ -809,12 +812,12 @@ class dnb_regs_apb_test;
     // irq falls within 3 pclk cycles after the write that clears the last pending bit completes
     phase = "irq fall";
     repeat (4) begin
-      wr(16'h0608, 32'hFFF);
+      wr(16'h0608, IRQ_ALL);
       wr(16'h0604, 32'h1 << $urandom_range(0, 11));
       check_irq_pin(" (before the clearing write)");
-      apb.access(1, 16'h0600, 32'hFFF, 4'hF, v, e, t0, t1, ok);
+      apb.access(1, 16'h0600, IRQ_ALL, 4'hF, v, e, t0, t1, ok);
       dnb_regs_log::check(ok && !e, "irq fall: IRQ_STATUS write failed");
-      model.write(16'h0600, 32'hFFF, 4'hF);
+      model.write(16'h0600, IRQ_ALL, 4'hF);
       repeat (3) @(negedge pif.pclk);
       dnb_regs_log::check(
           pif.irq === 1'b0, $sformatf(
@@ -831,7 +834,7 @@ class dnb_regs_apb_test;
       agent.settle();
       rd(16'h0600);
     end
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, $urandom);
     check_irq_pin();
   endtask
@@ -862,7 +865,7 @@ class dnb_regs_apb_test;
     phase = "mailbox";
     dnb_regs_log::info("=== mailbox ===");
     wr(16'h070C, 32'h6);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
     wr(16'h0604, $urandom);
     for (int it = 0; it < 10; it++) begin
       bit write = 1'($urandom);
@@ -908,7 +911,7 @@ class dnb_regs_apb_test;
     check_pulses();
     rd(16'h070C);
     wr(16'h070C, 32'h6);
-    wr(16'h0600, 32'hFFF);
+    wr(16'h0600, IRQ_ALL);
   endtask
 
   task automatic t_remote();
@@ -1082,8 +1085,8 @@ class dnb_regs_apb_test;
     agent.set_status(quiet_status());
     agent.settle();
     wr(16'h007C, $urandom | 32'h1);
-    wr(16'h0608, 32'hFFF);
-    wr(16'h0604, 32'hFFF);
+    wr(16'h0608, IRQ_ALL);
+    wr(16'h0604, IRQ_ALL);
     check_irq_pin(" (before the reset)");
     for (int it = 0; it < 2; it++) begin
       bit write = (it == 1);
@@ -1111,8 +1114,8 @@ class dnb_regs_apb_test;
       check_ctrl();
       check_irq_pin(" (after the reset)");
       wr(16'h007C, $urandom);
-      wr(16'h0608, 32'hFFF);
-      wr(16'h0604, 32'hFFF);
+      wr(16'h0608, IRQ_ALL);
+      wr(16'h0604, IRQ_ALL);
     end
     phase = "pclk reset alone";
     wr(16'h0048, $urandom);
@@ -1278,7 +1281,7 @@ class dnb_regs_apb_test;
     lif.margin_status = '0;
     agent.wait_cycles(4);
     phase = "margin region events";
-    wr(16'h0600, 32'h7FFF);
+    wr(16'h0600, IRQ_ALL);
     margin_event(0);
     margin_event(1);
     margin_event(2);  // AUTO_RETRAIN is 1: one retrain request

@@ -6,6 +6,7 @@
 package dnb_regs_tb_pkg;
 
   localparam int NUM_CNT = 32;  // link counters
+  localparam bit [31:0] IRQ_ALL = 32'h0000_FFFF;  // every interrupt cause
 
   // Access type of a register (section "Access types"); a W1C register may hold RO fields.
   typedef enum int {

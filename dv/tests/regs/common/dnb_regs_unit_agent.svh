@@ -146,6 +146,7 @@ class dnb_regs_unit_agent;
     e.phy.train_error = ($urandom_range(0, 7) == 0);
     e.phy.stale_msg = 1'($urandom);
     e.phy.partner_reset = ($urandom_range(0, 7) == 0);
+    e.phy.module_failover = ($urandom_range(0, 7) == 0);
     e.sb.crc_drop = 1'($urandom);
     e.proto.id_drop = 1'($urandom);
     e.proto.msg_error = 1'($urandom);
@@ -183,6 +184,7 @@ class dnb_regs_unit_agent;
     inc[21] = int'(e.adapter.fec_corr_sym);
     inc[22] = int'(e.adapter.fec_corr_flit);
     inc[23] = int'(e.adapter.fec_uncorr);
+    inc[24] = int'(e.phy.module_failover);
   endfunction
 
   // ----------------------------------------------------------------------------------------------
