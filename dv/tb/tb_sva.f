@@ -8,6 +8,8 @@ dv/assertions/dnb_tx_axis_split_sva.sv
 dv/assertions/dnb_axi_checker.sv
 dv/assertions/dnb_fdi_checker.sv
 dv/assertions/dnb_tb_bind.sv
+dv/assertions/dnb_perf_trace_pkg.sv
+dv/assertions/dnb_perf_trace.sv
 dv/assertions/dnb_rx_bridge_sva.sv
 dv/assertions/dnb_rx_axis_pack_sva.sv
 dv/assertions/dnb_regs_sva.sv

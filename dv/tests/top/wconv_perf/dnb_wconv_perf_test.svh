@@ -172,6 +172,8 @@ class dnb_wconv_perf_test extends dnb_traffic_test_base;
     info($sformatf("%0d writes of 4 KB queued per direction", num_writes), 0);
     wait_masters_idle(longint'(num_writes) * longint'(PAGE) + 40_000);
     measuring = 1'b0;
+    // +PERF_TRACE: the credit-loop trace of both dies (dv/assertions/dnb_perf_trace.sv)
+    dnb_perf_trace_pkg::print();
     met = 1'b1;
     foreach (die[d]) begin
       int o;
