@@ -3,8 +3,9 @@ Latency and throughput budget
 
 This chapter gives the customer's performance targets, the budget that each unit must meet so that
 the targets hold, and how each target is measured. Cycle counts are ``lclk`` cycles (2.0 ns) in the
-Baseband-DFE configuration unless a row says otherwise. No figure in this chapter is a result: the
-results are measured by the top-level tests and reported in the README with what was run.
+Baseband-DFE configuration unless a row says otherwise. No figure in this chapter is a result,
+except the measured budget of section "Mixed pair (data-width conversion)", which says what was
+run: the results are measured by the top-level tests and reported in the README with what was run.
 
 Targets
 -------
@@ -117,6 +118,96 @@ rate, MBTRAIN.REPAIR, return to ACTIVE) is the sum of the LTSM's substate times 
 timers (chapter "Link training state machine"), plus the adapter's stall handshake (a few cycles)
 and the replay of outstanding flits (at most ``retry_flits`` = 64 cycles). It must stay within 4,000
 cycles.
+
+Mixed pair (data-width conversion)
+----------------------------------
+
+Target: chapter "Protocol layer", section "Data-width conversion", DW22 (4 KB writes both ways on
+a Baseband-DFE die A against an RF-control die B move data bytes per lclk cycle within 5 % of an
+RF-control pair in the same test). Both pairs run F68 on 16 lanes at 4 GT/s: 32 bytes per word
+strobe, a strobe every second lclk cycle, 16 bytes per cycle on the wire in each direction. The
+difference is the RDI word: 32 bytes on an RF-control die (one strobe), 256 bytes on the
+Baseband-DFE die (8 strobes, 16 cycles), and the 68-byte gearbox's granule ``G`` of 256 bytes on
+both dies of the mixed pair (chapter "Die-to-die adapter", TG1), against 32 on an RF-control pair.
+
+Budget of one WREQ_DATA credit (the pool of die B, 32 beats, limits A to B), measured with the
+credit-loop trace (``dv/assertions/dnb_perf_trace.sv``, plusarg ``+PERF_TRACE``, which prints
+``PERF_TRACE`` lines): test ``wconv_perf`` and its twin ``wconv_perf_rfctl``, seed 1, means over
+the middle three quarters of each run, lclk cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Stage (A to B)
+     - RF-control pair
+     - mixed, before
+     - mixed, now
+   * - W beat takes the credit to the partner's ingress write (packer, adapter, link, unpacker)
+     - 52.5
+     - 61.3
+     - 55.3
+   * - Ingress write to credit freed
+     - 0.3
+     - 0.3
+     - 0.3
+   * - Credit freed to the return taken by the partner's packer (threshold, packer stall)
+     - 11.0
+     - 21.7
+     - 20.2
+   * - Return taken to the credit counter (return flit over the link B to A)
+     - 45.1
+     - 88.8
+     - 87.1
+   * - **Credit round trip**
+     - **108.9**
+     - **172.1**
+     - **162.9**
+   * - Payload flit, FDI to FDI, A to B / B to A
+     - 32.9 / 30.7
+     - 54.4 / 60.5
+     - 48.6 / 61.2
+   * - Bytes per lclk cycle, A to B / B to A
+     - 8.872 / 8.871
+     - 5.776 / 6.077
+     - 6.100 / 6.323
+
+Where the cycles go:
+
+* Both pairs are bound by the RF-control die's buffers, not by the wire: on the RF-control pair the
+  16-flit retry buffer is full in 75 % of the cycles of each die (ack round trip about 92 cycles,
+  16 flits at 0.175 flits per cycle) and the WREQ_DATA counter is empty in 52 %.
+* The Baseband-DFE die's transmit path. The logical PHY takes a 256-byte word only at its first
+  slice and sends it over 16 cycles, so a flit waits for the word in progress and then for its own
+  word; the 68-byte transmit gearbox offers a word only when it is complete. It used to close a
+  partial word with a PDS and zero fill after two cycles without a flit even while the PHY was
+  still sending the word before, so the partial word left half empty: die A's wire was busy in
+  99 % of the cycles, 912 of its 2,091 words carried a PDS, and every message toward B (W beats,
+  B's acks, the credit returns for B's writes) queued behind zero bytes. The gearbox now closes a
+  partial word only after the PHY has asked for a word and found none (unit chapter "Die-to-die
+  adapter and link state manager", section "68-byte transmit gearbox"): 624 of 1,890 words with a
+  PDS, the wire busy in 94 %, flit FDI to FDI A to B 48.6 cycles instead of 54.4. On an
+  RF-control pair the PHY asks at every strobe and the figures are unchanged to the last digit.
+* The Baseband-DFE die's receive path. The logical PHY delivers a 256-byte word when its eighth
+  slice is in, so a flit near the start of a word waits up to 16 cycles more than on an
+  RF-control die (transmit gearbox to the partner's receive gearbox, B to A: 50.0 cycles against
+  25.4).
+* Die B's retry buffer. Its 16 flits wait for A's acks, whose round trip carries both of the
+  above: the buffer is full in 67 % of the cycles, which limits B to A to about 16 flits per
+  160 cycles (0.099 payload flits per cycle against 0.175 on the RF-control pair). While it is
+  full, B's packer takes nothing, so the credit returns for A's writes wait in B as well (the
+  return stage, 87 cycles against 45), and A to B is held by the credits (A's WREQ_DATA counter
+  empty in 79 % of the cycles). While B's flit stream stops inside a 256-byte block, TG2 closes
+  the block with a PDS and zero words: 31 % of B's words are zero, and flits that arrive meanwhile
+  wait for the block's end.
+
+The target is still missed (chapter "Protocol layer", DW22, test ``wconv_perf``, a known
+failure). What remains is the round trip of the 256-byte RDI word (about 16 cycles at each of the
+Baseband-DFE die's transmit and receive PHY, plus the zero fill of 256-byte blocks on die B)
+against the RF-control die's 16-flit retry buffer and 32-beat WREQ_DATA pool, which its own pair
+already uses to the limit. Closing it needs a change outside the bridges and the gearboxes: a
+logical PHY that takes and delivers RDI words in the slices of the strobe on a narrow link, or a
+retry buffer and WREQ_DATA pool on the RF-control die sized for the mixed pair's round trip.
 
 Measurement
 -----------

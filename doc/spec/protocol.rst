@@ -529,7 +529,9 @@ DW22. Throughput target. The conversion costs no link bandwidth: every unit on t
 narrower die's beats as in a pair of the narrower width. 4 KB writes in both directions on a mixed
 pair (Baseband-DFE against RF-control) move data bytes per lclk cycle within 5 % of what a pair of
 two RF-control dies moves in the same test. The wider die's converters therefore run at one narrow
-beat per aclk cycle at least, in every direction.
+beat per aclk cycle at least, in every direction. The pair's measured budget, and the link round
+trip that limits it, are in the chapter "Latency and throughput budget", section "Mixed pair
+(data-width conversion)".
 
 Reference model notes (conversion)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
