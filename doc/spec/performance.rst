@@ -202,7 +202,7 @@ Where the cycles go:
   wait for the block's end.
 
 The target is still missed (chapter "Protocol layer", DW22, test ``wconv_perf``, a known
-failure). What remains is the round trip of the 256-byte RDI word (about 16 cycles at each of the
+failure; seed 2 gives 6.134 and 6.332 bytes per cycle, credit round trips 161.6 and 166.4). What remains is the round trip of the 256-byte RDI word (about 16 cycles at each of the
 Baseband-DFE die's transmit and receive PHY, plus the zero fill of 256-byte blocks on die B)
 against the RF-control die's 16-flit retry buffer and 32-beat WREQ_DATA pool, which its own pair
 already uses to the limit. Closing it needs a change outside the bridges and the gearboxes: a
