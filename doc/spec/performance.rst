@@ -201,13 +201,14 @@ Where the cycles go:
   the block with a PDS and zero words: 31 % of B's words are zero, and flits that arrive meanwhile
   wait for the block's end.
 
-The target is still missed (chapter "Protocol layer", DW22, test ``wconv_perf``, a known
-failure; seed 2 gives 6.134 and 6.332 bytes per cycle, credit round trips 161.6 and 166.4). What remains is the round trip of the 256-byte RDI word (about 16 cycles at each of the
-Baseband-DFE die's transmit and receive PHY, plus the zero fill of 256-byte blocks on die B)
-against the RF-control die's 16-flit retry buffer and 32-beat WREQ_DATA pool, which its own pair
-already uses to the limit. Closing it needs a change outside the bridges and the gearboxes: a
-logical PHY that takes and delivers RDI words in the slices of the strobe on a narrow link, or a
-retry buffer and WREQ_DATA pool on the RF-control die sized for the mixed pair's round trip.
+The target is still missed (chapter "Protocol layer", DW22, test ``wconv_perf``, a known failure;
+seed 2 gives 6.134 and 6.332 bytes per cycle, credit round trips 161.6 and 166.4). What remains is
+the round trip of the 256-byte RDI word (about 16 cycles at each of the Baseband-DFE die's transmit
+and receive PHY, plus the zero fill of 256-byte blocks on die B) against the RF-control die's
+16-flit retry buffer and 32-beat WREQ_DATA pool, which its own pair already uses to the limit.
+Closing it needs a change outside the bridges and the gearboxes: a logical PHY that takes and
+delivers RDI words in the slices of the strobe on a narrow link, or a retry buffer and WREQ_DATA
+pool on the RF-control die sized for the mixed pair's round trip.
 
 Measurement
 -----------
