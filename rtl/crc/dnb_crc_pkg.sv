@@ -113,7 +113,7 @@ package dnb_crc_pkg;
     logic [dnb_pkg::CRC32_W-1:0] col;
     row = '0;
     for (int j = 0; j < dnb_pkg::CRC32_W; j++) begin
-      col = dnb_pkg::CRC32_W'(1) << j;
+      col = dnb_pkg::CRC32_W'(1'b1) << j;
       for (int n = 0; n < FEC_SHIFT_BITS; n++) col = unstep32(col);
       row[j] = col[out_bit];
     end
