@@ -5,7 +5,8 @@
 // every RDI word the adapter transfers (lp_valid and pl_trdy) while the link runs F256 with FEC
 // (fec) holds the CRC-32C of bytes 0..243 in bytes 244..247 (crc[31:24] in byte 244) and the FEC
 // parity of the four codewords in bytes 248..255. The words checked and the mismatches are
-// counted in dnb_fec_ref_pkg (wire_checked, wire_errors) for the tests; a mismatch is an $error.
+// counted in dnb_adapter_fec_sva_pkg (wire_checked, wire_errors) for the tests; a mismatch is
+// an $error.
 // Only configurations with F256 carry the check (one flit per RDI word: Baseband-DFE).
 // Attached to every dnb_adapter by the bind at the end of this file.
 module dnb_adapter_fec_sva #(
@@ -49,9 +50,9 @@ module dnb_adapter_fec_sva #(
         f   = flit_b_t'(lp_data);
         e   = dnb_fec_ref::encode(f);
         crc = crc_bytes(f, 244);
-        wire_checked++;
+        dnb_adapter_fec_sva_pkg::wire_checked++;
         if ({f[244], f[245], f[246], f[247]} !== crc || f[255:248] !== e[255:248]) begin
-          wire_errors++;
+          dnb_adapter_fec_sva_pkg::wire_errors++;
           $error(
               "dnb_adapter_fec_sva: %m: flit with CRC %08h (expected %08h), parity %016h (%016h)",
               {f[244], f[245], f[246], f[247]}, crc, f[255:248], e[255:248]);

@@ -8,11 +8,6 @@ package dnb_fec_ref_pkg;
   typedef logic [255:0][7:0] flit_b_t;
   typedef logic [63:0][7:0] cw_t;
 
-  // Transmitted flits checked against this model by dv/assertions/dnb_adapter_fec_sva.sv (all
-  // adapters of the simulation) and the mismatches found.
-  longint wire_checked = 0;
-  longint wire_errors = 0;
-
   typedef struct {
     flit_b_t    flit;
     logic [3:0] corrected;

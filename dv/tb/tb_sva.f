@@ -15,6 +15,7 @@ dv/assertions/dnb_sideband_sva.sv
 dv/assertions/dnb_phy_sva.sv
 dv/assertions/dnb_adapter_sva.sv
 dv/model/dnb_fec_ref_pkg.sv
+dv/assertions/dnb_adapter_fec_sva_pkg.sv
 dv/assertions/dnb_adapter_fec_sva.sv
 dv/assertions/dnb_lsm_pm_sva.sv
 dv/assertions/dnb_ltsm_sva.sv

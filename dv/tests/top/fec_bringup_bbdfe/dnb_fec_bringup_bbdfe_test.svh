@@ -64,9 +64,9 @@ class dnb_fec_bringup_bbdfe_test extends dnb_wr_random_both_test;
     longint checked0;
     longint checked1;
     check_fec_status(1'b1);
-    checked0 = dnb_fec_ref_pkg::wire_checked;
+    checked0 = dnb_adapter_fec_sva_pkg::wire_checked;
     super.body();
-    checked1 = dnb_fec_ref_pkg::wire_checked;
+    checked1 = dnb_adapter_fec_sva_pkg::wire_checked;
     info($sformatf("%0d flits with FEC checked on the wire", checked1 - checked0), 0);
     if (checked1 - checked0 < longint'(num_writes)) begin
       fail($sformatf(
@@ -75,8 +75,9 @@ class dnb_fec_bringup_bbdfe_test extends dnb_wr_random_both_test;
            num_writes
            ));
     end
-    if (dnb_fec_ref_pkg::wire_errors != 0) begin
-      fail($sformatf("%0d flits with a wrong CRC or FEC parity", dnb_fec_ref_pkg::wire_errors));
+    if (dnb_adapter_fec_sva_pkg::wire_errors != 0) begin
+      fail($sformatf(
+           "%0d flits with a wrong CRC or FEC parity", dnb_adapter_fec_sva_pkg::wire_errors));
     end
     check_no_crc_errors();
     // One die no longer asks: the next parameter exchange turns FEC off on both.
@@ -84,9 +85,9 @@ class dnb_fec_bringup_bbdfe_test extends dnb_wr_random_both_test;
     die[DIE_B].apb.write(REG_FEC_CTRL, 32'd0);
     drop_link(die[DIE_A]);
     check_fec_status(1'b0);
-    checked0 = dnb_fec_ref_pkg::wire_checked;
+    checked0 = dnb_adapter_fec_sva_pkg::wire_checked;
     super.body();
-    if (dnb_fec_ref_pkg::wire_checked != checked0) begin
+    if (dnb_adapter_fec_sva_pkg::wire_checked != checked0) begin
       fail("flits with FEC transmitted after FEC was turned off");
     end
     check_no_crc_errors();

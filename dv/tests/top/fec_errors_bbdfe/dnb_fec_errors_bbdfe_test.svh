@@ -153,8 +153,9 @@ class dnb_fec_errors_bbdfe_test extends dnb_wr_random_both_test;
            )
            ), 0);
     end
-    if (dnb_fec_ref_pkg::wire_errors != 0) begin
-      fail($sformatf("%0d flits with a wrong CRC or FEC parity", dnb_fec_ref_pkg::wire_errors));
+    if (dnb_adapter_fec_sva_pkg::wire_errors != 0) begin
+      fail($sformatf(
+           "%0d flits with a wrong CRC or FEC parity", dnb_adapter_fec_sva_pkg::wire_errors));
     end
   endtask
 

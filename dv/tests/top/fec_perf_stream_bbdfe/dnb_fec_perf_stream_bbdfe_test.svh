@@ -26,9 +26,10 @@ class dnb_fec_perf_stream_bbdfe_test extends dnb_perf_stream_test;
       if (!v[0]) fail($sformatf("die %s: FEC not in use (FEC_STATUS 0x%08h)", die[d].name, v));
     end
     super.body();
-    if (dnb_fec_ref_pkg::wire_checked == 0) fail("no flit with FEC checked on the wire");
-    if (dnb_fec_ref_pkg::wire_errors != 0) begin
-      fail($sformatf("%0d flits with a wrong CRC or FEC parity", dnb_fec_ref_pkg::wire_errors));
+    if (dnb_adapter_fec_sva_pkg::wire_checked == 0) fail("no flit with FEC checked on the wire");
+    if (dnb_adapter_fec_sva_pkg::wire_errors != 0) begin
+      fail($sformatf(
+           "%0d flits with a wrong CRC or FEC parity", dnb_adapter_fec_sva_pkg::wire_errors));
     end
   endtask
 

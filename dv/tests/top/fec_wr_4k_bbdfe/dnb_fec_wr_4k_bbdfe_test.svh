@@ -25,15 +25,18 @@ class dnb_fec_wr_4k_bbdfe_test extends dnb_wr_4k_throughput_test;
       die[d].apb.read(REG_FEC_STATUS, v);
       if (!v[0]) fail($sformatf("die %s: FEC not in use (FEC_STATUS 0x%08h)", die[d].name, v));
     end
-    checked0 = dnb_fec_ref_pkg::wire_checked;
+    checked0 = dnb_adapter_fec_sva_pkg::wire_checked;
     super.body();
     info($sformatf(
-         "%0d flits with FEC checked on the wire", dnb_fec_ref_pkg::wire_checked - checked0), 0);
-    if (dnb_fec_ref_pkg::wire_checked - checked0 < longint'(num_writes) * 2 * BEATS / 2) begin
+         "%0d flits with FEC checked on the wire", dnb_adapter_fec_sva_pkg::wire_checked - checked0
+         ), 0);
+    if (dnb_adapter_fec_sva_pkg::wire_checked - checked0 <
+        longint'(num_writes) * 2 * BEATS / 2) begin
       fail("fewer flits with FEC checked on the wire than the writes need");
     end
-    if (dnb_fec_ref_pkg::wire_errors != 0) begin
-      fail($sformatf("%0d flits with a wrong CRC or FEC parity", dnb_fec_ref_pkg::wire_errors));
+    if (dnb_adapter_fec_sva_pkg::wire_errors != 0) begin
+      fail($sformatf(
+           "%0d flits with a wrong CRC or FEC parity", dnb_adapter_fec_sva_pkg::wire_errors));
     end
   endtask
 
