@@ -117,7 +117,8 @@ A phase of the unit test stalls the encoder at random (``advance`` low 40 % of t
 flushes it (1 % of the cycles) against the cycle model. In the adapter the top-level FEC tests
 (``dv/tests/top/fec_*``) run both units, and the wire checker
 ``dv/assertions/dnb_adapter_fec_sva.sv`` (counts in ``dnb_adapter_fec_sva_pkg``) compares
-every transmitted flit's parity and CRC with the reference model. ``dnb_fec_ref_pkg`` is in ``dv/model``. The bound checkers
+every transmitted flit's parity and CRC with the reference model. ``dnb_fec_ref_pkg`` is in
+``dv/model``. The bound checkers
 ``dv/assertions/dnb_fec_enc_sva.sv`` and ``dnb_fec_dec_sva.sv`` (list
 ``dv/assertions/fec_sva.f``) check the latencies (the encoder's in advancing cycles, with flush,
 and that its output holds while stalled), that no codeword is both corrected and flagged, the flit
