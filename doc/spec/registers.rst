@@ -1674,8 +1674,9 @@ FEC region
 
 The FEC region ``0x800`` - ``0x83F`` controls F256 with FEC (chapter "Flit and message formats",
 section "F256 with FEC"; chapter "Die-to-die adapter", section "FEC" and PX5). Addresses of the
-region not listed are unmapped. In a configuration without F256 (RF-control) ``FEC_REQ`` reads 0
-and cannot be set, and ``FEC_CAPABLE`` is 0.
+region not listed are unmapped. In a configuration without F256 (RF-control) ``FEC_REQ`` and
+``FEC_THRESHOLD`` read 0 and cannot be set, and ``FEC_CAPABLE`` is 0: the region is constant
+there and costs nothing.
 
 .. list-table::
    :header-rows: 1

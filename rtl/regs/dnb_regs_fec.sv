@@ -2,7 +2,8 @@
 //   FEC_THRESHOLD, and the FEC threshold interrupt event.
 //
 // Function: FEC_CTRL.FEC_REQ (RW) asks for F256 with FEC in the next parameter exchange (fec_req
-//   toward the control record; reads 0 and cannot be set without F256). FEC_STATUS (RO) shows
+//   toward the control record). Without F256 (RF-control) FEC_REQ and FEC_THRESHOLD read 0 and
+//   cannot be set, so every register here is constant and costs nothing. FEC_STATUS (RO) shows
 //   FEC_ACTIVE (the link runs F256 with FEC, from the adapter status) and FEC_CAPABLE (the
 //   configuration has F256, a constant). FEC_THRESHOLD (RW): fec_event fires when CNT_FEC_CORR_SYM
 //   steps from below the threshold to at or above it (threshold 0: never), like the CRC error
@@ -49,7 +50,7 @@ module dnb_regs_fec #(
         ctrl_q <= rw_merge(ctrl_q, wr.data, wr.mask, CAPABLE ? dnb_reg_pkg::FEC_CTRL_MASK : '0);
       end
       if (wr_hit(wr.sel, dnb_reg_pkg::ADDR_FEC_THRESHOLD)) begin
-        thr_q <= rw_merge(thr_q, wr.data, wr.mask, '1);
+        thr_q <= rw_merge(thr_q, wr.data, wr.mask, CAPABLE ? '1 : '0);
       end
     end
   end

@@ -84,6 +84,7 @@ module dnb_crc_harness #(
   logic        [     31:0] g_out_crc;
   flit_t                   g_out_flit;
   logic        [TAG_W-1:0] g_out_tag;
+  logic                    unused_g_out_fec;  // F256 with FEC is not exercised here
   logic                    c_in_valid;
   flit_fmt_e               c_in_fmt;
   flit_t                   c_in_flit;
@@ -107,9 +108,9 @@ module dnb_crc_harness #(
   kind_e                   cm2_kind;
   logic                    seen_reset;
   int unsigned             reports;
-  int unsigned             kind_count      [NUM_KINDS];
-  item_t                   gen_dir         [        $];
-  item_t                   chk_dir         [        $];
+  int unsigned             kind_count                                               [NUM_KINDS];
+  item_t                   gen_dir                                                  [        $];
+  item_t                   chk_dir                                                  [        $];
   flit_t                   pipe_mask;
 
   dnb_crc_gen #(
@@ -127,7 +128,7 @@ module dnb_crc_harness #(
       .in_tag   (g_in_tag),
       .out_valid(g_out_valid),
       .out_fmt  (g_out_fmt),
-      .out_fec  (),
+      .out_fec  (unused_g_out_fec),
       .out_crc  (g_out_crc),
       .out_flit (g_out_flit),
       .out_tag  (g_out_tag)

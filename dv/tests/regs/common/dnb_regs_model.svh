@@ -182,10 +182,11 @@ class dnb_regs_model;
     add("MBOX_CMD", 'h708, ACC_W1S, 0, 32'h0000_0003);
     add("MBOX_STATUS", 'h70C, ACC_W1C, 0, 32'h0000_0006);
     add("MBOX_RDATA", 'h710, ACC_RO, 0, 0);
-    // FEC region: FEC_REQ only where the configuration has F256; FEC_CAPABLE likewise
+    // FEC region: FEC_REQ and FEC_THRESHOLD only where the configuration has F256; FEC_CAPABLE
+    // likewise
     add("FEC_CTRL", 'h800, ACC_RW, 0, rf ? 32'h0 : 32'h1);
     add("FEC_STATUS", 'h804, ACC_RO, 0, 0);
-    add("FEC_THRESHOLD", 'h808, ACC_RW, 0, 32'hFFFF_FFFF);
+    add("FEC_THRESHOLD", 'h808, ACC_RW, 0, rf ? 32'h0 : 32'hFFFF_FFFF);
   endfunction
 
   static function string cnt_name(int i);
