@@ -319,10 +319,13 @@ module dnb_afe_lane_channel #(
           knobs.word_err_armed[k] = 1'b0;
         end
       end
-      // FEC symbol errors (knobs fec_err_*)
-      if (knobs.fec_err_ppm > 0 && pre[RX_NL] != dnb_phy_pkg::VALID_IDLE &&
-          int'($urandom % 1000000) < knobs.fec_err_ppm) begin
-        fec_corrupt(pre);
+      // FEC symbol errors (knobs fec_err_*). Nothing is drawn from the random stream while they
+      // are off, so tests without them see the stream they saw before the knob existed.
+      if (knobs.fec_err_ppm > 0) begin
+        if (pre[RX_NL] != dnb_phy_pkg::VALID_IDLE &&
+            int'($urandom % 1000000) < knobs.fec_err_ppm) begin
+          fec_corrupt(pre);
+        end
       end
       // Skew and stuck lanes
       hist_wp = (hist_wp + 1) % HIST;
