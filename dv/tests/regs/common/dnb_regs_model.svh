@@ -198,10 +198,11 @@ class dnb_regs_model;
     add("HEALTH_WINDOW", 'h934, ACC_RW, 1_000_000, 32'h00FF_FFFF);
     add("HEALTH_THRESHOLD", 'h938, ACC_RW, 16, 32'h0000_FFFF);
     add("HEALTH_STATUS", 'h940, ACC_W1C, 0, 32'h0000_0001);
-    // FEC region: FEC_REQ only where the configuration has F256; FEC_CAPABLE likewise
+    // FEC region: FEC_REQ and FEC_THRESHOLD only where the configuration has F256; FEC_CAPABLE
+    // likewise
     add("FEC_CTRL", 'h800, ACC_RW, 0, rf ? 32'h0 : 32'h1);
     add("FEC_STATUS", 'h804, ACC_RO, 0, 0);
-    add("FEC_THRESHOLD", 'h808, ACC_RW, 0, 32'hFFFF_FFFF);
+    add("FEC_THRESHOLD", 'h808, ACC_RW, 0, rf ? 32'h0 : 32'hFFFF_FFFF);
     // Module failover region
     add("FAILOVER_STATUS", 'hA00, ACC_RO, 0, 0);
     add("FAILOVER_REASON", 'hA04, ACC_RO, 0, 0);
