@@ -155,7 +155,7 @@ package dnb_tb_pkg;
   localparam int IRQ_LINK_DOWN = 1;
   localparam int IRQ_TRAIN_ERROR = 2;
   localparam int IRQ_RETRAIN = 3;
-  localparam int IRQ_CAUSES = 13;
+  localparam int IRQ_CAUSES = 16;  // causes 0 to 15 (chapter "Register map", "Interrupts")
 
   // LTSM state codes (chapter "Link training state machine")
   localparam int LTSM_RESET = 0;
