@@ -638,22 +638,34 @@ missing, or when the netlist uses a sequential cell without a project model. Out
 ``<build>/gates/rfctl/``. Two checks, each printing ``PASS`` or ``FAIL`` with its log:
 
 - Verilator, two netlist dies: the two-die testbench of the configuration (``dv/tb``, its
-  define) with the RTL replaced by the netlist, the platform's combinational cell models
-  (``verilog/stdcell`` of the ASAP7 platform, read where they lie), the project's models of the
-  sequential cells (``dv/models/asap7/DFF*.v``, ``ICGx1_ASAP7_75t_R.v``: Verilator cannot read
-  the platform's UDP tables) and of the memory macros. The bound checkers and coverage binds are
-  left out (they name RTL modules). It runs one top-level test, by default ``f68_wr_rfctl``
-  (bring-up with lane skew, then random AXI4 writes both ways checked by the scoreboard against
-  the reference model, and the link counters) with ``GATES_WRITES`` (24) writes per direction,
-  seed ``GATES_SEED`` (1); ``GATES_TEST`` picks another test. Run flags as ``make test``
-  (random initial values, ``-x-assign unique``).
+  define) with the RTL replaced by the netlist, its packages kept (``rtl/pkg/pkg.f`` and every
+  other ``*_pkg.sv`` of the configuration's file list, which test classes name). The netlist is
+  first flattened by Yosys onto the logic of its cells (``flatten``, then ``opt_clean -purge``
+  for the cells that drive nothing and the internal net names; no logic optimization): the
+  platform's combinational cell models (``verilog/stdcell`` of the ASAP7 platform, copied
+  without their specify blocks and UDP tables, which Yosys does not read; the cell functions are
+  their gate primitives) and the project's models of the sequential cells
+  (``dv/models/asap7/DFF*.v``, ``ICGx1_ASAP7_75t_R.v``), with the memory macros kept as black
+  boxes for the project's macro models. The reason: Verilator's instance inlining (V3Inline)
+  counts the instances of a cell's module once per instance by walking a list, quadratic in the
+  instances of one cell type (about 55,000 of each of the two most used types per die): on cuts
+  of the netlist read as written, that stage took 9 s for 20,000 cells and 115 s for 40,000,
+  and on the whole netlist the verilation had not left it after 36 minutes. The bound
+  checkers and coverage binds are left out (they name RTL modules). It runs one top-level test,
+  by default ``f68_wr_rfctl`` (bring-up with lane skew, then random AXI4 writes both ways checked
+  by the scoreboard against the reference model, and the link counters) with ``GATES_WRITES``
+  (24) writes per direction, seed ``GATES_SEED`` (1); ``GATES_TEST`` picks another test. Run
+  flags as ``make test`` (random initial values, ``-x-assign unique``), no tracing; the log
+  gives the wall time, CPU time and peak memory of the flattening, the verilation (``--stats``
+  per stage in the object folder) and the C++ build.
 - Icarus, one die from X: ``scripts/gate_xcheck_tb.py`` writes a testbench from the netlist's
   port list; the die alone, on all the platform's cell models (UDPs included, ``-gno-specify``)
   and the macro models, starts with every flop and latch at X, gets its clocks, the four resets
   asserted for 20 pclk cycles and released, and every other input at 0 (``afe_tx_strobe``, the
   lock inputs and every valid and ready included). After 200 ns more, on 200 lclk falling
-  edges, every control output is checked bit by bit: any X or Z fails, with the port and bit. Data outputs (AXI and AXI-Stream payload fields, APB read data and error, the AFE
-  data lanes) are listed in the log and not checked.
+  edges, every control output is checked bit by bit: any X or Z fails, with the port and bit.
+  Data outputs (AXI and AXI-Stream payload fields, APB read data and error, the AFE data lanes)
+  are listed in the log and not checked.
 
 ``GATES_ONLY=verilator`` or ``icarus`` runs one of the two, ``GATES_TIMEOUT`` (7,200 s) limits
 each simulation. What was run and its results: chapter "Synthesis constraints and flow settings",

@@ -38,6 +38,19 @@ fail() {
   exit 1
 }
 
+# The files of a file list (paths relative to the repository root), nested "-f LIST" lines
+# expanded in place; other option lines are dropped.
+expand_flist() {
+  local word
+  while read -r word rest; do
+    case "$word" in
+      -f) expand_flist "$rest" ;;
+      "" | -* | +* | "#"* | //*) ;;
+      *) echo "$word" ;;
+    esac
+  done <"$1"
+}
+
 [ -f "$netlist" ] || fail "no netlist $netlist (run make synth CONFIG=$config BUILD=$build first)"
 [ -f "dv/tb/tb_$config.f" ] || fail "no testbench file list dv/tb/tb_$config.f"
 [ -d "$cells" ] || fail "no ASAP7 cell models in $cells (FLOW_HOME)"
@@ -69,32 +82,81 @@ status=0
 # ------------------------------------------------------------------------------------------------
 if [ -z "$only" ] || [ "$only" = verilator ]; then
   vdir="$out/verilator"
-  mkdir -p "$vdir"
+  mkdir -p "$vdir/cells"
+  # Verilator's instance inlining (V3Inline) counts, for every instance, the instances of its
+  # module by walking a list, which is quadratic in the instances of one cell type: about 55,000
+  # flip-flops and 55,000 AO21 gates per die here (on cuts of the netlist, 9 s for 20,000 cells,
+  # 115 s for 40,000; the whole netlist had not left that stage after 36 minutes). So Yosys
+  # first flattens the netlist onto the cells' logic: the platform's
+  # combinational models (their specify blocks and UDP tables removed, which Yosys does not read;
+  # the functions are the models' gate primitives) and the project's sequential models, the
+  # memory macros kept as black boxes for their models below. No logic optimization: opt_clean
+  # only removes the cells that drive nothing, and the internal net names (-purge: the ports
+  # stay), which would otherwise give Verilator 1.7 million named nets to read and link.
+  for f in "${comb_cells[@]}"; do
+    sed -E '/^\s*specify\b/,/^\s*endspecify\b/d; /^\s*primitive\b/,/^\s*endprimitive\b/d' \
+      "$f" >"$vdir/cells/$(basename "$f")"
+  done
+  flat="$vdir/${design}_flat.v"
+  {
+    echo "read_verilog -lib ${macro_models[*]}"
+    echo "read_verilog $vdir/cells/*.v ${seq_models[*]}"
+    echo "read_verilog $netlist"
+    echo "hierarchy -check -top $design"
+    echo "flatten -noscopeinfo"
+    echo "opt_clean -purge"
+    echo "stat"
+    echo "write_verilog -noattr $flat"
+  } >"$vdir/flatten.ys"
   # The testbench file list of the configuration, with the RTL replaced by the packages, the
-  # netlist and the cell models, and without the bound checkers and coverage binds (they name
-  # RTL modules and signals that the netlist does not have).
+  # flattened netlist and the macro models, and without the bound checkers and coverage binds
+  # (they name RTL modules and signals that the netlist does not have). The packages:
+  # rtl/pkg/pkg.f (the common packages and interfaces) and every other package file (*_pkg.sv)
+  # of the configuration's file list, in list order, since test classes name unit packages (the
+  # adapter's LSM states, the register map).
   {
     grep -E '^\+define\+' "dv/tb/tb_$config.f"
     echo "-f rtl/pkg/pkg.f"
-    echo "$netlist"
-    printf '%s\n' "${comb_cells[@]}" "${seq_models[@]}" "${macro_models[@]}"
+    expand_flist "rtl/$design.f" | grep -E '_pkg\.sv$' | grep -v -x -F -f <(expand_flist \
+      rtl/pkg/pkg.f) | awk '!seen[$0]++'
+    echo "$flat"
+    printf '%s\n' "${macro_models[@]}"
     # The error-injection package of the adapter checkers (no bind), which test classes name.
     echo "dv/assertions/dnb_adapter_sva_pkg.sv"
     grep -v -E 'dnb_cov_bind\.sv' dv/tb/tb.f
   } >"$vdir/files.f"
+  # Flags as scripts/run_tests.py builds the tests, plus the waivers the netlist and the models
+  # need (timescales, lint findings of a generated netlist). No tracing. --stats writes the time
+  # and memory of each verilation stage (obj/*__stats.txt).
+  # The generated C++ of a netlist is large and straight-line, and every compile unit reads the
+  # model's header with one member per netlist net: the files are concatenated into two groups
+  # per job, and compiled without optimization, which shortens the build more than it slows the
+  # short run. Each step's wall time, CPU time and peak memory go to the log (/usr/bin/time).
+  groups=$((2 * jobs))
+  ((groups >= 2)) || groups=2
   log="$vdir/build.log"
   start=$(date +%s)
-  # Flags as scripts/run_tests.py builds the tests, plus the waivers a cell library needs (the
-  # platform's models have specify blocks, timescales and lint findings of their own). The
-  # generated C++ of a netlist is large and straight-line: compiled without optimization, which
-  # shortens the build more than it slows the short run.
-  if verilator --cc --exe --main --timing --assert -x-assign unique -x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top dnb_tb_top \
-    --output-split 20000 --output-split-cfuncs 20000 --Mdir "$vdir/obj" -o Vgates \
-    -f "$vdir/files.f" >"$log" 2>&1 \
-    && make -C "$vdir/obj" -f Vdnb_tb_top.mk -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-      Vgates >>"$log" 2>&1; then
+  tfmt="%e s wall, %U s user, %S s system, peak %M KB"
+  : >"$log"
+  # A flattened netlist newer than the netlist, whose Yosys run ended, is used again.
+  if [[ -f "$flat" && "$flat" -nt "$netlist" ]] && grep -q '^End of script' "$vdir/flatten.log"
+  then
+    echo "gates: flattened netlist up to date: $flat" >>"$log"
+  else
+    rm -f "$flat"
+    /usr/bin/time -f "gates: flatten $tfmt" yosys -q -l "$vdir/flatten.log" \
+      -s "$vdir/flatten.ys" >>"$log" 2>&1
+  fi
+  if [ -f "$flat" ] \
+    && /usr/bin/time -f "gates: verilation $tfmt" verilator --cc --exe --main --timing --assert \
+    -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+    --verilate-jobs 1 --stats --top dnb_tb_top --output-split 20000 \
+    --output-split-cfuncs 20000 --output-groups "$groups" --Mdir "$vdir/obj" -o Vgates \
+    -f "$vdir/files.f" >>"$log" 2>&1 \
+    && /usr/bin/time -f "gates: C++ build $tfmt" make -C "$vdir/obj" -f Vdnb_tb_top.mk \
+      -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 Vgates >>"$log" 2>&1; then
     echo "gates: Verilator build in $(($(date +%s) - start)) s, log: $log"
+    grep -E '^gates: (flatten|verilation|C\+\+ build) ' "$log" | sed 's/^/    | /'
     run="$vdir/$test_name.seed$seed.log"
     start=$(date +%s)
     timeout "$limit" "$vdir/obj/Vgates" +verilator+rand+reset+2 +verilator+seed+"$seed" \
@@ -111,7 +173,7 @@ if [ -z "$only" ] || [ "$only" = verilator ]; then
     fi
   else
     echo "FAIL gates verilator: build failed, log: $log"
-    grep -E '%Error|error:' "$log" | head -n 20 | sed 's/^/    | /'
+    grep -E '%Error|error:|ERROR:' "$log" | head -n 20 | sed 's/^/    | /'
     status=1
   fi
 fi
