@@ -650,7 +650,8 @@ missing, or when the netlist uses a sequential cell without a project model. Out
   counts the instances of a cell's module once per instance by walking a list, quadratic in the
   instances of one cell type (about 55,000 of each of the two most used types per die): on cuts
   of the netlist read as written, that stage took 9 s for 20,000 cells and 115 s for 40,000,
-  and on the whole netlist the verilation had not left it after 36 minutes. The bound
+  and the verilation of the whole netlist spent 97 % of its first 7 minutes of CPU time in that
+  loop before it was stopped. The bound
   checkers and coverage binds are left out (they name RTL modules). It runs one top-level test,
   by default ``f68_wr_rfctl`` (bring-up with lane skew, then random AXI4 writes both ways checked
   by the scoreboard against the reference model, and the link counters) with ``GATES_WRITES``

@@ -86,11 +86,12 @@ if [ -z "$only" ] || [ "$only" = verilator ]; then
   # Verilator's instance inlining (V3Inline) counts, for every instance, the instances of its
   # module by walking a list, which is quadratic in the instances of one cell type: about 55,000
   # flip-flops and 55,000 AO21 gates per die here (on cuts of the netlist, 9 s for 20,000 cells,
-  # 115 s for 40,000; the whole netlist had not left that stage after 36 minutes). So Yosys
+  # 115 s for 40,000; the whole netlist spent 97 % of its first 7 CPU minutes there). So Yosys
   # first flattens the netlist onto the cells' logic: the platform's
   # combinational models (their specify blocks and UDP tables removed, which Yosys does not read;
   # the functions are the models' gate primitives) and the project's sequential models, the
-  # memory macros kept as black boxes for their models below. No logic optimization: opt_clean
+  # memory macros kept as black boxes for their models below (proc turns the sequential models'
+  # processes into flip-flop and latch cells). No logic optimization: opt_clean
   # only removes the cells that drive nothing, and the internal net names (-purge: the ports
   # stay), which would otherwise give Verilator 1.7 million named nets to read and link.
   for f in "${comb_cells[@]}"; do
@@ -103,6 +104,7 @@ if [ -z "$only" ] || [ "$only" = verilator ]; then
     echo "read_verilog $vdir/cells/*.v ${seq_models[*]}"
     echo "read_verilog $netlist"
     echo "hierarchy -check -top $design"
+    echo "proc"
     echo "flatten -noscopeinfo"
     echo "opt_clean -purge"
     echo "stat"
