@@ -640,8 +640,9 @@ missing, or when the netlist uses a sequential cell without a project model. Out
 - Verilator, two netlist dies: the two-die testbench of the configuration (``dv/tb``, its
   define) with the RTL replaced by the netlist, its packages kept (``rtl/pkg/pkg.f`` and every
   other ``*_pkg.sv`` of the configuration's file list, which test classes name). The netlist is
-  first flattened by Yosys onto the logic of its cells (``flatten``, then ``opt_clean -purge``
-  for the cells that drive nothing and the internal net names; no logic optimization): the
+  first flattened by Yosys onto the logic of its cells (``proc`` for the sequential models'
+  processes, ``flatten``, then ``opt_clean -purge`` for the cells that drive nothing and the
+  internal net names; no logic optimization): the
   platform's combinational cell models (``verilog/stdcell`` of the ASAP7 platform, copied
   without their specify blocks and UDP tables, which Yosys does not read; the cell functions are
   their gate primitives) and the project's models of the sequential cells
