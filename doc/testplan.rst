@@ -396,9 +396,7 @@ Top level
      - Per entry: LSM and LTSM of both dies in the state, ``PM_ENTRY``, the active module's power
        STANDBY or OFF, a remote read of the partner's ``VERSION``; per exit: ``PM_EXIT``, power
        on, ``LINK_PARAMS`` (rate, format, width per die, module mask) as negotiated and
-       ``WIDTH_MISMATCH`` 0; every write forwarded (model and scoreboard); no ``LINK_DOWN``. Fails: each
-       L1 entry ends in a retrain (``dv/tests/known_failing.txt``); the retrain asked first
-       passes.
+       ``WIDTH_MISMATCH`` 0; every write forwarded (model and scoreboard); no ``LINK_DOWN``.
    * - ``regs_top``
      - RF-control pair: capabilities; 60 writes from A with 4 directed word errors toward B; the
        ``irq`` pin; ``LINK_CMD.RETRAIN`` with random bit errors on one lane toward B that spare

@@ -8,7 +8,9 @@
 //      CNT_FEC_UNCORR, CNT_CRC_ERR and CNT_NAK_TX of p and CNT_REPLAY of the partner stay.
 //      FEC_THRESHOLD is set to 1: IRQ_STATUS.FEC_THRESHOLD (bit 12) must be set on both dies.
 //   2. Beyond the code: two different bytes of one codeword in random data strobes
-//      (FEC_ERR_DOUBLE), fewer of them. Each such flit is flagged uncorrectable or miscorrected
+//      (FEC_ERR_DOUBLE), fewer of them, in rounds of writes until each direction has met at
+//      least MIN_DOUBLES of them (at most MAX_DOUBLE_ROUNDS rounds; at least one is required).
+//      Each such flit is flagged uncorrectable or miscorrected
 //      and caught by the CRC: per p, CNT_CRC_ERR rises by the strobes corrupted toward p, and
 //      CNT_FEC_UNCORR plus CNT_FEC_CORR_FLIT by the same number; the partner replays
 //      (CNT_REPLAY rises when any was corrupted).
@@ -27,6 +29,8 @@ class dnb_fec_errors_bbdfe_test extends dnb_wr_random_both_test;
   localparam int C_FEC_CORR_FLIT = 22;
   localparam int C_FEC_UNCORR = 23;
   localparam int NUM_C = 24;
+  localparam int MIN_DOUBLES = 2;  // double errors per direction that end phase 2 early
+  localparam int MAX_DOUBLE_ROUNDS = 6;  // rounds of writes in phase 2 at most
 
   int single_ppm = 100000;  // plusarg +SINGLE_PPM
   int double_ppm = 2000;  // plusarg +DOUBLE_PPM
@@ -70,6 +74,11 @@ class dnb_fec_errors_bbdfe_test extends dnb_wr_random_both_test;
     end else begin
       info($sformatf("phase %0d, die %s: %s %0d as expected", phase, die[d].name, what, got), 0);
     end
+  endfunction
+
+  // Double errors the channel model injected toward die p since phase 2 started.
+  function longint doubles_since(int p);
+    return die[p].afe_rx.fec_err_doubles - doubles0[p];
   endfunction
 
   // Start injection toward both dies (mode, rate) after taking the counters and the model's
@@ -124,13 +133,18 @@ class dnb_fec_errors_bbdfe_test extends dnb_wr_random_both_test;
     // Phase 2: double errors in one codeword
     phase = 2;
     start_phase(die[DIE_A].afe_rx.FEC_ERR_DOUBLE, double_ppm);
-    super.body();
+    // The count of double errors per round of writes is random (a few at DOUBLE_PPM): rounds
+    // continue until each direction has met MIN_DOUBLES, so every seed replays in both.
+    for (int r = 0; r < MAX_DOUBLE_ROUNDS; r++) begin
+      super.body();
+      if (doubles_since(DIE_A) >= MIN_DOUBLES && doubles_since(DIE_B) >= MIN_DOUBLES) break;
+    end
     stop_phase();
     foreach (die[p]) begin
       int o;
       longint doubles;
       o = (p == DIE_A) ? DIE_B : DIE_A;
-      doubles = die[p].afe_rx.fec_err_doubles - doubles0[p];
+      doubles = doubles_since(p);
       if (doubles < 1) fail($sformatf("no double error toward die %s", die[p].name));
       expect_eq(p, "CNT_CRC_ERR", delta(p, C_CRC_ERR), doubles);
       expect_eq(p, "CNT_FEC_UNCORR + CNT_FEC_CORR_FLIT", delta(p, C_FEC_UNCORR) + delta(

@@ -142,7 +142,7 @@ class dnb_regs_sw_test extends dnb_regs_top_test_base;
       sw[d].call(dnb_sw_host::SW_REMOTE_READ, int'(REG_SCRATCH));
       expect_result(d, 0, dnb_sw_host::DNB_OK, "dnb_remote_read");
       expect_result(d, 1, int'(x), "dnb_remote_read data");
-      sw[d].call(dnb_sw_host::SW_REMOTE_READ, 'h800);
+      sw[d].call(dnb_sw_host::SW_REMOTE_READ, 'hC00);
       expect_result(d, 0, dnb_sw_host::DNB_EREMOTE, "dnb_remote_read of an unmapped address");
       wait_irq(d, 1'b1, "remote error");
       sw[d].call(dnb_sw_host::SW_IRQ_SERVICE);

@@ -10,7 +10,7 @@
 //   2. after link up, from both dies: remote writes and reads of SCRATCH (checked also by the
 //      partner's local APB read), VERSION, CAP_PHY against the partner's local read; a remote
 //      W1S write of IRQ_SET sets the partner's IRQ_STATUS bit;
-//   3. errors: a read of an unmapped address (0x800) and a write into the partner's mailbox range
+//   3. errors: a read of an unmapped address (0xC00) and a write into the partner's mailbox range
 //      end with ERR_CODE 2 (remote error), ERROR and IRQ_STATUS.REMOTE_ERROR set, and the
 //      first-error capture holding ERR_REMOTE_ERROR; the partner's MBOX_ADDR is unchanged;
 //   4. interleaved with traffic and link management: remote accesses from both dies while AXI
@@ -106,7 +106,7 @@ class dnb_rra_mailbox_test extends dnb_regs_top_test_base;
     o = (d == DIE_A) ? DIE_B : DIE_A;
     die[d].apb.write(REG_FERR_STATUS, 32'h3);
     die[d].apb.write(REG_IRQ_STATUS, (32'(1) << IRQ_REMOTE_DONE) | (32'(1) << IRQ_REMOTE_ERROR));
-    expect_remote(d, 1'b0, 16'h0800, '0, MBOX_REMOTE_ERROR);
+    expect_remote(d, 1'b0, 16'h0C00, '0, MBOX_REMOTE_ERROR);
     expect_irq(d, IRQ_REMOTE_DONE, 1'b1, "REMOTE_DONE");
     expect_irq(d, IRQ_REMOTE_ERROR, 1'b1, "REMOTE_ERROR");
     die[d].apb.read(REG_FERR_CODE, v);

@@ -26,11 +26,13 @@ and AXI4-Stream traffic through the data-width converters (its throughput target
 known issues). Three test configurations of the parameter range (four 16-lane modules, one
 64-lane module, two 16-lane modules without spares) are linted, elaborated and run at the top
 level. CI (`make ci`) runs lint, test, elab, coverage, the formal proofs and the planted faults
-(mutants); the layout target has laid out two units so far (known issues). This is not a
-release: release 1.0 waits for the layout of every RF-control unit, the gate-level checks and
-the known-failing tests below. Two next-release units, the F256 forward error correction codec
-and the receiver margin engine, are built and tested on their own benches and not yet wired
-into the block.
+(mutants); the layout target has laid out two units so far and the gate-level checks of
+RF-control pass (known issues). This is not a release: release 1.0 waits for the layout of
+every RF-control unit, the mixed-pair throughput target and a CI that fits a 2-core machine
+(known issues). Three next-release features run at the top level: module failover, forward
+error correction on the F256 flit (selected by register) and margin sweeps with link-health
+monitoring on the lanes that carry no data; 16 GT/s with 32-bit lane words, the latency-
+optimized flit format and the sideband-only management path are not built.
 
 ## Features
 
@@ -131,12 +133,36 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   the `_m1x64` and `_m2x16` tests). A configuration whose lanes would carry more bytes per RDI
   word than the flit datapath holds is refused at elaboration with a message (`make lint`,
   check `refused_m4x64`).
-- **Not yet wired into the block (next release):** the F256 forward error correction code (four
-  interleaved RS(64,62) codewords over GF(2^8), chapter "Flit and message formats") with its
-  encoder and decoder at one 256-byte flit per cycle (`rtl/fec/`, `dv/tests/fec/fec_random`
-  against an independent model of the code); the receiver margin engine with its results RAM
-  (`rtl/phy_rx/dnb_phy_rx_margin.sv`, chapter "Logical PHY", `dv/tests/phy/margin_sweep*`
-  against a per-lane eye model). Neither is in the shipped file lists.
+- **Module failover (next release).** A module that cannot be repaired (more failed lanes than
+  spares, a lost forwarded clock, a failed valid lane or alignment) is taken out at the retrain
+  and the link returns to ACTIVE on the largest power-of-two count of working modules, with
+  nothing lost and every request answered; verdict order repair, failover, half width, speed;
+  both dies derive the mask from the exchanged repair records; a failed-over module is tried
+  again at every retrain or on `FAILOVER_CMD.REJOIN`; `FAILOVER_STATUS`, `FAILOVER_REASON`,
+  `CNT_MODULE_FAILOVER` and interrupt `MODULE_FAILOVER` (chapter "Link training state machine",
+  section "Module failover"; `failover_bbdfe`, `failover_train_bbdfe`, `failover_m4x16`,
+  `perf_failover_bbdfe`).
+- **Forward error correction (next release).** F256 with four interleaved RS(64,62) codewords
+  over GF(2^8) (chapter "Flit and message formats", "F256 with FEC"): encoder after the retry
+  engine, decoder with single-symbol correction per codeword before it, an uncorrectable flit
+  naked and replayed; agreed in the parameter exchange when both dies ask (`FEC_CTRL.FEC_REQ`;
+  on by rule at 16 GT/s, a rate not built yet); 30 payload units per flit; corrected-symbol,
+  corrected-flit and uncorrectable counters and a threshold interrupt (`fec_bringup_bbdfe`,
+  `fec_errors_bbdfe`, `fec_wr_4k_bbdfe`, `fec_perf_stream_bbdfe`; codec unit bench
+  `dv/tests/fec/fec_random` against an independent model of the code). Baseband-DFE only
+  (RF-control has no F256 and no FEC logic).
+- **Margin sweeps and link health (next release).** The margin engine steps each selected
+  lane's receiver phase and reference offsets (flat ports `afe_rx_phase_ofs`, `afe_rx_vref_ofs`)
+  outward from the trained point, runs the PRBS compare at each step and keeps the last passing
+  step per direction and the error count per step in a results RAM read through the margin
+  registers; in ACTIVE on the lanes that carry no data (the partner sends PRBS on them,
+  `MARGIN_CTRL.TX_PRBS`) without disturbing traffic (rate within 5 %, enforced); link health
+  marks a lane whose errors over a window pass a threshold, with an interrupt, an optional
+  retrain and the lane kept out of later repairs; C driver functions in `sw/` (chapter
+  "Logical PHY", sections "Margin engine" and "Link health"; `margin_active_rfctl`,
+  `margin_active_bbdfe`, `link_health_rfctl`, `sw_margin`, unit benches
+  `dv/tests/phy/margin_sweep*` against a per-lane eye model). The training-time substate
+  MBTRAIN.MARGIN and a sweep of the partner's receiver over the sideband are not built.
 - **Checkers** bound in every top-level test: AXI and FDI protocol, TX and RX bridge, packer,
   unpacker, retry engine, adapter (no flit lost, duplicated or reordered across a replay, retry
   buffer never overwritten, PM entry only with the buffer empty), PM, logical PHY (lane map a
@@ -220,39 +246,48 @@ Each figure names the command that measured it, on this repository at the state 
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
 | NAK_SENT ended on an idle link after a corrupted NOP or last payload flit (bound 96 cycles, enforced) | RF-control, F68: 62 to 64 cycles; Baseband-DFE, F256: 52 to 53 cycles | `make test TESTS="err_nop_idle_f68 err_nop_idle_f256" SEEDS=all` |
 | Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 158 to 163 cycles; Baseband-DFE 163 (was about 6,000) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
-| 4 KB writes both ways on the Baseband-DFE and RF-control pair, data bytes per link-clock cycle (target within 5 % of an RF-control pair, enforced) | 5.78 (A to B) and 6.08 (B to A) against 8.46, the RF-control pair moving 8.87: **missed** (known issues) | `make test TESTS="wconv_perf wconv_perf_rfctl"` |
+| 4 KB writes both ways on the Baseband-DFE and RF-control pair, data bytes per link-clock cycle (target within 5 % of an RF-control pair, enforced) | 6.10 to 6.13 (A to B) and 6.32 to 6.33 (B to A) against 8.46, the RF-control pair moving 8.87 (seeds 1, 2): **missed** (known issues) | `make test TESTS="wconv_perf wconv_perf_rfctl" SEEDS=all` |
+| F256 with FEC on, Baseband-DFE, 4 KB writes both ways (target 0.9 W beats per cycle, enforced) | A to B 0.959 to 0.960, B to A 0.995 to 0.996 (seeds 1, 2) | `make test TESTS=fec_wr_4k_bbdfe SEEDS=all` |
+| F256 with FEC on, 4 KB writes and saturated stream, payload of raw lane bandwidth (target 85 %, enforced) | 87.4 to 87.5 %; W 0.908 to 0.910 beats per cycle; FDI to FDI 21 cycles and AXI to AXI 32.02 to 32.20 (printed beside 14 and 32, the targets of the link without FEC) | `make test TESTS=fec_perf_stream_bbdfe SEEDS=all` |
+| FEC correction at the top level, random single-symbol errors per codeword | corrected symbols and flits equal to what the channel model injected (die A 196 / 89 and 239 / 109), no uncorrectable flit, CRC error, nak or replay; double errors each caught by the CRC and replayed, nothing lost | `make test TESTS=fec_errors_bbdfe SEEDS=all` |
+| Module failover, Baseband-DFE, from ACTIVE under traffic | ACTIVE on one module about 3,180 cycles after a forwarded-clock loss and 3,610 after five stuck lanes; rejoin by command and at a retrain | `make test TESTS=failover_bbdfe` |
+| After failover to one module, 4 KB writes and saturated stream (targets 85 % payload of the remaining lanes, 32 AXI to AXI, enforced) | payload 90.5 % both ways, AXI to AXI 26.1 cycles idle; FDI to FDI 15 cycles (printed; the 14-cycle target is the full link's) | `make test TESTS=perf_failover_bbdfe` |
+| Margin sweep in ACTIVE on the spare lanes under AXI traffic (W rate within 5 %, each margin within one step of the channel's eye, enforced) | W beats per cycle before / during the sweep: RF-control 0.252 / 0.248, 0.249 / 0.249, 0.240 / 0.243; Baseband-DFE 0.806 / 0.804, 0.807 / 0.805; every margin equal to the model's eye | `make test TESTS="margin_active_rfctl margin_active_bbdfe" SEEDS=all` |
 | Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 88 to 93 link-clock cycles, with data 128 to 133 (seeds 1 to 3, both dies; on the tree before this README's changes) | `make test TESTS=regs_loopback` |
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived or waived; 962 s wall, 4,003 s CPU on 8 jobs (the CI run below) | `make mutants` |
 | Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.1 % lines, 93.0 % branches over `rtl/` (228 data files, the CI seed tier of both configurations, the mixed pair and the test configurations); per unit `lsm` 72.7 % / 71.6 % and `pkg` 80.6 % / 87.5 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 33 listed gaps (known issues) | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
-| Synthesis of RF-control, ASAP7, before placement | 304,988 cells, 57,348 um2, 53,566 flip-flops, 271 clock gates, 45 RAM macros; worst setup slack at the slow corner +503.0 ps at 500 MHz; no latch but the clock gates' (commit d53eaca; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
+| Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); `phy_tx`: 7,608 cells, 41.6 %, setup +823.8 ps (WC) and +1,016.2 ps (BC), hold +86.6 and +44.4 ps, no DRC violation, no unrouted net (commit e2fb24d); the other eight units not laid out yet | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
 | CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on 8 cores, machine otherwise idle: 53 min 43 s wall, 330 CPU-minutes; lint 86 s (59 checks pass), test 1,804 s wall and 14,273 s CPU (45 builds 6,114 s, 232 seeds 8,157 s; 228 passed, 0 failed, 4 known-fail), elab 187 s (pass), coverage 21 s (**failed** in that run: two exclusions had moved off their lines and the failed seeds of known-failing tests wrote no data; both fixed after it, and the report on that run's data then passes), formal 155 s (14 proofs pass), mutants 963 s (pass). Both aims **missed**: 8 cores 54 min against 30; 2 cores not run with `taskset`, about 165 min by the CPU time, over the 100-minute limit and CI's 120-minute stop (known issues) | `.ci/run` (`make ci`) |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
-placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk):
+placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk).
+The first six units are of one commit (854f952, one run); the other four did not finish in that
+run and their figures are of earlier commits (`syn/README.rst`):
 
-| Unit | Cells | Area (um2) | Flip-flops | Worst setup slack (ps) |
-|---|---|---|---|---|
-| tx_bridge | 210,396 | 35,448 | 42,171 | +362.3 |
-| rx_bridge | 381,347 | 81,148 | 60,583 | +136.2 |
-| packer | 111,869 | 14,311 | 13,175 | +184.0 |
-| unpacker | 194,048 | 23,188 | 12,895 | +690.2 |
-| adapter | 256,261 | 47,720 | 36,258 | +517.3 |
-| phy_tx | 69,007 | 9,899 | 9,783 | +657.4 |
-| phy_rx | 413,562 | 56,354 | 64,911 | +594.1 |
-| ltsm | 16,015 | 2,225 | 2,760 | +435.5 |
-| regs | 13,152 | 2,011 | 2,888 | +978.7 |
-| sideband | 34,846 | 4,965 | 6,249 | +1,066.5 |
+| Unit | Cells | Area (um2) | Flip-flops | Worst setup slack (ps) | Commit |
+|---|---|---|---|---|---|
+| ltsm | 15,832 | 2,203 | 2,761 | +395.3 | 854f952 |
+| regs | 13,633 | 2,094 | 2,987 | +996.6 | 854f952 |
+| sideband | 24,647 | 4,114 | 6,265 | +1,058.5 | 854f952 |
+| phy_tx | 70,479 | 10,025 | 9,783 | +661.0 | 854f952 |
+| packer | 111,891 | 14,288 | 13,175 | +160.1 | 854f952 |
+| tx_bridge | 167,922 | 33,310 | 46,866 | +289.0 | 854f952 |
+| rx_bridge | 381,347 | 81,148 | 60,583 | +136.2 | earlier |
+| unpacker | 194,048 | 23,188 | 12,895 | +690.2 | earlier |
+| adapter | 256,261 | 47,720 | 36,258 | +517.3 | earlier |
+| phy_rx | 413,562 | 56,354 | 64,911 | +594.1 | earlier (before the bit aligner of 14-cycle latency) |
 
 Every unit meets setup with no negative slack; no latch, no unmapped cell; the RAM wrappers' macros
-as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The units were measured on
-different commits (packer and phy_tx on this change's RTL; the adapter, phy_rx and the rest on
-earlier ones), named in `syn/README.rst`.
+as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The RTL of this README's tree
+adds the FEC path, the margin engine, module failover and a new bit-lock rule, none of them
+synthesized yet (known issues).
 
 The last full `make test` (the `.ci/run` above, CI seed tier, instrumented builds) closed with
 `228 passed, 0 failed` and 4 known-fail: `pm_abort_bbdfe`, `train_sb_delay_retrain_bbdfe` and
@@ -262,8 +297,8 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
 ## Known issues
 
 - **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
-  gate-level checks to pass, the known-failing tests below to pass and the mixed-pair throughput
-  target to be met; each is open below.
+  mixed-pair throughput target to be met and CI to fit a 2-core machine; each is open below.
+  The gate-level checks pass and no known-failing test but `wconv_perf` remains.
 - **Layout: two units of RF-control laid out** (`make pnr CONFIG=rfctl`, `syn/README.rst`,
   section "Layout"): the LTSM (8,550 cells, commit e0870a3; its RTL has changed since, the split
   into units and the partner reset rule, and it was not laid out again) and the logical PHY
@@ -279,12 +314,12 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
   items: the unpacker's routing (its clock-gated registers are in the RTL but not yet measured),
   the F68 transmit gearbox multiplexers, the two CRC-16 networks of the F68 path. Fast-corner
   hold before clock-tree synthesis: -2.02 ps at the retry buffer's macro input.
-- **Gate-level checks not passed** (`make gates CONFIG=rfctl`): the Icarus X check on the
-  netlist of commit d53eaca found `afe_tx_valid` and the odd bits of `afe_tx_track` X after
-  reset (the logical PHY's valid and track output registers had no reset); those registers now
-  reset to 0, and the check has not been run again on a netlist with the change. The Verilator
-  half (one top-level test on two netlist dies) has not completed a run (its verilation had not
-  finished after 57 minutes on the loaded machine).
+- **Gate-level checks** (`make gates CONFIG=rfctl`) pass on the netlist of commit 854f952, the
+  tree before this README's next-release features; the netlist of this tree was not built. The
+  Verilator half flattens the netlist in Yosys first (Verilator 5.052's inlining stage is
+  quadratic in the instances of one cell type); its C++ compile was partly run by hand to finish
+  in time. Each direction of that test shows one SLVERR, which the reference model predicts (the
+  test passes); an RTL run of the same seed was not compared.
 - **Coverage, what is not reached** (`make coverage SEEDS=ci`, in `make ci`): the targets are
   met over the RTL (95.1 % lines, 93.0 % branches), but `lsm` (72.7 % / 71.6 %: the PM drain,
   wake and parameter timeouts' paths and the LSM package's state-name functions) and `pkg`
@@ -295,21 +330,13 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
   late response; a full retry buffer; both dies asking for PM entry at once; `c_w_before_aw` on
   `s_axi` (offered by the agent, never hit, not investigated). A failed seed of a known-failing
   test writes no coverage data and is not counted (named in the report).
-- **Bit lock under bit errors: `train_lane_ber_rfctl` fails seed 5 of 12** (known-failing): with
-  4 % word errors on one data lane the lane is repaired once in 12 seeds (3 with the stricter
-  rule before). The rule of chapter "Logical PHY" works as written; the chapter's analysis now
-  includes the case seen: a flipped last bit of ALIGN_MARK makes ALIGN_SPACE show at two
-  neighbouring offsets, the rule takes the lower, wrong one, and the lane runs out of marker
-  words before the window closes. Preferring the higher of two neighbouring offsets would need
-  a change of the rule.
-- **`pm_abort_bbdfe` fails (known-failing, test limit):** the partner's 12-write burst of the
-  remote step leaves before `LM_PM_REQ` arrives on a Baseband-DFE pair, so the partner is
-  drained and the entry completes; the stimulus needs a burst scaled to the bandwidth. The same
-  steps pass on RF-control (`pm_abort`).
-- **`train_sb_delay_retrain_bbdfe` fails (known-failing, test limit):** its commanded retrain
-  passes, but the 400 writes per direction are done before its lane-repair step sticks the
-  lane, so no retrain starts; the step needs writes queued when the lane sticks
-  (`train_sb_delay_retrain_rfctl` passes both steps).
+- **Bit lock under bit errors:** the lock rule of chapter "Logical PHY" now keeps up to three
+  neighbouring candidate offsets and counts a marker word one bit from ALIGN_MARK or
+  ALIGN_SPACE; `train_lane_ber_rfctl` passes all 12 seeds. Its figures are by exact
+  enumeration (`scripts/bit_lock_enum.py`): lock failure 1.6e-4 at 4 % word errors on 6 marker
+  words (8.4e-4 before), false lock 1.5e-7; a lane at true offset 1 or 2 whose marker shows one
+  or two bits early is still hurt (2.3e-4 on 6 words); the figure on 8 marker words is a lower
+  bound. The aligner's hunt stage gained about two gate levels and was not synthesized.
 - **Escalation right after a partner's retrain:** a die whose partner has just left ACTIVE can
   escalate once before it learns of the retrain; that escalation only asks for the retrain
   already under way (specified; the tests show one retrain per die).
@@ -326,27 +353,37 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
   260 s of CPU time.
 - **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
   engine" gives the reason).
-- **Baseband-DFE synthesis, limits:** the units were measured on different commits (named in
-  `syn/README.rst`); phy_rx with the new bit aligner and deskew window has not been measured (its synthesis was still in technology mapping after 80 minutes on the loaded machine), nor the adapter, the unpacker and the RX bridge with this change's RTL. The whole configuration has not been synthesized as one
-  design (its units alone are about 1.7 million cells). Timing is before placement.
+- **Baseband-DFE synthesis, limits:** six units are of one commit (854f952); rx_bridge, phy_rx,
+  the adapter and the unpacker did not finish in that run and their figures are of earlier
+  commits (phy_rx before its 14-cycle bit aligner). The RTL added since (FEC path with a CRC
+  checker stage about 5 XOR levels deeper and 2,048-bit bypass multiplexers, the margin engine
+  and link-health counters, failover's 9-input de-striping multiplexer, the new bit-lock rule)
+  is not synthesized or timed. The whole configuration has not been synthesized as one design
+  (its units alone are about 1.7 million cells). Timing is before placement.
 - **Retrain margin on four modules:** the `m4x16` retrain that repairs a lane takes 3,667 cycles
   against the 4,000 target (Baseband-DFE 3,026); the cause of the difference is not known.
 - **Not exercised by any test:** the sideband receive-queue overflow; a check that
-  `CNT_PARTNER_RESET` stays 0 through retrains and stale sideband messages (the partner-reset
-  rule is shown not to fire there only by those tests passing).
+  `CNT_PARTNER_RESET` stays 0 through stale sideband messages (`retrain_traffic` checks it
+  through retrains).
 - **F68 nak during the partner's resynchronization:** a nak flit that arrives while the partner's
   receive gearbox is in RESYNC after its own flit error lies between the positions RESYNC tests
   and is not seen; the partner's replay timer or this die's nak timer recovers (no flit is lost;
   `err_directed_f68` allows 0 or 1 naks received there, with the trace in the test). Starting
   every nak flit at a multiple of the gearbox granule would close it.
+- **Mixed-pair throughput missed after two attempts** (`wconv_perf`, known-failing; `make test
+  TESTS="wconv_perf wconv_perf_rfctl" SEEDS=all`): best figure 6.10 to 6.13 (A to B) and 6.32
+  to 6.33 (B to A) bytes per link-clock cycle against 8.46 (95 % of an RF-control pair's 8.90).
+  Traced with the credit-loop trace (`+PERF_TRACE`, chapter "Performance"): the Baseband-DFE
+  die's logical PHY sends and delivers a 256-byte word over 16 cycles at quarter width, so each
+  flit and ack waits up to a word's time at both ends (A's gearbox no longer closes a partial
+  word before the PHY asks for one: credit round trip 172 to 163 cycles), the RF-control die's
+  16-flit retry buffer is full two thirds of the time and its packer then sends no credit
+  return, and A to B is held by B's 32-beat WREQ_DATA pool. Closing it needs a logical PHY that
+  sends and delivers words in strobe slices on a narrow link, or larger buffers on the
+  RF-control die (its 16-flit retry buffer is the requirements'). At 2 GT/s a PDS now waits for
+  the next strobe (up to one strobe of latency after a pause, not measured).
 - **Data-width conversion, limits** (chapter "Protocol layer", section "Data-width conversion",
-  unit chapters): 4 KB writes on the Baseband-DFE and RF-control pair move 5.78 (A to B) and
-  6.08 (B to A) bytes per link-clock cycle against the target of 95 % of an RF-control pair's
-  8.90 (`wconv_perf`, known-failing; `make test TESTS="wconv_perf wconv_perf_rfctl"`): the
-  credit round trip on the mixed pair is 190 to 220 link-clock cycles against about 110 on an
-  RF-control pair, so the RF-control die's 32-beat WREQ_DATA pool limits A to B; where the
-  longer round trip is spent (probably the Baseband-DFE die's F68 gearbox at quarter width) and
-  why B to A is low are not yet found. The converters are not synthesized or timed. A split read
+  unit chapters): the converters are not synthesized or timed. A split read
   holds reads of other IDs back between its pieces (rule R6a kept for the original). The
   per-ID merge registers of a split write are 2^8 x 20 bits (5,120 flip-flops in Baseband-DFE).
   The partner's tag count is inferred from its RSP_HDR pool (the parameter exchange carries no
@@ -354,11 +391,34 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
   tags as `m_axi` IDs, an exclusive read and the exclusive write that follows it reach the
   partner's fabric under different IDs, so exclusive sequences do not succeed through the link
   even between equal widths (found by reasoning, no test).
-- **FEC and margin engine not integrated** (next release): the FEC codec corrects a failed lane
-  only with 64 or more active lanes (not RF-control or quarter width; chapter "Flit and message
-  formats"), miscorrects 24.3 % of random double errors in a codeword (left to the CRC); the
-  margin engine's ACTIVE mode assumes idle lanes carry PRBS, which the transmitter does not send
-  yet, and it has not been synthesized.
+- **FEC, limits:** FEC is selectable by register only; 16 GT/s, where it is on by rule, is not
+  built. The codec corrects a failed lane only with 64 or more active lanes (not RF-control or
+  quarter width; chapter "Flit and message formats") and miscorrects 24.3 % of random double
+  errors in a codeword (left to the CRC). With FEC on, AXI to AXI is 32.02 to 32.20 cycles
+  against the 32 of the link without it, and FDI to FDI 21 (printed, not enforced). Not tested
+  with FEC on: retrain, L1 and L2, the link-stop flush; the encoder's stall only in the unit
+  test; `crc_random` has no FEC-layout case (the top-level wire checker compares every flit
+  against a bit-serial CRC). The channel model's symbol injection works at full width without
+  repair or reversal only. `CNT_FLIT_TX` counts a flit at the encoder, so a flit flushed at a
+  link stop is counted but not sent.
+- **Margin and link health, limits:** the training-time substate MBTRAIN.MARGIN and a sweep of
+  the partner's receiver over the sideband are not built (chapter "Link training state
+  machine"); in ACTIVE only lanes that carry no data are swept or monitored, so no data lane is
+  ever marked degrading and the repair action only keeps a marked spare out of later repairs;
+  a lane receiving zeros passes the self-synchronizing PRBS check, so a dead spare, or a
+  partner with `TX_PRBS` off, looks healthy; a margin compare clears every per-lane error
+  counter; no top-level test aborts a sweep (a listed coverage gap); the health monitor's
+  per-lane counters (about 2,300 flip-flops in Baseband-DFE) are not synthesized.
+- **Module failover, limits** (chapter "Link training state machine", "Module failover", FO8):
+  a failed clock, track or valid lane in MBINIT.REPAIRCLK or REPAIRVAL of a first training is
+  still TRAINERROR (such a module fails over only from the first retrain on); every retrain
+  tries a dead module again (the clock wait plus an extra REPAIR and DATATRAIN pass, so a
+  one-lane repair retrain on such a link may miss the 4,000-cycle target; not measured); the
+  clock wait reuses `TMR_PLL_RELOCK`; with three working modules of four the third is switched
+  off and not marked failed; `FAILOVER_STATUS.FAILED_MASK` reads 0 from a RETRAIN entry until
+  that retrain's decision; the LTSM unit bench has no failover case; no test fails a valid lane
+  alone (a listed coverage gap); `train_retrain_lane_m2x16` (no spares) now takes the failover
+  path (2,765 cycles).
 - **Checker limits:** the logical PHY checker bounds the lane-map permutation by the configured
   spares, not the negotiated ones; the AXI checker of `s_axi` does not check WLAST in a test that
   drives misplaced WLASTs on purpose (`+AXI_WLAST_ERRORS`, `axi_rule_rfctl` only); no bound
@@ -371,13 +431,6 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
 - **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
   behind another active burst bypasses the reorder buffer only when no other read is ready and
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
-- **CI time over both aims; a 2-core machine would not finish CI:** the `.ci/run` above took
-  53 min 43 s on 8 cores (aim 30) and 330 CPU-minutes, so about 165 minutes on 2 cores, over the
-  100-minute limit and CI's 120-minute stop; not run with `taskset -c 0,1`. The test target is
-  most of it (102 CPU-minutes in 45 instrumented builds, 136 in 232 seeds), then the mutants (67)
-  and elab (16). The CI seed tier (one seed for most top-level tests) is the only cut so far;
-  the next levers are one build for the three parameter-range configurations (about 35
-  CPU-minutes), the mutants' two-die rebuilds, shorter long seeds (`err_cost_f256` 7 minutes
-  each) and the cost of coverage instrumentation (chapter "Build and check flow", "CI").
+- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** CI_RUN_TEXT
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
