@@ -492,29 +492,23 @@ that holds 17, so 32) by a logarithmic rotator, repeated over the store, and wri
 granule mask, rotated over ``STORE_GRANS``, selects; it sends the head word once complete; a word
 that leaves is cleared, so free granules and padding are zero.
 
-A PDS flit is written where a flit would start but none may, when the position is not a multiple of
-G: the stream has starved (no flit and no complete word) for ``PAUSE_CYCLES`` (2) cycles and the PHY
-has asked for a word that the store could not give (``phy_wait_q``: a word slot at a multiple of G
-with ``pl_trdy`` high and ``lp_valid`` low, in this cycle or since the last word left), the next
-flit starts a replay (``tx_flit_replay_start``; the flit is held until the position is aligned), or
-``tx_open`` is low. Where G is wider than the word, the store also tracks the stream position of the
-next word on the wire; when that slot is inside a block (not a multiple of G), no flit is taken and
-the store would hold no complete word after this cycle's word leaves, the PDS is written at once,
-without the ``PAUSE_CYCLES`` wait: ``lp_valid`` is registered, and a slot without it inside a block
-would become the PHY's zero word and split the flit held in part (TG2). A flit taken brings 17
-granules, at least one 32- or 64-byte word, so only a missing flit needs this. The wait for the PHY
-matters where the PHY takes a word over several strobes (a 256-byte word on a link of 16 lanes: 8
-strobes, 16 cycles at 4 GT/s): while it still sends the word before, the store keeps filling the
-partial word at no cost on the wire, instead of closing it with a PDS and zero fill that would hold
-the link for a word of mostly zero bytes (chapter "Latency and throughput budget", section "Mixed
-pair (data-width conversion)"). Where the PHY takes a word at every strobe, it asks at each strobe
-of the wait and the PDS comes as without it. The PDS word is padded with zeros and followed by the
-whole zero words up to the next multiple of G; the next flit starts there. ``idle`` (store empty, no
-zero word pending, position aligned) is the stop at a flit boundary for the LSM. ``restart`` clears
-the store and returns to offset 0. ``flit_ready`` comes from registers and the replay flag, never
-from ``pl_trdy``; ``lp_valid`` and ``lp_data`` come from registers through an indexed head-word
-select. The store takes one flit per cycle while the RDI takes a word per cycle with 256-byte words;
-with 32-byte words the RDI rate is the limit.
+A PDS flit is written where a flit would start but none may, when the position is not a multiple
+of G: the stream has starved (no flit and no complete word) for ``PAUSE_CYCLES`` (2) cycles, the
+next flit starts a replay (``tx_flit_replay_start``; the flit is held until the position is
+aligned), or ``tx_open`` is low. Where G is wider than the word, the store also tracks the stream
+position of the next word on the wire; when that slot is inside a block (not a multiple of G), no
+flit is taken and the store would hold no complete word after this cycle's word leaves, the PDS
+is written at once, without the ``PAUSE_CYCLES`` wait: ``lp_valid`` is registered, and a slot
+without it inside a block would become the PHY's zero word and split the flit held in part (TG2).
+A flit taken brings 17 granules, at least one 32- or 64-byte word, so only a missing flit needs
+this. The PDS word is padded with zeros and followed by the whole zero
+words up to the next multiple of G; the next flit starts there. ``idle`` (store empty, no zero
+word pending, position aligned) is the stop at a flit boundary for the LSM. ``restart`` clears the
+store and returns to offset 0. ``flit_ready`` comes from registers and the replay flag, never from
+``pl_trdy``; ``lp_valid`` and ``lp_data`` come from registers through an indexed head-word
+select. The
+store takes one flit per cycle while the RDI takes a word per cycle with 256-byte words; with
+32-byte words the RDI rate is the limit.
 
 68-byte receive gearbox
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -626,9 +620,7 @@ Differences from the specification
 * F68 transmit pause: TG2 puts the PDS at the first flit position without a flit; the store waits
   ``PAUSE_CYCLES`` starved cycles first when the next word slot is at a multiple of G (``lp_valid``
   low there is an idle strobe, which the partner never sees), so a one-cycle gap in the flit stream
-  costs no PDS and fill, and it also waits until the PHY has asked for a word, so flits that come
-  while the PHY still sends the word before join the partial word. Inside a block it does not wait
-  (see "68-byte transmit gearbox").
+  costs no PDS and fill. Inside a block it does not wait (see "68-byte transmit gearbox").
 * With 128-byte RDI words against a wider G (no shipped configuration) one flit of 17 granules is
   less than a word, so a flit stream of one flit per cycle cannot keep a word ready at every slot
   inside a block; the PHY's zero word would then split a flit. The shipped words (32 and 256

@@ -2,11 +2,10 @@
 // Function: packs F68 flits from the retry engine back to back into RDI words. A granule store of
 //   STORE_GRANS 4-byte granules (a power of 2, whole RDI words) takes one flit (17 granules) per
 //   cycle at its tail, rotated into place, and sends its head word once complete. When no flit has
-//   come for PAUSE_CYCLES cycles, no complete word waits and the PHY has asked for one, when a
-//   replay starts, or while the LSM closes the stream (stop at a flit boundary), and the position
-//   is not a multiple of G, a PDS flit pads the word with zeros (free granules are kept zero) and
-//   whole zero words follow up to the next multiple of G; the next flit starts there. restart
-//   returns the stream to offset 0.
+//   come for PAUSE_CYCLES cycles and no complete word waits, when a replay starts, or while the
+//   LSM closes the stream (stop at a flit boundary), and the position is not a multiple of G, a PDS
+//   flit, pads the word with zeros (free granules are kept zero) and sends whole zero words up to
+//   the next multiple of G; the next flit starts there. restart returns the stream to offset 0.
 //   Where G is above the word, the logical PHY sends a zero word for a slot without lp_valid inside
 //   a block, which would split a flit: there the PDS is written, without the wait, in the cycle
 //   before the store would lack a complete word, so lp_valid stays high up to the next G. Such a
@@ -77,8 +76,7 @@ module dnb_gearbox_f68_tx #(
   localparam logic [ZERO_W-1:0] ZERO_ONE = ZERO_W'(1);
   localparam logic [F68_W-1:0] PDS_FLIT = pds_flit();
   // A pause is declared after this many cycles without a flit while the RDI has no complete word
-  // to send, so that a single-cycle gap in the retry engine's flit stream costs no PDS and fill,
-  // and only once the PHY has asked for a word that the store could not give (see phy_wait_q).
+  // to send, so that a single-cycle gap in the retry engine's flit stream costs no PDS and fill.
   localparam int PAUSE_CYCLES = 2;
   localparam int PAUSE_W = $clog2(PAUSE_CYCLES + 1);
   localparam logic [PAUSE_W-1:0] PAUSE_LAST = PAUSE_W'(PAUSE_CYCLES - 1);
@@ -99,7 +97,6 @@ module dnb_gearbox_f68_tx #(
   logic [ZERO_W-1:0] zero_q;  // zero words still to send after the store drains
   logic evt_pds_q;
   logic [PAUSE_W-1:0] starve_q;  // cycles the stream has waited for a flit
-  logic phy_wait_q;  // a word slot at a multiple of G found no word since the last word left
   logic [CNT_W-1:0] count_d;
   logic [HEAD_W-1:0] head_d;
   logic [IDX_W-1:0] tail_d;
@@ -120,8 +117,6 @@ module dnb_gearbox_f68_tx #(
   logic pop_zero;
   logic write_ok;
   logic starved;
-  logic idle_slot;
-  logic phy_waiting;
   logic paused;
   logic [CNT_W-1:0] count_left;
   logic short_next;
@@ -152,16 +147,8 @@ module dnb_gearbox_f68_tx #(
   // A PDS goes where a flit would start but none may: the stream pauses (no flit and no complete
   // word waiting, so the wire goes idle, for PAUSE_CYCLES cycles), a replay starts, or the LSM
   // closes the stream.
-  // The pause waits for the PHY as well: while the PHY still sends an earlier word (a 256-byte
-  // word against a narrow link takes several strobes), the store keeps collecting flits into the
-  // partial word, which costs no wire time; a PDS and fill then would spend link bandwidth on zero
-  // bytes. idle_slot is a word slot at a multiple of G without lp_valid (an idle strobe: the PHY
-  // asked and the store had no complete word); with a word per strobe it comes at every strobe of
-  // the wait, so the PDS is written as before.
   assign starved = open && !flit_valid && !word_ready;
-  assign idle_slot = pl_trdy && !lp_valid && !restart && ((wire_q & gmask) == '0);
-  assign phy_waiting = phy_wait_q || idle_slot;
-  assign paused = starved && (starve_q >= PAUSE_LAST) && phy_waiting;
+  assign paused = starved && (starve_q >= PAUSE_LAST);
   // Inside a block (the next word slot not at a multiple of G) the PHY would send a zero word in a
   // slot without lp_valid and split the flit that the store holds in part. lp_valid is registered,
   // so the PDS must be written in the cycle before the store would run out of complete words: no
@@ -292,15 +279,14 @@ module dnb_gearbox_f68_tx #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q    <= '0;
-      head_q     <= '0;
-      tail_q     <= '0;
-      pos_q      <= '0;
-      zero_q     <= '0;
-      wire_q     <= '0;
-      evt_pds_q  <= 1'b0;
-      starve_q   <= '0;
-      phy_wait_q <= 1'b0;
+      count_q   <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
+      pos_q     <= '0;
+      zero_q    <= '0;
+      wire_q    <= '0;
+      evt_pds_q <= 1'b0;
+      starve_q  <= '0;
     end else begin
       count_q   <= count_d;
       head_q    <= head_d;
@@ -313,11 +299,6 @@ module dnb_gearbox_f68_tx #(
         starve_q <= '0;
       end else if (starve_q != PAUSE_LAST) begin
         starve_q <= starve_q + PAUSE_ONE;
-      end
-      if (restart || (lp_valid && pl_trdy)) begin
-        phy_wait_q <= 1'b0;
-      end else if (idle_slot) begin
-        phy_wait_q <= 1'b1;
       end
     end
   end
