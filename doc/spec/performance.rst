@@ -168,8 +168,8 @@ the middle three quarters of each run, lclk cycles.
 
    * - Stage (A to B)
      - RF-control pair
-     - mixed, before
-     - mixed, now
+     - mixed pair
+     - mixed, gearbox change tried and withdrawn
    * - W beat takes the credit to the partner's ingress write (packer, adapter, link, unpacker)
      - 52.5
      - 61.3
@@ -210,11 +210,14 @@ Where the cycles go:
   partial word with a PDS and zero fill after two cycles without a flit even while the PHY was
   still sending the word before, so the partial word left half empty: die A's wire was busy in
   99 % of the cycles, 912 of its 2,091 words carried a PDS, and every message toward B (W beats,
-  B's acks, the credit returns for B's writes) queued behind zero bytes. The gearbox now closes a
-  partial word only after the PHY has asked for a word and found none (unit chapter "Die-to-die
-  adapter and link state manager", section "68-byte transmit gearbox"): 624 of 1,890 words with a
-  PDS, the wire busy in 94 %, flit FDI to FDI A to B 48.6 cycles instead of 54.4. On an
-  RF-control pair the PHY asks at every strobe and the figures are unchanged to the last digit.
+  B's acks, the credit returns for B's writes) queued behind zero bytes. A gearbox that closed a
+  partial word only after the PHY had asked for a word and found none was tried (last column:
+  624 of 1,890 words with a PDS, the wire busy in 94 %, flit FDI to FDI A to B 48.6 cycles
+  instead of 54.4, seed 2 6.134 and 6.332 bytes per cycle) and withdrawn: after a link drop and
+  retraining on the mixed pair the stream of die A stopped with traffic pending
+  (``wconv_linkdrop``, 24 requests never completed), so the rule needs a condition that also
+  holds when the PHY does not ask for a word. The shipped gearbox closes a partial word after two
+  cycles without a flit, as before.
 * The Baseband-DFE die's receive path. The logical PHY delivers a 256-byte word when its eighth
   slice is in, so a flit near the start of a word waits up to 16 cycles more than on an
   RF-control die (transmit gearbox to the partner's receive gearbox, B to A: 50.0 cycles against
@@ -228,8 +231,8 @@ Where the cycles go:
   the block with a PDS and zero words: 31 % of B's words are zero, and flits that arrive meanwhile
   wait for the block's end.
 
-The target is still missed (chapter "Protocol layer", DW22, test ``wconv_perf``, a known failure;
-seed 2 gives 6.134 and 6.332 bytes per cycle, credit round trips 161.6 and 166.4). What remains is
+The target is missed (chapter "Protocol layer", DW22, test ``wconv_perf``, a known failure: 5.78
+and 6.08 bytes per cycle). What remains is
 the round trip of the 256-byte RDI word (about 16 cycles at each of the Baseband-DFE die's transmit
 and receive PHY, plus the zero fill of 256-byte blocks on die B) against the RF-control die's
 16-flit retry buffer and 32-beat WREQ_DATA pool, which its own pair already uses to the limit.
