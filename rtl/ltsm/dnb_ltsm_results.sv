@@ -6,7 +6,8 @@
 //   (track/clock failures), REPAIRVAL (valid-lane failures, modules without an aligned data lane)
 //   and REVERSAL (reversed, inconclusive), or one repair record per module (REPAIRMB, DATATRAIN)
 //   through the per-module lane scans. Keeps the failed-lane masks F (receive numbering, lanes
-//   [0, Lb + Sc)) and F_hard (cleared per module when a failed-over module rejoins), records the partner's results (RESULT_REQ fields and records), and
+//   [0, Lb + Sc)) and F_hard (cleared per module when a failed-over module rejoins), records the
+//   partner's results (RESULT_REQ fields and records), and
 //   gives the link verdict (largest verdict of all records of both dies) with its worst record.
 // Latency: result_ready rises 1 cycle after cmp_done (REPAIRCLK) or NP + 4 cycles after it
 //   (scanned results); it clears when the state changes.

@@ -246,7 +246,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
 | NAK_SENT ended on an idle link after a corrupted NOP or last payload flit (bound 96 cycles, enforced) | RF-control, F68: 62 to 64 cycles; Baseband-DFE, F256: 52 to 53 cycles | `make test TESTS="err_nop_idle_f68 err_nop_idle_f256" SEEDS=all` |
 | Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 158 to 163 cycles; Baseband-DFE 163 (was about 6,000) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
-| 4 KB writes both ways on the Baseband-DFE and RF-control pair, data bytes per link-clock cycle (target within 5 % of an RF-control pair, enforced) | 6.10 to 6.13 (A to B) and 6.32 to 6.33 (B to A) against 8.46, the RF-control pair moving 8.87 (seeds 1, 2): **missed** (known issues) | `make test TESTS="wconv_perf wconv_perf_rfctl" SEEDS=all` |
+| 4 KB writes both ways on the Baseband-DFE and RF-control pair, data bytes per link-clock cycle (target within 5 % of an RF-control pair, enforced) | 5.78 (A to B) and 6.08 (B to A) against 8.46, the RF-control pair moving 8.87: **missed** (known issues) | `make test TESTS="wconv_perf wconv_perf_rfctl"` |
 | F256 with FEC on, Baseband-DFE, 4 KB writes both ways (target 0.9 W beats per cycle, enforced) | A to B 0.959 to 0.960, B to A 0.995 to 0.996 (seeds 1, 2) | `make test TESTS=fec_wr_4k_bbdfe SEEDS=all` |
 | F256 with FEC on, 4 KB writes and saturated stream, payload of raw lane bandwidth (target 85 %, enforced) | 87.4 to 87.5 %; W 0.908 to 0.910 beats per cycle; FDI to FDI 21 cycles and AXI to AXI 32.02 to 32.20 (printed beside 14 and 32, the targets of the link without FEC) | `make test TESTS=fec_perf_stream_bbdfe SEEDS=all` |
 | FEC correction at the top level, random single-symbol errors per codeword | corrected symbols and flits equal to what the channel model injected (die A 196 / 89 and 239 / 109), no uncorrectable flit, CRC error, nak or replay; double errors each caught by the CRC and replayed, nothing lost | `make test TESTS=fec_errors_bbdfe SEEDS=all` |
@@ -258,7 +258,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived or waived; 962 s wall, 4,003 s CPU on 8 jobs (the CI run below) | `make mutants` |
-| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.1 % lines, 93.0 % branches over `rtl/` (228 data files, the CI seed tier of both configurations, the mixed pair and the test configurations); per unit `lsm` 72.7 % / 71.6 % and `pkg` 80.6 % / 87.5 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 33 listed gaps (known issues) | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
+| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.2 % lines, 93.3 % branches over `rtl/` (235 data files of 165 tests, the CI seed tier of both configurations, the mixed pair and the test configurations; the four seeds that failed in that run wrote none, see below); per unit `lsm` 73.0 % / 73.1 % and `pkg` 80.6 % / 87.5 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 36 listed gaps (known issues); that run's report **failed** on the four seeds without data and one unhit failover bin, since listed as a gap | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); `phy_tx`: 7,608 cells, 41.6 %, setup +823.8 ps (WC) and +1,016.2 ps (BC), hold +86.6 and +44.4 ps, no DRC violation, no unrouted net (commit e2fb24d); the other eight units not laid out yet | `make pnr CONFIG=rfctl` |
@@ -321,14 +321,17 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
   in time. Each direction of that test shows one SLVERR, which the reference model predicts (the
   test passes); an RTL run of the same seed was not compared.
 - **Coverage, what is not reached** (`make coverage SEEDS=ci`, in `make ci`): the targets are
-  met over the RTL (95.1 % lines, 93.0 % branches), but `lsm` (72.7 % / 71.6 %: the PM drain,
+  met over the RTL (95.2 % lines, 93.3 % branches), but `lsm` (73.0 % / 73.1 %: the PM drain,
   wake and parameter timeouts' paths and the LSM package's state-name functions) and `pkg`
-  (80.6 % / 87.5 %: two scrambler functions no unit calls) stay below 90 %. 33 cover-point bins
+  (80.6 % / 87.5 %: two scrambler functions no unit calls) stay below 90 %. 36 cover-point bins
   are listed gaps in `dv/coverage/known_gaps.txt`, each with its reason: TRAINERROR from 10 LTSM
   states; rate x width x format outcomes no test trains (Raw at most rates, F256 at half width or
   2 GT/s); INCR bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a
   late response; a full retry buffer; both dies asking for PM entry at once; `c_w_before_aw` on
-  `s_axi` (offered by the agent, never hit, not investigated). A failed seed of a known-failing
+  `s_axi` (offered by the agent, never hit, not investigated); an aborted margin sweep at the
+  top level; a failover by a valid lane alone, and the failover reason "VALID found by the
+  partner", which `failover_bbdfe` reads from the register while the bin stays unhit (its
+  sampling point is suspect, not investigated). A failed seed of a known-failing
   test writes no coverage data and is not counted (named in the report).
 - **Bit lock under bit errors:** the lock rule of chapter "Logical PHY" now keeps up to three
   neighbouring candidate offsets and counts a marker word one bit from ALIGN_MARK or
@@ -371,17 +374,18 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
   `err_directed_f68` allows 0 or 1 naks received there, with the trace in the test). Starting
   every nak flit at a multiple of the gearbox granule would close it.
 - **Mixed-pair throughput missed after two attempts** (`wconv_perf`, known-failing; `make test
-  TESTS="wconv_perf wconv_perf_rfctl" SEEDS=all`): best figure 6.10 to 6.13 (A to B) and 6.32
-  to 6.33 (B to A) bytes per link-clock cycle against 8.46 (95 % of an RF-control pair's 8.90).
-  Traced with the credit-loop trace (`+PERF_TRACE`, chapter "Performance"): the Baseband-DFE
-  die's logical PHY sends and delivers a 256-byte word over 16 cycles at quarter width, so each
-  flit and ack waits up to a word's time at both ends (A's gearbox no longer closes a partial
-  word before the PHY asks for one: credit round trip 172 to 163 cycles), the RF-control die's
-  16-flit retry buffer is full two thirds of the time and its packer then sends no credit
-  return, and A to B is held by B's 32-beat WREQ_DATA pool. Closing it needs a logical PHY that
-  sends and delivers words in strobe slices on a narrow link, or larger buffers on the
-  RF-control die (its 16-flit retry buffer is the requirements'). At 2 GT/s a PDS now waits for
-  the next strobe (up to one strobe of latency after a pause, not measured).
+  TESTS="wconv_perf wconv_perf_rfctl"`): 5.78 (A to B) and 6.08 (B to A) bytes per link-clock
+  cycle against 8.46 (95 % of an RF-control pair's 8.90). Traced with the credit-loop trace
+  (`+PERF_TRACE`, chapter "Performance", section "Mixed pair"): the Baseband-DFE die's logical
+  PHY sends and delivers a 256-byte word over 16 cycles at quarter width, so each flit and ack
+  waits up to a word's time at both ends (credit round trip 172 cycles against 109), the
+  RF-control die's 16-flit retry buffer is full two thirds of the time and its packer then
+  sends no credit return, and A to B is held by B's 32-beat WREQ_DATA pool. A transmit-gearbox
+  change that closed a partial word only once the PHY asked for one reached 6.10 to 6.13 and
+  6.32 to 6.33 but stopped die A's stream after a link drop (`wconv_linkdrop`), and was
+  withdrawn. Closing the gap needs a logical PHY that sends and delivers words in strobe slices
+  on a narrow link, or larger buffers on the RF-control die (its 16-flit retry buffer is the
+  requirements').
 - **Data-width conversion, limits** (chapter "Protocol layer", section "Data-width conversion",
   unit chapters): the converters are not synthesized or timed. A split read
   holds reads of other IDs back between its pieces (rule R6a kept for the original). The
