@@ -1150,9 +1150,14 @@ What was run
 The CI seed tier of the suite, ``make test COVERAGE=1 SEEDS=ci`` (``scripts/run_tests.py`` over
 every folder of ``dv/tests``, each test's ``CI_SEEDS`` or its first seed), on the tree this
 document describes, Verilator 5.052, assertions on, random initial values, run by ``.ci/run``:
-228 test seeds passed, none failed, 4 known-fail (``dv/tests/known_failing.txt``:
-``pm_abort_bbdfe``, ``train_sb_delay_retrain_bbdfe``, ``train_lane_ber_rfctl`` seed 5,
-``wconv_perf``). The seeds outside the tier were not run on this tree as one suite. The figures
+235 test seeds passed, 4 failed, 1 known-fail (``wconv_perf``). The four failures were
+fixed after that run and the four tests run again alone and passed on the tree this document
+describes: ``rra_mailbox`` and ``regs_sw`` read 0x800 as an unmapped address, which the FEC
+region now maps (they read 0xC00); ``fec_errors_bbdfe`` seed 1 met no double error toward one
+die (its phase 2 now runs rounds of writes until each direction has two); ``wconv_linkdrop``
+found die A's stream stopped after the link drop with a transmit-gearbox change that was then
+withdrawn (the mixed-pair tests passed again without it). The suite was not run again as a
+whole after those fixes, and the seeds outside the tier were not run on this tree as one suite. The figures
 below are those of the earlier full runs; the CI run printed the same for ``wr_4k_throughput``,
 ``perf_stream``, ``err_cost_f256`` and the retrain tests, and the others were not compared.
 Baseband-DFE, F256 unless noted:

@@ -264,7 +264,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); `phy_tx`: 7,608 cells, 41.6 %, setup +823.8 ps (WC) and +1,016.2 ps (BC), hold +86.6 and +44.4 ps, no DRC violation, no unrouted net (commit e2fb24d); the other eight units not laid out yet | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on 8 cores, machine otherwise idle: 53 min 43 s wall, 330 CPU-minutes; lint 86 s (59 checks pass), test 1,804 s wall and 14,273 s CPU (45 builds 6,114 s, 232 seeds 8,157 s; 228 passed, 0 failed, 4 known-fail), elab 187 s (pass), coverage 21 s (**failed** in that run: two exclusions had moved off their lines and the failed seeds of known-failing tests wrote no data; both fixed after it, and the report on that run's data then passes), formal 155 s (14 proofs pass), mutants 963 s (pass). Both aims **missed**: 8 cores 54 min against 30; 2 cores not run with `taskset`, about 165 min by the CPU time, over the 100-minute limit and CI's 120-minute stop (known issues) | `.ci/run` (`make ci`) |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on 8 cores of the merged tree before its last fixes, with up to five other test runs beside it part of the time: 79 min 56 s wall, 22,773 CPU-s (380 CPU-minutes); lint 175 s (60 checks pass), test 2,869 s wall and 17,479 s CPU (46 builds 7,609 s, 240 seeds 9,867 s; 235 passed, 4 failed, 1 known-fail), elab 661 s (pass), coverage 23 s (**failed**: no data from the four failed seeds, one unhit bin), formal 129 s (14 proofs pass), mutants 939 s (**failed**: 25 killed, m25 survived, 4 errors because the unmutated `rra_mailbox` failed). The four tests, the coverage gap and m25 were fixed after the run (known issues); the whole command was not run again. Both aims **missed**: 80 min against 30 on 8 cores; about 210 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk).
@@ -290,9 +290,9 @@ adds the FEC path, the margin engine, module failover and a new bit-lock rule, n
 synthesized yet (known issues).
 
 The last full `make test` (the `.ci/run` above, CI seed tier, instrumented builds) closed with
-`228 passed, 0 failed` and 4 known-fail: `pm_abort_bbdfe`, `train_sb_delay_retrain_bbdfe` and
-`train_lane_ber_rfctl` seed 5 (test limits and a lock-rule case, below) and `wconv_perf` (the
-mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with its reason.
+`235 passed, 4 failed` and 1 known-fail (`wconv_perf`, the mixed-pair throughput miss); the four
+failures were fixed after it and those tests pass alone (known issues).
+`dv/tests/known_failing.txt` lists `wconv_perf` with its reason.
 
 ## Known issues
 
@@ -435,6 +435,29 @@ mixed-pair throughput miss, below). `dv/tests/known_failing.txt` lists each with
 - **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
   behind another active burst bypasses the reorder buffer only when no other read is ready and
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
-- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** CI_RUN_TEXT
+- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the
+  last `.ci/run` (above) took 80 minutes on 8 cores (aim 30) and 380 CPU-minutes, about 210
+  minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop (not run with
+  `taskset -c 0,1`). The cuts of chapter "Build and check flow", "CPU budget" (one seed of the
+  target tests in CI, one Yosys read per elaboration target, the unmutated two-die runs of the
+  mutants taken from the test run's pass records, ccache for the mutant builds) took about 43
+  CPU-minutes off the tree they were measured on (287 by measured parts), and the tests of the
+  three next-release features added more than that back. The two-die builds (about 80
+  CPU-minutes) and the Baseband-DFE seeds (about 60) are the rest; the levers left are in that
+  chapter.
+- **Last CI run failed, fixed after it and not run again whole:** `rra_mailbox` and `regs_sw`
+  read 0x800 as an unmapped address, which the FEC region now maps (they read 0xC00 now);
+  `fec_errors_bbdfe` seed 1 met no double error toward one die (phase 2 now runs rounds of
+  writes until each direction has two); `wconv_linkdrop` found die A's stream stopped after a
+  link drop with a transmit-gearbox change that was then withdrawn; coverage failed on those
+  seeds' missing data and the failover bin listed above; mutant m25 had drifted to a twin line
+  eleven lines off its drawn one as the file grew (moved back: killed by `ltsm/ltsm_timeout`),
+  and m02, m10, m12, m15 could not run because unmutated `rra_mailbox` failed. Run again after
+  the fixes: the four tests (all seeds), `wconv_wr_rd`, `wconv_stream`, `mixed_width`,
+  `f68_zero_word`, `pm_mixed`, `wconv_perf_rfctl` (pass) and `wconv_perf` (5.78 and 6.08, as
+  listed), `make mutants` for m25 (killed); M_RRA_TEXT. Three other rows of
+  `dv/mutants/mutants.tsv` (m01, m07, m09) have their old text more than once within the
+  script's 60-line window, so they may no longer sit on their drawn lines (killed in that run);
+  `scripts/mutants.py` and `scripts/coverage_report.py` should refuse such an anchor.
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
