@@ -2,14 +2,15 @@
 // machine.
 //
 // Function: RETRAIN (to DATATRAIN when its handshake is complete and every active module's
-//   forwarded clock is locked, or some of them after the lock wait of the module failover), LINKINIT (checks of the partner's rate, lanes and module mask,
-//   receive scrambler sync), ACTIVE with its phases (run; the stall handshake with the adapter;
-//   the PM handshake) and the causes of leaving it, first applicable and never lowered: link
-//   error (lp_state_req = LINKERROR or a partner restart; TRAINERROR without a report), retrain
-//   (the adapter's RETRAIN request once withdrawn in ACTIVE, the partner's RETRAIN_REQ,
-//   LINK_CMD.RETRAIN, align_done falling), PM (L1 or L2 request; L2 when both dies asked for
-//   it), and the exits of L1 (to RETRAIN) and L2 (to MBINIT.PARAM). It keeps the RETRAIN_REQ
-//   reason. It returns the local exit and the requests of its states (0 outside them).
+//   forwarded clock is locked, or some of them after the lock wait of the module failover),
+//   LINKINIT (checks of the partner's rate, lanes and module mask, receive scrambler sync), ACTIVE
+//   with its phases (run; the stall handshake with the adapter; the PM handshake) and the causes of
+//   leaving it, first applicable and never lowered: link error (lp_state_req = LINKERROR or a
+//   partner restart; TRAINERROR without a report), retrain (the adapter's RETRAIN request once
+//   withdrawn in ACTIVE, the partner's RETRAIN_REQ, LINK_CMD.RETRAIN, align_done falling), PM (L1
+//   or L2 request; L2 when both dies asked for it), and the exits of L1 (to RETRAIN) and L2 (to
+//   MBINIT.PARAM). It keeps the RETRAIN_REQ reason. It returns the local exit and the requests of
+//   its states (0 outside them).
 // Latency: exits are combinational on the state and the registered phase and cause.
 // Handshakes: RDI stall handshake (pl_stall_req, driven from act_phase_next by dnb_ltsm_drive,
 //   held until lp_stall_ack).

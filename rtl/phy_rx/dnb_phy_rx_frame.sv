@@ -9,10 +9,10 @@
 //   Sb = G * blk_words strobes. The logical lane words are XORed with the descrambler words and
 //   their bytes placed by inverse striping as slice c mod G of the RDI word: per RDI byte one
 //   AND-OR mux over the pairs (width combination, physical module) that can hold the byte's rank
-//   (the rank of an active module is the count of active modules below it, so the inverse
-//   striping also covers the subsets a module failover leaves). After slice G - 1 the word leaves with pl_valid for
-//   one cycle and pl_frame_err = OR of its strobes' errors. Each flagged word and each discarded
-//   non-idle strobe is one evt_framing_error.
+//   (the rank of an active module is the count of active modules below it, so the inverse striping
+//   also covers the subsets a module failover leaves). After slice G - 1 the word leaves with
+//   pl_valid for one cycle and pl_frame_err = OR of its strobes' errors. Each flagged word and each
+//   discarded non-idle strobe is one evt_framing_error.
 // Latency: one cycle: pl_valid in the cycle after b_stb of the word's last slice.
 // Handshakes: none (no backpressure on the RDI receive side).
 module dnb_phy_rx_frame #(

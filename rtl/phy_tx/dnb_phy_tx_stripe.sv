@@ -4,15 +4,16 @@
 // Function: takes the slice of the strobe (slice 0 straight from lp_data, slices 1..G-1 from the
 //   holding register, which is loaded with the RDI word shifted down by Bs bytes at every gearbox
 //   strobe), stripes its bytes onto the logical lanes and XORs the scrambler word. Byte j of
-//   logical lane i of the active module of rank r is slice byte i + L*r + L*M*j: one AND-OR mux
-//   per lane byte over the pairs (striping combination, rank) that can place a byte on the lane
-//   (module p holds ranks p - (NM - M) .. min(p, M - 1)), selected by combo and place. A strobe without accepted data (idle, or a zero word inside a block) sends
-//   the scrambler word alone (scrambled zeros). Words of lanes a combination does not use are
-//   don't-care: the lane map sends no logical lane there. In a PAT_PRBS strobe (prbs_strobe) every
-//   lane's word is its LFSR word, whatever scr_en: the PRBS pattern of physical lane a is the
-//   sequence of LFSR (m, a) of the lane bank, so the spare lanes (a >= N) have words too. The
-//   scrambler word comes from the LFSR state register through one XOR level, long before the
-//   striped data, so the scrambling adds one XOR to the data path.
+//   logical lane i of the active module of rank r is slice byte i + L*r + L*M*j: one AND-OR mux per
+//   lane byte over the pairs (striping combination, rank) that can place a byte on the lane (module
+//   p holds ranks p - (NM - M) .. min(p, M - 1)), selected by combo and place. A strobe without
+//   accepted data (idle, or a zero word inside a block) sends the scrambler word alone (scrambled
+//   zeros). Words of lanes a combination does not use are don't-care: the lane map sends no logical
+//   lane there. In a PAT_PRBS strobe (prbs_strobe) every lane's word is its LFSR word, whatever
+//   scr_en: the PRBS pattern of physical lane a is the sequence of LFSR (m, a) of the lane bank, so
+//   the spare lanes (a >= N) have words too. The scrambler word comes from the LFSR state register
+//   through one XOR level, long before the striped data, so the scrambling adds one XOR to the data
+//   path.
 // Latency: combinational (the lane map registers the result); the holding register is loaded at
 //   gearbox strobes.
 // Handshakes: none (the controller decides slice, data_valid and hold_en).

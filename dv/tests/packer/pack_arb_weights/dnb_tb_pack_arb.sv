@@ -1,15 +1,15 @@
 // dnb_tb_pack_arb: arbitration test of dnb_flit_packer (packer and unpacker back to back, as in
 // dnb_tb_pack_unpack, with their bound checkers): the weighted shares of all four classes and
 // the wait bound of a credit return (chapter "Protocol layer", rule P2).
-// Phases: (1) saturation of REQ, RSP, STRM and CRED with FDI backpressure, for several weight
-// sets whose weights of REQ, RSP and STRM sum to at most 12 (so a credit return's turn comes
-// before its wait bound) and a CRED weight of 1 (one credit return per turn, so the limit of
-// one per flit seldom refuses its turn) or, in one set, 4 beside REQ 6: the first places of each
-// class, over the phase and over windows of WINDOW first places, are compared with the shares the weights give, w / (sum of the weights),
-// computed here (a weight of 0 counts as 1); (2) saturation with weights whose sum exceeds the
-// wait bound (credit returns reach the bound, none waits longer); (3) saturation without
-// backpressure at the reset weights (two messages per cycle; a credit return never in the second
-// place); (4) random mixes at random weights with credit returns at a low rate.
+// Phases: (1) saturation of REQ, RSP, STRM and CRED with FDI backpressure, for several weight sets
+// whose weights of REQ, RSP and STRM sum to at most 12 (so a credit return's turn comes before its
+// wait bound) and a CRED weight of 1 (one credit return per turn, so the limit of one per flit
+// seldom refuses its turn) or, in one set, 4 beside REQ 6: the first places of each class, over the
+// phase and over windows of WINDOW first places, are compared with the shares the weights give, w /
+// (sum of the weights), computed here (a weight of 0 counts as 1); (2) saturation with weights
+// whose sum exceeds the wait bound (credit returns reach the bound, none waits longer); (3)
+// saturation without backpressure at the reset weights (two messages per cycle; a credit return
+// never in the second place); (4) random mixes at random weights with credit returns at a low rate.
 // Checks: every check of the packer test bench classes (flits re-parsed, packing rules, delivery
 // by the unpacker); per window, |places - WINDOW x w / W| <= w + 2 x 7 (the chapter's bound: one
 // partial turn plus the share balance range); over the phase, shares within 0.02; a credit
