@@ -450,10 +450,11 @@ figures, and the new totals are the reference minus what each change removes.
      -
      - 17,238
 
-That is 287 CPU-minutes (about 145 minutes on two cores), with the new tests of this session
-(eight top-level tests of one seed, about 80 CPU-seconds each with coverage, an estimate) about
-298: short of the 170-CPU-minute figure. ``taskset -c 0,1 bash .ci/run`` was not run (the shared
-machine cannot give it two idle cores), nor the whole suite with coverage.
+That is 287 CPU-minutes (about 145 minutes on two cores), short of the 170-CPU-minute figure.
+The next ``.ci/run``, on the tree that added the module failover, FEC and margin tests (15 more
+top-level tests, one more two-die build), took 380 CPU-minutes on 8 cores with other test runs
+beside it part of the time (README, "Measured results"): about 210 minutes on two cores.
+``taskset -c 0,1 bash .ci/run`` was not run (the shared machine cannot give it two idle cores).
 
 What remains, largest first, with what each needs before it can be taken:
 
