@@ -451,7 +451,7 @@ figures, and the new totals are the reference minus what each change removes.
      - 17,238
 
 That is 287 CPU-minutes (about 145 minutes on two cores), short of the 170-CPU-minute figure.
-The next ``.ci/run``, on the tree that added the module failover, FEC and margin tests (15 more
+The next ``.ci/run``, on the tree that added the module failover, FEC and margin tests (12 more
 top-level tests, one more two-die build), took 380 CPU-minutes on 8 cores with other test runs
 beside it part of the time (README, "Measured results"): about 210 minutes on two cores.
 ``taskset -c 0,1 bash .ci/run`` was not run (the shared machine cannot give it two idle cores).
