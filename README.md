@@ -455,7 +455,7 @@ failures were fixed after it and those tests pass alone (known issues).
   and m02, m10, m12, m15 could not run because unmutated `rra_mailbox` failed. Run again after
   the fixes: the four tests (all seeds), `wconv_wr_rd`, `wconv_stream`, `mixed_width`,
   `f68_zero_word`, `pm_mixed`, `wconv_perf_rfctl` (pass) and `wconv_perf` (5.78 and 6.08, as
-  listed), `make mutants` for m25 (killed); M_RRA_TEXT. Three other rows of
+  listed), `make mutants` for m25 (killed) and for m02, m10, m12, m15 against the fixed `rra_mailbox` (all four killed, the unmutated run passing). Three other rows of
   `dv/mutants/mutants.tsv` (m01, m07, m09) have their old text more than once within the
   script's 60-line window, so they may no longer sit on their drawn lines (killed in that run);
   `scripts/mutants.py` and `scripts/coverage_report.py` should refuse such an anchor.
