@@ -11,8 +11,11 @@
 # lclk logic from a port named clk or lclk; the other clock ports keep their top-level names and
 # a unit has only some of them. Unit ports are assigned to domains by the rules below, then by
 # the top-level rules; a unit port that matches none is in lclk, the clock of every unit. The
-# reset ports of a unit are the synchronized resets (timed like data). The same periods, the same
-# 20 % I/O delays and the same crossing exceptions apply; nothing is relaxed.
+# reset ports of a unit are the synchronized resets (timed like data). The same periods and the
+# same crossing exceptions apply. A unit port that is a pin of the block keeps the pin's 20 %
+# delay; a port that faces another unit (or the top's own logic) is budgeted half the period
+# from each side, so the two sides of every unit boundary sum to one period (see "Input and
+# output delays" below for what that means for a path through a unit).
 set dnb_unit_mode [expr {[info exists ::env(DNB_SDC_UNIT)] && $::env(DNB_SDC_UNIT) eq "1"}]
 
 # ------------------------------------------------------------------------------------------------
@@ -41,9 +44,24 @@ if {[dict size $dnb_clock_periods] == 0} {
   error "dnb_d2d.sdc: no clock port found"
 }
 
-# Input and output delays: 20 % of the period of the port's clock, for the logic outside the
-# block on the same clock.
+# Input and output delays (maximum, for setup): 20 % of the period of the port's clock at a pin of
+# the block, for the logic outside it on the same clock.
 set dnb_io_fraction 0.2
+# Unit mode, a port between two units (or between a unit and the top's own logic): an output is
+# given half the period as its output delay and an input half the period as its input delay, so
+# a path from a register of one unit to a register of another is allowed one period in all
+# (the sending unit's half and the receiving unit's half), and a combinational path from an input
+# of a unit to one of its outputs is allowed nothing: it must be registered, or the two units
+# around it must be timed together. No path between units is allowed more than the period.
+set dnb_unit_fraction 0.5
+# Minimum delays (for hold). Inputs: the outside register launches with no clock-to-output delay
+# (0 ps, the pessimistic end), so every hold check from a pin is made. Outputs: the receiving
+# register needs the data held 35 ps after the edge (the largest hold constraint of the ASAP7
+# DFFHQx4 at the fast corner for data and clock slews up to 160 ps), so an output may not change
+# earlier than that. Between units the same two figures hold: the receiving side assumes the
+# earliest arrival 0 ps after the edge, the sending side is checked against the 35 ps hold.
+set dnb_in_min_delay 0.0
+set dnb_out_hold 35.0
 
 # Clock domain of each port, first matching name pattern wins (bit index removed before matching).
 set dnb_port_domains {
@@ -81,6 +99,30 @@ if {$dnb_unit_mode} {
   set dnb_port_domains [concat $dnb_unit_port_domains $dnb_port_domains]
 }
 
+# Unit mode: the unit ports that are pins of the block (same names as the top-level ports; bit
+# index removed before matching). Every other port of a unit faces another unit or the top's own
+# logic. The logical PHY transmit's lane outputs afe_tx_data, afe_tx_valid and afe_tx_track are
+# pins and also feed the receive PHY's near-end loopback (lb_tx_*), so they take the unit
+# budget.
+set dnb_pin_patterns {s_axi_* m_axi_* s_axis_* m_axis_* apb_* irq afe_*}
+set dnb_pin_exceptions {afe_tx_data afe_tx_valid afe_tx_track}
+
+proc dnb_is_pin {name} {
+  if {!$::dnb_unit_mode} {
+    return 1
+  }
+  regsub {\[[0-9]+\]$} $name {} base
+  if {[lsearch -exact $::dnb_pin_exceptions $base] >= 0} {
+    return 0
+  }
+  foreach pattern $::dnb_pin_patterns {
+    if {[string match $pattern $base]} {
+      return 1
+    }
+  }
+  return 0
+}
+
 proc dnb_port_domain {name} {
   regsub {\[[0-9]+\]$} $name {} base
   foreach {pattern clk} $::dnb_port_domains {
@@ -95,31 +137,44 @@ proc dnb_port_domain {name} {
 }
 
 set dnb_clock_names [dict keys $dnb_clock_periods]
+# Ports sorted by clock and by kind: pin (the 20 % delay) or unit boundary (half the period).
+set dnb_port_kinds {pin unit}
 foreach clk $dnb_clock_names {
-  set dnb_in($clk) {}
-  set dnb_out($clk) {}
+  foreach kind $dnb_port_kinds {
+    set dnb_in($clk,$kind) {}
+    set dnb_out($clk,$kind) {}
+  }
 }
 foreach port [all_inputs -no_clocks] {
   set clk [dnb_port_domain [get_name $port]]
   if {![dict exists $dnb_clock_periods $clk]} {
     error "dnb_d2d.sdc: port [get_name $port] is in $clk, which has no clock port"
   }
-  lappend dnb_in($clk) $port
+  set kind [expr {[dnb_is_pin [get_name $port]] ? "pin" : "unit"}]
+  lappend dnb_in($clk,$kind) $port
 }
 foreach port [all_outputs] {
   set clk [dnb_port_domain [get_name $port]]
   if {![dict exists $dnb_clock_periods $clk]} {
     error "dnb_d2d.sdc: port [get_name $port] is in $clk, which has no clock port"
   }
-  lappend dnb_out($clk) $port
+  set kind [expr {[dnb_is_pin [get_name $port]] ? "pin" : "unit"}]
+  lappend dnb_out($clk,$kind) $port
 }
 foreach clk $dnb_clock_names {
-  set io_delay [expr {[dict get $dnb_clock_periods $clk] * $dnb_io_fraction}]
-  if {[llength $dnb_in($clk)] > 0} {
-    set_input_delay $io_delay -clock [get_clocks $clk] $dnb_in($clk)
-  }
-  if {[llength $dnb_out($clk)] > 0} {
-    set_output_delay $io_delay -clock [get_clocks $clk] $dnb_out($clk)
+  set period [dict get $dnb_clock_periods $clk]
+  foreach kind $dnb_port_kinds {
+    set fraction [expr {$kind eq "pin" ? $dnb_io_fraction : $dnb_unit_fraction}]
+    set io_delay [expr {$period * $fraction}]
+    if {[llength $dnb_in($clk,$kind)] > 0} {
+      set_input_delay -max $io_delay -clock [get_clocks $clk] $dnb_in($clk,$kind)
+      set_input_delay -min $dnb_in_min_delay -clock [get_clocks $clk] $dnb_in($clk,$kind)
+    }
+    if {[llength $dnb_out($clk,$kind)] > 0} {
+      set_output_delay -max $io_delay -clock [get_clocks $clk] $dnb_out($clk,$kind)
+      set_output_delay -min [expr {-$dnb_out_hold}] -clock [get_clocks $clk] \
+        $dnb_out($clk,$kind)
+    }
   }
 }
 

@@ -3,8 +3,18 @@
 # REPORTS_DIR/pnr_summary.rpt, one "key value" line each: cell count and area, core
 # utilization, worst setup slack and total negative setup slack per corner, worst hold slack per
 # corner, and the nets with two or more pins that have no routed wire. syn/pnr_table.sh reads it.
+# Timing uses the wires: the parasitics that the flow's final report extracted from the routed
+# design with the platform's OpenRCX rules (RESULTS_DIR/6_final.spef), with propagated clocks;
+# the SPEF of the one extraction corner is used for both timing corners. A missing SPEF stops the
+# report (no timing without wires).
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_1_fill.odb 6_1_fill.sdc
+set spef [file join $::env(RESULTS_DIR) 6_final.spef]
+if {![file exists $spef]} {
+  error "pnr_report: $spef not found (the final report did not extract parasitics)"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
 set out [open $::env(REPORTS_DIR)/pnr_summary.rpt w]
@@ -21,6 +31,7 @@ foreach inst [$block getInsts] {
   }
   incr cells
 }
+puts $out "parasitics [file tail $spef]"
 puts $out "cells $cells"
 set core [$block getCoreArea]
 set core_um2 [expr {double([$core dx]) * [$core dy] / \

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Prints the table of a unit-by-unit layout (syn/pnr_units.sh): cells, area and utilization,
 # worst setup slack and TNS at the slow (WC) and fast (BC) corners, worst hold slack at both,
-# router DRC violations and unrouted nets. Reads each unit's pnr_summary.rpt
+# router DRC violations and unrouted nets, timed with the extracted parasitics. Reads each
+# unit's pnr_summary.rpt
 # (syn/pnr_report.tcl) and the detailed router's log. Usage: syn/pnr_table.sh WORK UNIT...
 # A unit with a missing report or a missing line prints FAIL; so does a unit with a negative
 # slack, a DRC violation or an unrouted net. Any FAIL makes the exit status 1.
@@ -9,8 +10,8 @@ set -u -o pipefail
 work=$1
 shift
 status=0
-keys=(cells area_um2 utilization_pct wns_WC_ps tns_WC_ps wns_BC_ps tns_BC_ps hold_WC_ps
-  hold_BC_ps unrouted_nets)
+keys=(parasitics cells area_um2 utilization_pct wns_WC_ps tns_WC_ps wns_BC_ps tns_BC_ps
+  hold_WC_ps hold_BC_ps unrouted_nets)
 printf '%-12s %8s %10s %6s %9s %10s %9s %10s %8s %8s %5s %8s %s\n' unit cells area_um2 util \
   wns_WC tns_WC wns_BC tns_BC hold_WC hold_BC drc unrouted result
 for unit in "$@"; do
