@@ -2,8 +2,8 @@
 # Prints the table of a unit-by-unit layout (syn/pnr_units.sh): cells, area and utilization,
 # worst setup slack and TNS at the slow (WC) and fast (BC) corners, worst hold slack at both,
 # router DRC violations and unrouted nets, timed with the extracted parasitics. Reads each
-# unit's pnr_summary.rpt
-# (syn/pnr_report.tcl) and the detailed router's log. Usage: syn/pnr_table.sh WORK UNIT...
+# unit's pnr_summary.rpt (syn/pnr_report.tcl) and the detailed router's log. Usage:
+# syn/pnr_table.sh WORK UNIT...
 # A unit with a missing report or a missing line prints FAIL; so does a unit with a negative
 # slack, a DRC violation or an unrouted net. Any FAIL makes the exit status 1.
 set -u -o pipefail
