@@ -1787,9 +1787,9 @@ rules are in chapter "Link training state machine", section "Module failover".
      - ``FAILOVER_STATUS``
      - 3:0
      - RO
-     - 0
-     - ``ACTIVE_MASK``: modules in use (``module_active``; equals ``LINK_PARAMS.MODULE_MASK`` in
-       ACTIVE)
+     - all modules
+     - ``ACTIVE_MASK``: modules in use (``module_active``; every module of the configuration in
+       RESET, SBINIT and MBINIT.PARAM; equals ``LINK_PARAMS.MODULE_MASK`` in ACTIVE)
      - implemented
    * -
      -
@@ -1803,8 +1803,10 @@ rules are in chapter "Link training state machine", section "Module failover".
      -
      - 11:8
      - RO
-     - 0
-     - ``NEG_MASK``: the negotiated modules (``Mneg``)
+     - module 0; others not reset
+     - ``NEG_MASK``: the negotiated modules (``Mneg``), loaded in each MBINIT.PARAM; valid while
+       ``LINK_UP`` is 1. Bit 8 (module 0) always reads 1; the bits of the other modules keep the
+       last negotiation through a reset and are undefined before the first one
      -
    * - ``0xA04``
      - ``FAILOVER_REASON``
