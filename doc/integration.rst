@@ -59,10 +59,13 @@ Front end and channel
 Connect the ``afe_*`` ports to the analog front end per chapter "Analog front-end ports": one
 16-bit word per lane per word strobe, in ``lclk``; the front end drives ``afe_tx_strobe`` at the
 rate the block selects on ``afe_rate`` and one receive strobe per module; ``afe_pll_lock`` and
-``afe_rx_clk_lock`` are asynchronous and synchronized inside. The sideband words are 8 bits per
-``sbclk`` cycle per module. Lane and module numbering of the physical bumps is that of chapter
-"Logical PHY". That chapter specifies reversal detection and spare-lane repair; the README's
-feature list says which of them this release has built and tested.
+``afe_rx_clk_lock`` are asynchronous and synchronized inside. The lclk reset (``l_rst_n``) returns
+``afe_rate`` to ``RATE_GT2`` without ``afe_pll_relock_req``: the front end must return its PLL to
+2 GT/s on that reset, with ``afe_pll_lock`` at 0 until it is locked there (for example by
+resetting the PLL with ``l_rst_n``), or training after the reset runs on a PLL still at the old
+rate. The sideband words are 8 bits per ``sbclk`` cycle per module. Lane and module numbering of
+the physical bumps is that of chapter "Logical PHY". That chapter specifies reversal detection and
+spare-lane repair; the README's feature list says which of them this release has built and tested.
 
 Software bring-up
 -----------------

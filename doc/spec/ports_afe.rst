@@ -112,7 +112,10 @@ Port table
      - 2
      - lclk
      - rate select (``rate_e``: 0 GT2, 1 GT4, 2 GT8); changed only together with
-       ``afe_pll_relock_req``
+       ``afe_pll_relock_req``, except by the lclk reset (``l_rst_n``), which returns it to
+       ``RATE_GT2`` without a relock request: the front end must then return its PLL to 2 GT/s,
+       with ``afe_pll_lock`` at 0 until it is locked there (MBINIT.CAL relocks only when
+       ``afe_pll_lock`` is 0 or ``afe_rate`` is not ``RATE_GT2``)
    * - ``afe_pll_relock_req``
      - out
      - 1
