@@ -13,7 +13,11 @@ PX2, ...) refer to the chapters "Die-to-die adapter" and "Protocol layer".
 
 Errors are never silent: each either has a counter or reaches the first-error capture, or both.
 Duplicate flits dropped by the retry receiver (TR8) are normal go-back-N behaviour and are not
-errors.
+errors. A sequence gap reported just after a return to ACTIVE (the end of a retrain, an L1 or L2
+exit; in F68 it may be a CRC error), with its nak (``CNT_NAK_TX``) and the partner's replay
+(``CNT_NAK_RX``, ``CNT_REPLAY``), is expected on a clean channel: a die may return up to one
+sideband message transit after its partner and takes no flit until then, and the flits the partner
+sent meanwhile are replayed (TR12).
 
 .. list-table::
    :header-rows: 1
