@@ -379,7 +379,9 @@ in skipped flits are missed: later cumulative acks cover the acks, and a nak the
 while it is itself in RESYNC (both directions had a flit error at once) is covered by the
 partner's replay timer, or by this receiver's nak timer. A candidate of zero fill always fails (the CRC of an
 all-zero F68 flit is 0xD5B6, not 0). The probability that a misaligned candidate passes is about
-2^-16 per test, and it must also carry the expected sequence number to be delivered.
+2^-16 per test, and it must also carry the expected sequence number to be delivered. A candidate
+that fails is not a flit error: it is not passed to the retry receiver, not naked and not counted
+in ``CNT_CRC_ERR``, so one corrupted flit counts once.
 
 TG5. F256 flits are placed on the byte stream in 256-byte slots. With ``rdi_bytes = 256`` a word is
 one flit. Where ``rdi_bytes`` is smaller, one flit takes ``256 / rdi_bytes`` words. An RDI word is

@@ -1053,7 +1053,8 @@ is cleared by ``CNT_CTRL.CLEAR``. All counters are RO.
      - 2
      - ``CNT_CRC_ERR``
      - flit errors: bad CRC, framing error in an RDI word holding the flit, reserved flit type
-       or F68 command (``adapter.crc_error``)
+       or F68 command (``adapter.crc_error``); an F68 resynchronisation candidate that fails is
+       not a flit error and is not counted (chapter "Die-to-die adapter", TG4)
      - implemented
    * - ``0x40C``
      - 3
