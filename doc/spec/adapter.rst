@@ -324,7 +324,11 @@ discarded.
 TR12. At return to ACTIVE after a retrain (or an L1 exit) the transmitter replays from ``una`` when
 ``out > 0`` (first flit explicit in F68; this resumption does not count toward escalation), and then
 continues with new flits. The receiver restarts its gearbox at offset 0 and, in F68, waits for a SEQ
-flit.
+flit. A die may return to ACTIVE (after a retrain, an L1 or an L2 exit) up to one sideband message
+transit before its partner (TR7, escalation hold), and the partner takes no flit until its own
+return: the flits sent in that time are replayed. A sequence gap (``ERR_SEQ_GAP``; in F68 it may
+be ``ERR_CRC``), a nak and a replay counted just after a return to ACTIVE are therefore expected
+on a clean channel; no flit is lost.
 
 TR13. Power-management entry requires ``out = 0`` (retry buffer empty), receiver state NORMAL, no
 ack pending (every received flit acknowledged to the partner) and no nak answer due (every nak of
@@ -375,7 +379,9 @@ in skipped flits are missed: later cumulative acks cover the acks, and a nak the
 while it is itself in RESYNC (both directions had a flit error at once) is covered by the
 partner's replay timer, or by this receiver's nak timer. A candidate of zero fill always fails (the CRC of an
 all-zero F68 flit is 0xD5B6, not 0). The probability that a misaligned candidate passes is about
-2^-16 per test, and it must also carry the expected sequence number to be delivered.
+2^-16 per test, and it must also carry the expected sequence number to be delivered. A candidate
+that fails is not a flit error: it is not passed to the retry receiver, not naked and not counted
+in ``CNT_CRC_ERR``, so one corrupted flit counts once.
 
 TG5. F256 flits are placed on the byte stream in 256-byte slots. With ``rdi_bytes = 256`` a word is
 one flit. Where ``rdi_bytes`` is smaller, one flit takes ``256 / rdi_bytes`` words. An RDI word is
