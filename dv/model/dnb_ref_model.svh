@@ -28,6 +28,8 @@
 // converted answer every request SLVERR and discard every stream transfer.
 // Link view: LINK_USABLE, LINK_NOT_USABLE, or LINK_CHANGING (a request or transfer accepted then
 // is at risk: either outcome is legal). link_lost() tells the sinks that the link dropped.
+// Near-end loopback (chapter "Logical PHY", "Loopback"; set_loopback()): a looped die is its own
+// partner, so its requests and transfers are expected at its own manager port and m_axis.
 class dnb_ref_model extends dnb_component;
 
   typedef enum int {
@@ -45,6 +47,7 @@ class dnb_ref_model extends dnb_component;
   dnb_pkg::cfg_t cfg[NUM_DIES];
   string dn[NUM_DIES] = '{"A", "B"};  // die names, for messages
   link_view_e link_view = LINK_NOT_USABLE;
+  bit looped[NUM_DIES] = '{default: 1'b0};  // die in near-end loopback: its own partner
   longint accepted[NUM_DIES] = '{default: 0};
   longint forwarded[NUM_DIES] = '{default: 0};
   longint answered_locally[NUM_DIES] = '{default: 0};
@@ -77,6 +80,18 @@ class dnb_ref_model extends dnb_component;
   function void set_link_view(link_view_e v);
     link_view = v;
     info($sformatf("link view %s", v.name()), 2);
+  endfunction
+
+  // Near-end loopback of die (LINK_CTRL.LOOPBACK) on or off.
+  function void set_loopback(int die, bit on);
+    looped[die] = on;
+    info($sformatf("die %s loopback %0d", dn[die], on), 2);
+  endfunction
+
+  // The die that receives what die sends: the other die, or die itself in loopback.
+  function int partner(int die);
+    if (looped[die]) return die;
+    return (die == DIE_A) ? DIE_B : DIE_A;
   endfunction
 
   // The link dropped: every outstanding request is at risk; later writes are answered locally
@@ -137,7 +152,7 @@ class dnb_ref_model extends dnb_component;
            t.len
            ));
     end
-    if (r.rule == 0 && link_view != LINK_NOT_USABLE && pair_usable()) begin
+    if (r.rule == 0 && link_view != LINK_NOT_USABLE && route_usable(die)) begin
       r.kind = dnb_ref_exp_resp::RSP_PARTNER;
       r.wr = expected_write(die, r.seq, t);
       r.wr.at_risk = r.at_risk;
@@ -165,7 +180,7 @@ class dnb_ref_model extends dnb_component;
     r.rule = axi_rule(t.burst, t.len, t.size, t.addr, cfg[die].axi_data_w);
     r.at_risk = (link_view == LINK_CHANGING);
     r.wr = null;
-    if (r.rule == 0 && link_view != LINK_NOT_USABLE && pair_usable()) begin
+    if (r.rule == 0 && link_view != LINK_NOT_USABLE && route_usable(die)) begin
       r.kind = dnb_ref_exp_resp::RSP_PARTNER;
       r.rd = expected_read(die, r.seq, t);
       r.rd.at_risk = r.at_risk;
@@ -183,9 +198,9 @@ class dnb_ref_model extends dnb_component;
   // A stream transfer accepted on die's s_axis.
   function void stream_accepted(int die, dnb_axis_txn t);
     int o;
-    o = (die == DIE_A) ? DIE_B : DIE_A;
+    o = partner(die);
     streams_accepted[die]++;
-    if (link_view == LINK_NOT_USABLE || !pair_usable()) begin
+    if (link_view == LINK_NOT_USABLE || !route_usable(die)) begin
       streams_discarded[die]++;
       pack_acc[die] = null;
       return;
@@ -205,7 +220,7 @@ class dnb_ref_model extends dnb_component;
   protected function void emit_stream(int die, dnb_axis_txn t, bit at_risk, bit kept_only);
     dnb_ref_exp_stream e;
     int o;
-    o = (die == DIE_A) ? DIE_B : DIE_A;
+    o = partner(die);
     e = new();
     e.src_die = die;
     e.dst_die = o;
@@ -233,7 +248,7 @@ class dnb_ref_model extends dnb_component;
     int n;
     int last_sent;
     dnb_axis_txn q[$];
-    o = (die == DIE_A) ? DIE_B : DIE_A;
+    o = partner(die);
     p = cfg[o].axi_data_w / 8;
     n = cfg[die].axi_data_w / cfg[o].axi_data_w;
     last_sent = -1;
@@ -263,7 +278,7 @@ class dnb_ref_model extends dnb_component;
     int o;
     int p;
     int n;
-    o = (die == DIE_A) ? DIE_B : DIE_A;
+    o = partner(die);
     p = cfg[die].axi_data_w / 8;
     n = cfg[o].axi_data_w / cfg[die].axi_data_w;
     if (pack_acc[die] != null &&
@@ -294,9 +309,10 @@ class dnb_ref_model extends dnb_component;
     end
   endfunction
 
-  // Whether the pair can carry AXI4 and AXI4-Stream traffic: equal or convertible data widths.
-  function bit pair_usable();
-    return dnb_ref_wconv::convertible(cfg[DIE_A].axi_data_w, cfg[DIE_B].axi_data_w);
+  // Whether die's traffic can reach its partner (the other die, or die itself in loopback): equal
+  // or convertible data widths.
+  function bit route_usable(int die);
+    return dnb_ref_wconv::convertible(cfg[die].axi_data_w, cfg[partner(die)].axi_data_w);
   endfunction
 
   // Partial packed transfers the model still holds (the packing waits for more pieces).
@@ -312,7 +328,7 @@ class dnb_ref_model extends dnb_component;
     int o;
     int src_b;
     int dst_b;
-    o = (r.die == DIE_A) ? DIE_B : DIE_A;
+    o = partner(r.die);
     src_b = cfg[r.die].axi_data_w / 8;
     dst_b = cfg[o].axi_data_w / 8;
     if (src_b == dst_b) return;
@@ -343,7 +359,7 @@ class dnb_ref_model extends dnb_component;
     int o;
     int src_b;
     int dst_b;
-    o = (r.die == DIE_A) ? DIE_B : DIE_A;
+    o = partner(r.die);
     src_b = cfg[r.die].axi_data_w / 8;
     dst_b = cfg[o].axi_data_w / 8;
     if (src_b == dst_b) return;
@@ -380,7 +396,7 @@ class dnb_ref_model extends dnb_component;
     dnb_ref_exp_read r;
     r = new();
     r.src_die = die;
-    r.dst_die = (die == DIE_A) ? DIE_B : DIE_A;
+    r.dst_die = partner(die);
     r.seq = seq;
     r.src_id = int'(t.id);
     r.tag_limit = cfg[die].rd_tags;
@@ -402,7 +418,7 @@ class dnb_ref_model extends dnb_component;
     dnb_ref_exp_write w;
     w = new();
     w.src_die = die;
-    w.dst_die = (die == DIE_A) ? DIE_B : DIE_A;
+    w.dst_die = partner(die);
     w.seq = seq;
     w.src_id = int'(t.id);
     w.tag_limit = cfg[die].wr_tags;
