@@ -447,6 +447,15 @@ Top level
      - Each RF-control die in near-end loopback (``LINK_CTRL.LOOPBACK``). Seeds 1 2 3.
      - Link up, LTSM and LSM ACTIVE, own top rate, full width, module mask, lanes and format;
        ``PARTNER_CAP_PHY`` equal to the own ``CAP_PHY``; a remote read returns the own SCRATCH.
+   * - ``loopback_nolock_rfctl``
+     - One RF-control die in near-end loopback with ``afe_rx_clk_lock`` held at 0 on every module
+       (knob ``fwd_lock_fail``), the other die disabled; ``LINK_CTRL`` = ``TEST_TIMERS |
+       LOOPBACK``, then ``LINK_EN``; 40 AXI4 writes, 60 stream transfers, then 40 reads. Seeds 1 2
+       3 (CI 1).
+     - Link up with no TRAINERROR (``IRQ_STATUS`` ``TRAIN_ERROR`` and ``LINK_DOWN`` 0), LTSM and
+       LSM ACTIVE, own top rate, full width, module mask, lanes and format; the scoreboard with
+       the die as its own partner; ``CNT_FLIT_RX`` equal to ``CNT_FLIT_TX``, no CRC error, replay
+       or retrain; ``afe_rx_clk_lock`` 0 throughout, the other die down.
    * - ``rra_mailbox``
      - RF-control pair: mailbox accesses before the sideband is up, during training, after link
        up from both dies, to unmapped and mailbox addresses, beside writes and an L1 entry and

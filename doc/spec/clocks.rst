@@ -164,7 +164,9 @@ Crossings
      - AFE status that is asynchronous to lclk (forwarded-clock lock, PLL lock)
      - AFE
      - lclk
-     - ``dnb_cdc_sync`` per bit (chapter "Analog front-end ports")
+     - ``dnb_cdc_sync`` per bit, one synchronizer per input (chapter "Analog front-end ports"):
+       ``afe_pll_lock`` in the LTSM; ``afe_rx_clk_lock`` in the logical PHY receive, which applies
+       the loopback override after it and gives the registered result to the LTSM
 
 The depth ``xing_depth`` of X1..X6 (chapter "Parameters": 8 in Baseband-DFE, 4 in RF-control)
 covers the crossing round trip of 8 cycles (write 1, pointer synchronization 2 + 1, read 1, and

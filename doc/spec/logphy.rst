@@ -843,8 +843,11 @@ Loopback
 With ``LINK_CTRL.LOOPBACK = 1`` (changed only while ``LINK_EN = 0``) the T1 outputs of module ``m``
 (data, spare, valid, track lanes) enter the receive path of module ``m`` in place of
 ``afe_rx_data``, with ``afe_tx_strobe`` as every module's receive strobe and clock lock taken as 1;
-the AFE ports are still driven. The sideband controller loops its bytes the same way (chapter
-"Sideband controller"), so the die trains with itself as the partner and the LTSM runs unchanged.
+the AFE ports are still driven. Clock lock is one signal for the receive path and the LTSM: the
+receive unit synchronizes ``afe_rx_clk_lock`` once, sets every module's lock to 1 in loopback
+whatever the pin reads, and gives that lock to the LTSM. The sideband controller loops its bytes
+the same way (chapter "Sideband controller"), so the die trains with itself as the partner and the
+LTSM runs unchanged.
 
 Latency summary
 ---------------

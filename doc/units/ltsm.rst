@@ -24,7 +24,7 @@ Structure
    sb_train rx --> msg_rx (act, wait, stale, notify, implied) --+--> handshake (H1..H5 flags,
                                                                 |    resend timer, transmit
    lp_state_req, lp_stall_ack,                                  |    register) --> sb_train tx
-   sideband status, PLL and clock lock (dnb_cdc_sync),          v
+   sideband status, PLL lock (dnb_cdc_sync), rx_clk_lock,       v
    tx_pattern_cur, align_done, rx_scr_sync ---------------->  fsm: core (state, attempt,
                                                               timers), init, train, link, error
                                      |          |           |          |
@@ -114,7 +114,7 @@ Ports
 -----
 
 ``dnb_ltsm #(parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE)``; every port is in lclk
-except ``afe_pll_lock`` and ``afe_rx_clk_lock``.
+except ``afe_pll_lock``.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +127,9 @@ except ``afe_pll_lock`` and ``afe_rx_clk_lock``.
    * - ``dnb_phy_ctrl_if.ltsm phy``
      - control of both logical PHY units: rate, width, active modules, block size, scrambler
        controls, transmit pattern and data enable, both lane maps, compare requests; status:
-       pattern on the lanes, ALIGN wrap, compare results, ``align_done``, ``rx_scr_sync``
+       pattern on the lanes, ALIGN wrap, compare results, ``align_done``, ``rx_scr_sync``,
+       ``rx_clk_lock`` (forwarded-clock lock per module, synchronized by the receive unit, 1 in
+       loopback)
    * - ``dnb_rdi_if.phy_state rdi``
      - ``lp_state_req`` and ``lp_stall_ack`` in; ``pl_state_sts``, ``pl_stall_req``, ``pl_rate``,
        ``pl_width``, ``pl_modules`` out
@@ -140,8 +142,8 @@ except ``afe_pll_lock`` and ``afe_rx_clk_lock``.
      - ``sbinit_active`` (in SBINIT), ``sb_module_up[NM]``, ``sb_up`` (past SBINIT, not RESET)
    * - AFE
      - ``afe_rate``, ``afe_pll_relock_req`` (pulse), ``afe_mb_power[NM*2]``,
-       ``afe_tx_eq_preset[NM*4]``, ``afe_rx_eq_preset[NM*4]`` out; ``afe_pll_lock``,
-       ``afe_rx_clk_lock[NM]`` in, asynchronous (``dnb_cdc_sync``, 2 stages)
+       ``afe_tx_eq_preset[NM*4]``, ``afe_rx_eq_preset[NM*4]`` out; ``afe_pll_lock`` in,
+       asynchronous (``dnb_cdc_sync``, 2 stages)
    * - register block
      - ``link_ctrl`` (``ctrl_link_t``), ``ltsm_ctrl`` (``ctrl_ltsm_t``: timeouts, resend timer and
        limit, PLL relock, compare length, lane error limit), ``eq_ctrl`` in; ``phy_status``
@@ -476,8 +478,10 @@ a map ``REC_LANES + 1`` cycles plus ``MAP_SETTLE_CYCLES``; repair status 3 cycle
 RAMs and crossings
 ------------------
 
-No RAM. Crossings: ``afe_pll_lock`` and ``afe_rx_clk_lock`` through ``dnb_cdc_sync``; the sideband
-queues and the status crossing of the sideband are in the sideband controller.
+No RAM. Crossings: ``afe_pll_lock`` through ``dnb_cdc_sync``; ``afe_rx_clk_lock`` is synchronized
+once, in the logical PHY receive, and arrives as ``phy.rx_clk_lock``, so the LTSM and the receive
+path see each lock edge in the same cycle; the sideband queues and the status crossing of the
+sideband are in the sideband controller.
 
 Timing for 500 MHz
 ------------------

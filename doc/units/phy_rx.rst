@@ -31,7 +31,7 @@ Structure
                 +-> pos1, locked, records -+----> deskew: pointers,      scr_sync: reload,
                                            |  |   align_done, rd_pos     rx_scr_sync
    afe_rx_track ----> cmp: track check     |  |          |                      |
-   afe_rx_clk_lock -> dnb_cdc_sync -> cmp  |  |          v                      v
+   afe_rx_clk_lock -> sync (or 1) -> cmp   |  |          v                      v
    rx_fail, rx_half_upper -> lane_sel -------->  frame: descramble (LFSR bank), framing,
                                            |  |         de-stripe, gearbox --> pl_valid, pl_data,
    cmp_start, cmp_mode --> cmp <-- err_cnt <--+                               pl_frame_err
@@ -44,8 +44,8 @@ Structure
    * - Module
      - Function
    * - ``dnb_phy_rx``
-     - top: loopback select, lock synchronizer, read strobe, all-locked register, instances,
-       receive lane enables
+     - top: loopback select, lock synchronizer and its loopback override register (also the
+       LTSM's lock), read strobe, all-locked register, instances, receive lane enables
    * - ``dnb_phy_rx_pkg``
      - FIFO pointer widths and skew limit, deskew and compare states, valid-lane FIFO entry
        (``vinfo_t``), de-striping tables (the striping combinations, LFSR masks and thermometer
@@ -109,8 +109,8 @@ except ``afe_rx_clk_lock``. ``NM`` = ``num_modules``, ``P`` = ``lanes + spares``
        ``rx_half_upper``, ``rx_fail``, ``rx_frame_en``, ``cmp_mode``, ``cmp_start`` (pulse),
        ``cmp_length``, ``cmp_err_limit``; to the LTSM: ``cmp_done`` (pulse, results valid with it
        and held until the next start), ``cmp_lane_fail``, ``cmp_lane_mirror``, ``cmp_lane_skew``,
-       ``cmp_valid_fail``, ``cmp_track_fail``, ``align_done``, ``rx_scr_sync``. ``rate`` is not
-       read
+       ``cmp_valid_fail``, ``cmp_track_fail``, ``align_done``, ``rx_scr_sync``, ``rx_clk_lock``
+       (the lock this unit uses: synchronized, 1 in loopback, registered). ``rate`` is not read
    * - AFE receive
      - ``afe_rx_data[NM*P*W]``, ``afe_rx_valid[NM*W]``, ``afe_rx_track[NM*W]`` valid in the
        cycles of ``afe_rx_strobe[m]``; ``afe_rx_clk_lock[NM]`` asynchronous; ``afe_rx_lane_en``
@@ -432,7 +432,9 @@ RAMs and crossings
 
 No RAM: the deskew FIFOs are flops (``dnb_phy_rx_lane_fifo``); Baseband-DFE ``2 x (68 x 16 + 8) x
 16`` = 35,072 bits, RF-control ``(18 x 16 + 8) x 8`` = 2,368 bits. Crossings: ``afe_rx_clk_lock``
-through ``dnb_cdc_sync`` (2 stages). The receive strobes are flop outputs of the AFE in lclk
+through ``dnb_cdc_sync`` (2 stages), the block's only synchronizer of it; the loopback override
+follows in a register whose output this unit and the LTSM (``ctrl.rx_clk_lock``) both use, 3
+cycles after a lock edge. The receive strobes are flop outputs of the AFE in lclk
 (chapter "Analog front-end ports"); the FIFOs absorb the phase difference between modules.
 
 Timing for 500 MHz

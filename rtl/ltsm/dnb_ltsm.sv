@@ -12,7 +12,8 @@
 //   with the state register, AFE controls one cycle after it).
 // Handshakes: sb_train valid/ready both ways; RDI lp_state_req / pl_state_sts and the stall
 //   handshake pl_stall_req / lp_stall_ack; phy cmp_start / cmp_done pulses.
-// Asynchronous inputs: afe_pll_lock and afe_rx_clk_lock, synchronized here (dnb_cdc_sync).
+// Asynchronous input: afe_pll_lock, synchronized here (dnb_cdc_sync). The forwarded-clock lock
+//   comes synchronized from the logical PHY receive (phy.rx_clk_lock, 1 in loopback).
 module dnb_ltsm #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE
 ) (
@@ -38,7 +39,6 @@ module dnb_ltsm #(
     output dnb_pkg::rate_e afe_rate,
     output logic afe_pll_relock_req,  // pulse
     input logic afe_pll_lock,  // asynchronous
-    input logic [CFG.num_modules-1:0] afe_rx_clk_lock,  // asynchronous
     output logic [CFG.num_modules*4-1:0] afe_tx_eq_preset,
     output logic [CFG.num_modules*4-1:0] afe_rx_eq_preset,
     output logic [CFG.num_modules*2-1:0] afe_mb_power,
@@ -82,14 +82,9 @@ module dnb_ltsm #(
       .q    (pll_lock)
   );
 
-  dnb_cdc_sync #(
-      .WIDTH(NM)
-  ) u_sync_rx_clk_lock (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (afe_rx_clk_lock),
-      .q    (rx_clk_lock)
-  );
+  // The forwarded-clock lock of the logical PHY receive, which synchronizes afe_rx_clk_lock and
+  // applies the loopback override: the LTSM and the receive path see each edge in one cycle.
+  assign rx_clk_lock = phy.rx_clk_lock;
 
   // ---------------------------------------------------------------------------------------------
   // Internal connections

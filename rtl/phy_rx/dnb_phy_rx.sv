@@ -15,7 +15,9 @@
 //   the read register), then descramble, de-stripe and the output register. Earlier lanes wait
 //   in their FIFOs. G > 1 adds G - 1 strobes.
 // Handshakes: RDI receive pl_valid one cycle per word, no backpressure; compare start/done
-//   pulses on ctrl; afe_rx_clk_lock is asynchronous (dnb_cdc_sync).
+//   pulses on ctrl. afe_rx_clk_lock is asynchronous: its one synchronizer (dnb_cdc_sync), the
+//   loopback override and a register give the lock that this unit uses and that the LTSM gets
+//   as ctrl.rx_clk_lock, 3 cycles after an edge.
 module dnb_phy_rx #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
     localparam int NM = CFG.num_modules,
@@ -93,7 +95,7 @@ module dnb_phy_rx #(
   logic [NM-1:0][W-1:0]        rx_track;
   logic [NM-1:0]               rx_strobe;
   logic [NM-1:0]               lock_sync;
-  logic [NM-1:0]               clk_lock;
+  logic [NM-1:0]               clk_lock_q;
 
   assign rx_data   = lanes_t'(loopback ? lb_tx_data : afe_rx_data);
   assign rx_valid  = mod_words_t'(loopback ? lb_tx_valid : afe_rx_valid);
@@ -110,7 +112,19 @@ module dnb_phy_rx #(
       .q    (lock_sync)
   );
 
-  assign clk_lock = loopback ? '1 : lock_sync;
+  // Forwarded-clock lock: u_lock_sync is the block's only synchronizer of afe_rx_clk_lock. The
+  // loopback override follows it (no logic before its first stage) and is registered, because
+  // loopback comes from the register block and clk_lock_q goes on to the LTSM
+  // (ctrl.rx_clk_lock): this unit and the LTSM see every lock edge in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clk_lock_q <= '0;
+    end else begin
+      clk_lock_q <= loopback ? '1 : lock_sync;
+    end
+  end
+
+  assign ctrl.rx_clk_lock = clk_lock_q;
 
   // Read strobe: the strobe of the lowest active module with a locked receive clock (module 0
   // unless a module failover took it out or its clock stopped), selected by a register (a lane of
@@ -126,7 +140,7 @@ module dnb_phy_rx #(
 
   always_comb begin
     logic [NM-1:0] cand;
-    cand = ctrl.module_active & clk_lock;
+    cand = ctrl.module_active & clk_lock_q;
     if (cand == '0) cand = ctrl.module_active;
     if (cand == '0) cand = MODULE0;
     rd_sel_d = cand & ~(cand - MODULE0);  // lowest set bit
@@ -457,7 +471,7 @@ module dnb_phy_rx #(
       .rx_scr_sync    (rx_scr_sync),
       .strobe         (rx_strobe),
       .track_data     (rx_track),
-      .clk_lock       (clk_lock),
+      .clk_lock       (clk_lock_q),
       .chk_valid      (chk_valid),
       .locked         (locked),
       .recorded       (recorded),

@@ -52,6 +52,7 @@ interface dnb_phy_ctrl_if #(
   logic [NM-1:0] cmp_track_fail;  // CMP_TRACK: track lane or clock lock
   logic align_done;  // every usable lane bit-aligned and deskewed
   logic rx_scr_sync;  // end of ALIGN seen: descramblers in step
+  logic [NM-1:0] rx_clk_lock;  // forwarded-clock lock, synchronized; all 1 in loopback
 
   modport ltsm(
       output rate,
@@ -81,7 +82,8 @@ interface dnb_phy_ctrl_if #(
       input cmp_valid_fail,
       input cmp_track_fail,
       input align_done,
-      input rx_scr_sync
+      input rx_scr_sync,
+      input rx_clk_lock
   );
 
   modport phy_tx(
@@ -121,7 +123,8 @@ interface dnb_phy_ctrl_if #(
       output cmp_valid_fail,
       output cmp_track_fail,
       output align_done,
-      output rx_scr_sync
+      output rx_scr_sync,
+      output rx_clk_lock
   );
 
   modport mon(
@@ -152,6 +155,7 @@ interface dnb_phy_ctrl_if #(
       input cmp_valid_fail,
       input cmp_track_fail,
       input align_done,
-      input rx_scr_sync
+      input rx_scr_sync,
+      input rx_clk_lock
   );
 endinterface

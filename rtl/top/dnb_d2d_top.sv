@@ -663,7 +663,6 @@ module dnb_d2d_top #(
       .afe_rate          (ltsm_rate),
       .afe_pll_relock_req(afe_pll_relock_req),
       .afe_pll_lock      (afe_pll_lock),
-      .afe_rx_clk_lock   (afe_rx_clk_lock),
       .afe_tx_eq_preset  (afe_tx_eq_preset),
       .afe_rx_eq_preset  (afe_rx_eq_preset),
       .afe_mb_power      (afe_mb_power),

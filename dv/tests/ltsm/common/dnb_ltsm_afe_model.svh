@@ -2,7 +2,8 @@
 // at 2 GT/s after reset (or unlocked until the first relock request, knob pll_start_unlocked).
 // On afe_pll_relock_req the lock drops 2 cycles later and returns pll_relock_cycles after the
 // request (never, for a negative value); the knob sets a lock earlier than TMR_PLL_RELOCK to
-// check that the timer, not the lock, ends the wait. afe_rx_clk_lock[m] is 1 for the active
+// check that the timer, not the lock, ends the wait. The forwarded-clock lock rx_clk_lock[m], as
+// the logical PHY receive gives it to the LTSM (synchronized there), is 1 for the active
 // modules once the partner powered its mainband (MBINIT.CAL on), and low from the relock until
 // rx_clk_extra_cycles after the PLL lock (the partner's forwarded clock relocks later).
 class dnb_ltsm_afe_model;
@@ -42,7 +43,7 @@ class dnb_ltsm_afe_model;
     nxt.afe_pll_lock = locked;
     partner_on = partner_state inside {[LTSM_MBINIT_CAL : LTSM_ACTIVE]};
     for (int m = 0; m < NM; m++) begin
-      nxt.afe_rx_clk_lock[m] = partner_on && (m < active_m) &&
+      nxt.rx_clk_lock[m] = partner_on && (m < active_m) &&
           !(now >= rx_low_from && now < rx_low_until);
     end
   endfunction

@@ -363,8 +363,8 @@ class dnb_ltsm_checker;
           cur.afe_pll_lock && now - lock_since >= 2, "SPEEDCHANGE_DONE_REQ without PLL lock"
       ));
       void'(dnb_ltsm_log::check(
-          (cur.afe_rx_clk_lock & NM'(mask_m())) == NM'(mask_m()) && now - rxclk_since >= 2,
-          "SPEEDCHANGE_DONE_REQ before afe_rx_clk_lock of every active module"
+          (cur.rx_clk_lock & NM'(mask_m())) == NM'(mask_m()) && now - rxclk_since >= 1,
+          "SPEEDCHANGE_DONE_REQ before the receive clock lock of every active module"
       ));
     end
   endfunction
@@ -592,9 +592,11 @@ class dnb_ltsm_checker;
         ));
       end
     end
-    // Lock tracking (inputs as the unit sees them)
+    // Lock tracking (inputs as the unit sees them): afe_pll_lock passes the unit's two-stage
+    // synchronizer, rx_clk_lock comes synchronized, so a message that depends on either can leave
+    // at the earliest 2 and 1 cycles after it rose.
     if (!cur.afe_pll_lock) lock_since = now + 1;
-    if ((cur.afe_rx_clk_lock & NM'(mask_m())) != NM'(mask_m())) rxclk_since = now + 1;
+    if ((cur.rx_clk_lock & NM'(mask_m())) != NM'(mask_m())) rxclk_since = now + 1;
     if (cur.tx_align_wrap) wraps_since_rsp++;
     // Events and error reports
     if (o.phy_events.stale_msg) ev_stale++;

@@ -30,6 +30,7 @@ module dnb_ltsm_harness (
   assign u_phy.cmp_track_fail  = din.cmp_track_fail;
   assign u_phy.align_done      = din.align_done;
   assign u_phy.rx_scr_sync     = din.rx_scr_sync;
+  assign u_phy.rx_clk_lock     = din.rx_clk_lock;
   assign u_rdi.lp_state_req    = din.lp_state_req;
   assign u_rdi.lp_stall_ack    = din.lp_stall_ack;
   // Unused RDI data signals of the interface
@@ -86,7 +87,6 @@ module dnb_ltsm_harness (
       .afe_rate          (dout.afe_rate),
       .afe_pll_relock_req(dout.afe_pll_relock_req),
       .afe_pll_lock      (din.afe_pll_lock),
-      .afe_rx_clk_lock   (din.afe_rx_clk_lock),
       .afe_tx_eq_preset  (dout.afe_tx_eq_preset),
       .afe_rx_eq_preset  (dout.afe_rx_eq_preset),
       .afe_mb_power      (dout.afe_mb_power),

@@ -61,6 +61,7 @@ package dnb_ltsm_tb_pkg;
   } ltsm_out_t;
 
   // Unit inputs, applied at a rising edge of clk (the unit sees them during the next cycle).
+  // rx_clk_lock is the forwarded-clock lock as the logical PHY receive gives it (synchronized).
   typedef struct packed {
     logic                  sb_tx_ready;
     logic                  sb_rx_valid;
@@ -70,7 +71,7 @@ package dnb_ltsm_tb_pkg;
     logic [1:0]            sb_msg_module;
     logic                  sb_partner_restart;
     logic                  afe_pll_lock;
-    logic [NM-1:0]         afe_rx_clk_lock;
+    logic [NM-1:0]         rx_clk_lock;
     train_pattern_e        tx_pattern_cur;
     logic                  tx_align_wrap;
     logic                  cmp_done;

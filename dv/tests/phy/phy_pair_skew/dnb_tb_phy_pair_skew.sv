@@ -12,11 +12,12 @@
 // first pass and on for the second, a retrain through DATATRAIN, LINKINIT and ACTIVE again. The
 // channel delays each lane by a random number of bits up to the deskew limit of the chapter
 // "Logical PHY" (min(deskew_depth, 32) - 4 words between the earliest and the latest lane).
-// Checks: compare results and per-lane error counters (exact expected counts), the received RDI
-// stream equals the accepted one (order, no loss, no extra word, no framing error), and the
-// transmit lane words (dnb_phy_tx_port_mon: patterns, striping, scrambler, valid framing), the
-// RDI-accept-to-pl_valid latency against the chapter's budget (transmit 1 strobe, receive 2
-// cycles) plus the channel, and the checker dnb_phy_sva on both units.
+// Checks: compare results and per-lane error counters (exact expected counts), the synchronized
+// forwarded-clock lock given to the LTSM (rx_clk_lock) before, during and after the lock drop,
+// the received RDI stream equals the accepted one (order, no loss, no extra word, no framing
+// error), and the transmit lane words (dnb_phy_tx_port_mon: patterns, striping, scrambler, valid
+// framing), the RDI-accept-to-pl_valid latency against the chapter's budget (transmit 1 strobe,
+// receive 2 cycles) plus the channel, and the checker dnb_phy_sva on both units.
 // Parameter RF selects the RF-control configuration (default Baseband-DFE).
 module dnb_tb_phy_pair_skew #(
     parameter bit RF = 1'b0
@@ -759,12 +760,20 @@ module dnb_tb_phy_pair_skew #(
     wait_done(2000);
     if (ctrl_b.cmp_track_fail !== '0)
       report($sformatf("CMP_TRACK clean: cmp_track_fail %b", ctrl_b.cmp_track_fail));
+    if (ctrl_b.rx_clk_lock !== '1) report($sformatf("rx_clk_lock %b, locked", ctrl_b.rx_clk_lock));
     start_compare(CMP_TRACK, 300, 0);
     wait_cycles(60);
     afe_rx_clk_lock[NM-1] = 1'b0;
     wait_cycles(20);
+    // The synchronized lock given to the LTSM follows the drop within the synchronizer latency.
+    if (ctrl_b.rx_clk_lock !== ~NM'(unsigned'(1 << (NM - 1)))) begin
+      report($sformatf("rx_clk_lock %b during a lock drop on module %0d", ctrl_b.rx_clk_lock, NM - 1
+             ));
+    end
     afe_rx_clk_lock[NM-1] = 1'b1;
     wait_done(2000);
+    if (ctrl_b.rx_clk_lock !== '1)
+      report($sformatf("rx_clk_lock %b, relocked", ctrl_b.rx_clk_lock));
     if (ctrl_b.cmp_track_fail !== NM'(unsigned'(1 << (NM - 1)))) begin
       report($sformatf(
              "CMP_TRACK with a lock drop on module %0d: cmp_track_fail %b",
