@@ -1,1 +1,0 @@
-verilator --lint-only -Wall --top-module dnb_d2d_bbdfe lint/verilator.vlt -f rtl/dnb_d2d_bbdfe.f 

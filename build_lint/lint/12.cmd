@@ -1,1 +1,0 @@
-slang -f lint/slang.f --error-limit=0 --top dnb_tb_cfg_dut -f dv/tb/dut_m1x64.f 

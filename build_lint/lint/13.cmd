@@ -1,1 +1,0 @@
-verilator --lint-only -Wall --top-module dnb_tb_cfg_dut lint/verilator.vlt -f dv/tb/dut_m2x16.f 

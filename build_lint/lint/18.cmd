@@ -1,1 +1,0 @@
-bash -c $'\n          slang -f lint/slang.f --error-limit=0 --top "$1" -f "$2"\n          [ $? != 0 ] || echo "REFUSED CHECK FAILED: slang accepted the configuration"' refused dnb_tb_cfg_dut dv/tb/dut_m4x64.f 

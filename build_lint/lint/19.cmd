@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_cdc_handshake -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/cdc_handshake/cdc_handshake_harness.sv dv/tests/common/cdc_handshake/tb_cdc_handshake.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_cdc_sync -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/cdc_sync/cdc_sync_harness.sv dv/tests/common/cdc_sync/tb_cdc_sync.sv 

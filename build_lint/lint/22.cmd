@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_clk_gate -f rtl/common/common.f dv/tests/common/clk_gate/tb_clk_gate.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_clk_gate -f dv/tests/common/clk_gate_icg/asap7_cells.f -f rtl/common/common.f -f dv/models/asap7/asap7_models.f dv/tests/common/clk_gate/tb_clk_gate.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_credit_counter -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/credit_counter/credit_counter_harness.sv dv/tests/common/credit_counter/tb_credit_counter.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_fifo_async -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/fifo_async/fifo_async_harness.sv dv/tests/common/fifo_async/tb_fifo_async.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_fifo_sync -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/fifo_sync/fifo_sync_harness.sv dv/tests/common/fifo_sync/tb_fifo_sync.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_ram_1p -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/ram_1p/ram_1p_harness.sv dv/tests/common/ram_1p/tb_ram_1p.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_ram_1r1w -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/ram_1r1w/ram_1r1w_harness.sv dv/tests/common/ram_1r1w/tb_ram_1r1w.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang.f --error-limit=0 --top dnb_d2d_rfctl -f rtl/dnb_d2d_rfctl.f 

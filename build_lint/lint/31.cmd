@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_rr_arb -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/rr_arb/rr_arb_harness.sv dv/tests/common/rr_arb/tb_rr_arb.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_rst_sync -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/rst_sync/rst_sync_harness.sv dv/tests/common/rst_sync/tb_rst_sync.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_skid_buffer -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/skid_buffer/skid_buffer_harness.sv dv/tests/common/skid_buffer/tb_skid_buffer.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_wrr_arb -f rtl/common/common.f -f dv/assertions/common_sva.f dv/tests/common/wrr_arb/wrr_arb_harness.sv dv/tests/common/wrr_arb/tb_wrr_arb.sv 

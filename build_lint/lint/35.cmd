@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_crc_random -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/crc/crc.f dv/tests/crc/crc_random/dnb_crc_ref_pkg.sv dv/tests/crc/crc_random/dnb_crc_harness.sv dv/tests/crc/crc_random/dnb_tb_crc_random.sv 

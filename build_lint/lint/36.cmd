@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_fec_random -f rtl/fec/fec.f -f dv/assertions/fec_sva.f dv/tests/fec/fec_random/dnb_fec_ref_pkg.sv dv/tests/fec/fec_random/dnb_tb_fec_random.sv 

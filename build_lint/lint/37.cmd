@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_ltsm_bringup -f dv/tests/ltsm/common/ltsm_tb.f dv/tests/ltsm/ltsm_bringup/dnb_tb_ltsm_bringup.sv 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_ltsm_early_msg -f dv/tests/ltsm/common/ltsm_tb.f dv/tests/ltsm/ltsm_early_msg/dnb_tb_ltsm_early_msg.sv 

@@ -1,1 +1,0 @@
-verilator --lint-only -Wall --top-module dnb_common_lint_top lint/verilator.vlt -f lint/common_lint.f 

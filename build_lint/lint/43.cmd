@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_pack_unpack -f dv/tests/packer/common/pack_tb.f dv/tests/packer/pack_unpack_random/dnb_tb_pack_unpack.sv -GCFG_SEL=1 -GFMT_SEL=1 -GSCALE=4 

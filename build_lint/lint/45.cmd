@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_margin_sweep -f rtl/pkg/pkg.f -f rtl/common/common.f rtl/phy_rx/dnb_margin_pkg.sv rtl/phy_rx/dnb_phy_rx_margin.sv dv/models/dnb_afe_eye.sv dv/assertions/dnb_phy_rx_margin_sva.sv dv/tests/phy/margin_sweep/dnb_margin_cmp_model.sv dv/tests/phy/margin_sweep/dnb_tb_margin_sweep.sv -GRF=0 

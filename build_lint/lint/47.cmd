@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_phy_pair_skew -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/phy_tx/phy_tx.f -f rtl/phy_rx/phy_rx.f dv/tests/phy/phy_pair_skew/dnb_phy_ref_pkg.sv dv/tests/phy/phy_pair_skew/dnb_phy_chan_model.sv dv/tests/phy/phy_pair_skew/dnb_phy_tx_port_mon.sv dv/assertions/dnb_phy_sva.sv dv/tests/phy/phy_pair_skew/dnb_tb_phy_pair_skew.sv 

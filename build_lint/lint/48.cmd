@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_phy_rx_popcount rtl/phy_rx/dnb_phy_rx_popcount.sv dv/tests/phy/phy_rx_popcount/dnb_phy_rx_popcount_harness.sv dv/tests/phy/phy_rx_popcount/dnb_tb_phy_rx_popcount.sv 

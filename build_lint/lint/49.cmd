@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_regs_apb -f dv/tests/regs/common/regs_tb.f dv/tests/regs/regs_apb/dnb_tb_regs_apb.sv 

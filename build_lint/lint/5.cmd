@@ -1,1 +1,0 @@
-slang -f lint/slang.f --error-limit=0 --top dnb_common_lint_top -f lint/common_lint.f 

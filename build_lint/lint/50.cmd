@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_regs_apb_rfctl -f dv/tests/regs/common/regs_tb.f dv/tests/regs/regs_apb_rfctl/dnb_tb_regs_apb_rfctl.sv 

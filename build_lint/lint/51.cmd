@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_retry_f256_lossy -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/crc/crc.f -f rtl/retry/retry.f dv/assertions/dnb_adapter_sva_pkg.sv dv/assertions/dnb_retry_engine_sva.sv dv/tests/retry/common/dnb_retry_tb_if.sv dv/tests/retry/common/dnb_retry_tb_pkg.sv dv/tests/retry/f256_lossy/tb_retry_f256_lossy.sv -Idv/tests/retry/common 

@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_f68_tx_zero_word -f rtl/pkg/pkg.f rtl/lsm/dnb_lsm_pkg.sv rtl/lsm/dnb_gearbox_f68_tx.sv dv/tests/retry/f68_tx_zero_word/tb_f68_tx_zero_word.sv -GCFG_SEL=0 

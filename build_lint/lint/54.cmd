@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_axis_conv -f dv/tests/wconv/axis_split_pack/axis_conv_tb.f -GCFG_SEL=0 

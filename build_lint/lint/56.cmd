@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top dnb_tb_rx_conv -f dv/tests/wconv/rx_conv_pack/rx_conv_tb.f 

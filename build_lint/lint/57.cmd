@@ -1,1 +1,0 @@
-slang -f lint/slang_tb.f --error-limit=0 --top tb_tx_wconv_w -f rtl/pkg/pkg.f -f rtl/common/common.f rtl/tx_bridge/dnb_tx_pkg.sv rtl/tx_bridge/dnb_tx_wconv_ax.sv rtl/tx_bridge/dnb_tx_wdb.sv rtl/tx_bridge/dnb_tx_w_path.sv dv/tests/wconv/tx_wconv_w/tb_tx_wconv_w.sv 
