@@ -59,6 +59,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/regs_top/dnb_regs_top_test.svh"
   `include "dv/tests/top/regs_loopback/dnb_regs_loopback_test.svh"
   `include "dv/tests/top/regs_sw/dnb_regs_sw_test.svh"
+  `include "dv/tests/top/regs_reset/dnb_regs_reset_test.svh"
   `include "dv/tests/top/train_common/dnb_train_test_base.svh"
   `include "dv/tests/top/train_repair_stuck_rfctl/dnb_train_repair_stuck_rfctl_test.svh"
   `include "dv/tests/top/train_repair_noisy_rfctl/dnb_train_repair_noisy_rfctl_test.svh"
@@ -311,6 +312,10 @@ package dnb_tests_pkg;
       end
       "regs_sw": begin
         dnb_regs_sw_test t = new();
+        test = t;
+      end
+      "regs_reset": begin
+        dnb_regs_reset_test t = new();
         test = t;
       end
       "train_repair_stuck_rfctl": begin
@@ -606,7 +611,7 @@ package dnb_tests_pkg;
       " err_random_f256 err_cost_f256 err_directed_f68 err_final_ack_f68",
       " err_escalate_f68 err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68",
       " err_linkerror_f256 err_id_drop_f68 pm_l1 pm_l2 pm_unacked pm_timeout",
-      " axi_rule_rfctl rra_mailbox regs_top regs_loopback regs_sw",
+      " axi_rule_rfctl rra_mailbox regs_top regs_loopback regs_sw regs_reset",
       " train_repair_stuck_rfctl train_repair_noisy_rfctl train_repair_spares_rfctl",
       " train_repair_half_rfctl train_repair_over_rfctl train_track_lane_rfctl",
       " train_clock_lane_rfctl train_valid_lane_rfctl train_reversal_rfctl",
