@@ -450,6 +450,10 @@ pools and RDI width code; the selection is ``fmt_select`` (F256, F68, Raw; Raw o
 widths); the partner's response format is recorded and compared (PX3). An answer to the partner's
 request carries the own data with the selection in bits ``[2:0]``. G is the larger RDI width code
 of the two (a reserved code above 512 bytes counts as 512 bytes). Entry to PARAM clears the record.
+The recorded values are datapath registers without reset; the record's outputs (formats, stack ID
+and pools toward the protocol layer and ``adapter_status.partner``, hence ``PARTNER_LINK``,
+``PARTNER_POOLS0`` and ``PARTNER_POOLS1``) read 0 while its valid bit is 0: after reset and from the
+entry to PARAM until the partner's request is recorded.
 
 FEC (PX5): ``dnb_lsm_px`` asks for FEC (bit 3 of the own data, ``local_fec``) when
 ``ctrl_t.adapter.fec_req`` is set, the configuration has F256 and F256 is in the local offer;

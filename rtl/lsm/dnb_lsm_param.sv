@@ -4,7 +4,8 @@
 //   two offers (PX2), flags a response whose selection differs (PX3) and derives the granule G of
 //   the 68-byte gearbox (TG1: the larger of the two RDI widths) and the FEC agreement (PX5: FEC
 //   in use when both dies ask for it, local_fec and the partner's bit). It also builds the data
-//   word of the local LM_PARAM_REQ. clear starts a new exchange.
+//   word of the local LM_PARAM_REQ. clear starts a new exchange. The partner record reads 0
+//   while partner_valid is 0.
 // Latency: recorded values and the selection are valid the cycle after the record strobe.
 // Handshakes: none.
 module dnb_lsm_param #(
@@ -103,10 +104,12 @@ module dnb_lsm_param #(
   // A reserved RDI width code above the widest RDI counts as the widest.
   assign partner_code = (code_q > CODE_MAX) ? CODE_MAX : code_q;
 
+  // The partner's fields read 0 while no LM_PARAM_REQ is recorded (after reset and from the start
+  // of each exchange): the recorded values are datapath registers without reset.
   assign partner_valid = valid_q;
-  assign partner_formats = formats_q;
-  assign partner_stack_id = stack_id_q;
-  assign partner_pools = pools_q;
+  assign partner_formats = valid_q ? formats_q : '0;
+  assign partner_stack_id = valid_q && stack_id_q;
+  assign partner_pools = valid_q ? pools_q : '0;
   assign gran_code = (partner_code > LOCAL_CODE) ? partner_code : LOCAL_CODE;
   // PX5: FEC only when both dies ask (the bit is set by a die only with F256 offered).
   assign sel_fec = valid_q && local_fec && fec_q;
