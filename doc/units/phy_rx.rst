@@ -391,7 +391,8 @@ words, RF-control ``32 x 64`` = 2,048 words (32,768 bits), Baseband-DFE ``128 x 
 (131,072 bits; one module's results, the module of the last sweep). Both are above the wrapper's
 flop limit, so they map to register-file macros in synthesis. The engine writes one word per step
 (``MS_JUDGE``) and one summary per direction (``MS_SUM``, ``MS_SKIP``); the register side reads
-with ``res_rd`` (data 2 cycles later: RAM read, output register).
+with ``res_rd`` (data 2 cycles later: RAM read, output register). The output register is reset,
+so ``MARGIN_RES`` reads 0 until the first read; the RAM content is undefined until written.
 
 **Latency.** Per measured step ``settle + cmp_length + (cmp_done latency) + 6`` cycles, per
 direction one settle at the trained point more, per lane 2 cycles of lane search and check.

@@ -369,8 +369,10 @@ module dnb_phy_rx_margin #(
     end
   end
 
+  // MARGIN_RES reads 0 after reset, until the first results read (the RAM content is undefined).
   always_ff @(posedge clk) begin
-    if (rd_q) res_data_q <= rd_data;
+    if (!rst_n) res_data_q <= '0;
+    else if (rd_q) res_data_q <= rd_data;
   end
 
   assign res_valid = rd_d2_q;
