@@ -440,7 +440,10 @@ lanes, modules, spares and rate; reversal allowed when ``N`` and ``S`` equal the
 size from the RDI width codes; then ``ok`` (version, ``word_w``, legal fields, ``Lb`` a power of
 two not above ``N``, base width code 0..2, block size 0..3, local gearbox at most 8), base width,
 and whether a narrower width is eligible (``Lb / 2 >= max(N, partner N) / 4``, both gearboxes at
-most 8). The partner's fields are presented as ``status.phy.partner``.
+most 8). The partner's fields are presented as ``status.phy.partner`` (0 until the partner's
+offer is recorded). The stage registers are datapath registers without reset, except the
+negotiated module count: the negotiated module mask (``FAILOVER_STATUS.NEG_MASK``) is module 0
+from reset until the first negotiation.
 
 Results (``dnb_ltsm_results``): ``cmp_start`` is registered from the partner's first
 ``START_REQ``, with ``cmp_length`` = ``TMR_COMPARE_LENGTH`` and ``cmp_err_limit`` =

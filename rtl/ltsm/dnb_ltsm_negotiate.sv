@@ -186,11 +186,20 @@ module dnb_ltsm_negotiate #(
     end
   end
 
+  // The negotiated module count is reset (module_mask is module 0 until the first negotiation):
+  // module_mask reaches FAILOVER_STATUS.NEG_MASK at every cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_log2_q <= '0;
+    end else if (stage_q[1]) begin
+      m_log2_q <= m_log2;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_q[1]) begin
       ok_q <= peer_fields_ok_q && lb_pow2_q && (lb_q <= N) && (width_log2 <= 4'd2) && blk_ok_q &&
           (5'(m_log2) + 5'(lb_log2_q) >= gear_local_base) && (m_q != '0);
-      m_log2_q <= m_log2;
       base_width_q <= width_e'(width_log2[1:0]);
       // A narrower width: its width code exists, the lanes stay at least a quarter of the wider
       // module, and the gearbox of each die stays at most 8.
