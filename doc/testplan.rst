@@ -413,6 +413,19 @@ Top level
        against the other die, ``dnb_clear_counters``, ``dnb_remote_write`` and
        ``dnb_remote_read`` (data, ``DNB_EREMOTE`` for an unmapped address, ``ERR_REMOTE_ERROR``
        here and ``ERR_REMOTE_REJECT`` at the refusing die).
+   * - ``regs_reset``, ``regs_reset_m2x16``
+     - RF-control pair (seeds 1 to 6) and the pair of the two-module test configuration
+       (``dv/tb/tb_m2x16.f``, seeds 1 2 3): the power-up reset from the random initial state,
+       read before any training; then bring-up, 500 cycles in ACTIVE and every reset of both dies
+       at once, read before ``LINK_EN`` is set again.
+     - After each reset, on both dies, every status, capture and read-only register against the
+       reset column of chapter "Register map" (typed in the test): ``LINK_STATUS`` to
+       ``PARTNER_POOLS1`` (``REPAIR_MAP_M<m>`` unmapped for the modules the configuration lacks),
+       ``TIME_HI`` 0 and ``TIME_LO`` within the cycles since the release, the 32 counter words,
+       ``LANE_ERR`` of every physical lane, the ``FERR_*`` capture, ``IRQ_STATUS``,
+       ``IRQ_ENABLE``, ``IRQ_PENDING`` and the pin, the mailbox registers, the FEC region,
+       ``MARGIN_STATUS``, ``MARGIN_RES``, ``HEALTH_STATUS``, ``FAILOVER_STATUS`` (every module
+       active, ``NEG_MASK`` module 0, none failed over) and ``FAILOVER_REASON``.
    * - ``margin_active_rfctl``, ``margin_active_bbdfe``
      - Margin sweep in ACTIVE (chapter "Logical PHY", "Margin engine") on die B's receiver: the
        spare lanes of the last module and one data lane, under link-bound writes from A; die A's
