@@ -44,7 +44,7 @@ class dnb_regs_reset_test extends dnb_test_base;
   localparam reg_data_t LINK_PARAMS_RESET = 32'h0000_0030;  // FORMAT [5:4] = 3 (none)
   localparam reg_data_t MBOX_ADDR_RESET = 32'h000F_0000;  // STRB [19:16] = 0xF
   localparam int FEC_CAPABLE_BIT = 1;
-  localparam int FORMATS_F256 = 4;  // CAP_ADAPTER.FORMATS: bit 0 Raw, bit 1 F68, bit 2 F256
+  localparam logic [2:0] FORMATS_F256 = 3'b100;  // CAP_ADAPTER.FORMATS: bit 0 Raw, 1 F68, 2 F256
   localparam int FAILOVER_ACTIVE_LSB = 0;
   localparam int FAILOVER_NEG_LSB = 8;
   localparam int LANE_SEL_MODULE_LSB = 8;
