@@ -1804,10 +1804,9 @@ rules are in chapter "Link training state machine", section "Module failover".
      -
      - 11:8
      - RO
-     - module 0; others not reset
-     - ``NEG_MASK``: the negotiated modules (``Mneg``), loaded in each MBINIT.PARAM; valid while
-       ``LINK_UP`` is 1. Bit 8 (module 0) always reads 1; the bits of the other modules keep the
-       last negotiation through a reset and are undefined before the first one
+     - module 0
+     - ``NEG_MASK``: the negotiated modules (``Mneg``), loaded in each MBINIT.PARAM; module 0
+       alone from reset until the first MBINIT.PARAM, and the last negotiation after it
      -
    * - ``0xA04``
      - ``FAILOVER_REASON``

@@ -60,6 +60,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/regs_loopback/dnb_regs_loopback_test.svh"
   `include "dv/tests/top/loopback_nolock_rfctl/dnb_loopback_nolock_rfctl_test.svh"
   `include "dv/tests/top/regs_sw/dnb_regs_sw_test.svh"
+  `include "dv/tests/top/regs_reset/dnb_regs_reset_test.svh"
   `include "dv/tests/top/train_common/dnb_train_test_base.svh"
   `include "dv/tests/top/train_repair_stuck_rfctl/dnb_train_repair_stuck_rfctl_test.svh"
   `include "dv/tests/top/train_repair_noisy_rfctl/dnb_train_repair_noisy_rfctl_test.svh"
@@ -316,6 +317,10 @@ package dnb_tests_pkg;
       end
       "regs_sw": begin
         dnb_regs_sw_test t = new();
+        test = t;
+      end
+      "regs_reset": begin
+        dnb_regs_reset_test t = new();
         test = t;
       end
       "train_repair_stuck_rfctl": begin
@@ -612,6 +617,7 @@ package dnb_tests_pkg;
       " err_escalate_f68 err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68",
       " err_linkerror_f256 err_id_drop_f68 pm_l1 pm_l2 pm_unacked pm_timeout",
       " axi_rule_rfctl rra_mailbox regs_top regs_loopback loopback_nolock_rfctl regs_sw",
+      " regs_reset",
       " train_repair_stuck_rfctl train_repair_noisy_rfctl train_repair_spares_rfctl",
       " train_repair_half_rfctl train_repair_over_rfctl train_track_lane_rfctl",
       " train_clock_lane_rfctl train_valid_lane_rfctl train_reversal_rfctl",
