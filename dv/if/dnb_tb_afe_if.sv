@@ -184,6 +184,15 @@ interface dnb_tb_afe_if (
   longint sb_pkt_err_index[MAX_SB_PKT_ERRORS] = '{default: 0};
   int sb_pkt_err_kind[MAX_SB_PKT_ERRORS] = '{default: 0};
   int sb_class_err_kind[SB_CLASSES] = '{default: 0};
+  // Packet errors by code: entry k gives a bad CRC (SB_PKT_CRC) to the packet of class
+  // sb_code_err_class[k] with code sb_code_err_code[k] on module sb_code_err_module[k] that
+  // follows sb_code_err_skip[k] such packets (0: the next one), then disarms
+  // (add_sb_code_error()). A packet that an indexed error already hits is left to it.
+  bit sb_code_err_armed[MAX_SB_PKT_ERRORS] = '{default: 1'b0};
+  int sb_code_err_module[MAX_SB_PKT_ERRORS] = '{default: 0};
+  int sb_code_err_class[MAX_SB_PKT_ERRORS] = '{default: 0};
+  logic [7:0] sb_code_err_code[MAX_SB_PKT_ERRORS] = '{default: 8'h00};
+  int sb_code_err_skip[MAX_SB_PKT_ERRORS] = '{default: 0};
   // Injection: the model inserts the sb_inject_len bytes of sb_inject_bytes into the transmitted
   // bytes of module sb_inject_module at the next gap between packets when sb_inject_req is set
   // (and clears it); the die's own bytes are held back meanwhile and follow unchanged, the delay
@@ -220,12 +229,14 @@ interface dnb_tb_afe_if (
   int sb_errors = 0;  // sideband errors injected (random and directed)
   int sb_slips = 0;  // sideband elastic buffer under- or overflows
   // Sideband packets transmitted per module and class (the index of directed packet errors),
-  // LINKMGMT packets per code (low 4 bits), packet errors applied per kind, the header of the
-  // first packet error applied per kind (received header bits 15:0 as the receiver sees them),
-  // the attempt field of the last TRAIN or LINKMGMT packet, the last LM_PARAM_REQ packet whole
-  // (SB_SOP0 to the last CRC byte, 20 bytes) and the packets injected.
+  // LINKMGMT packets per code (low 4 bits), TRAIN packets per code (counted at their end),
+  // packet errors applied per kind, the header of the first packet error applied per kind
+  // (received header bits 15:0 as the receiver sees them), the attempt field of the last TRAIN or
+  // LINKMGMT packet, the last LM_PARAM_REQ packet whole (SB_SOP0 to the last CRC byte, 20 bytes)
+  // and the packets injected.
   longint sb_class_pkts[MAX_MODULES][SB_CLASSES] = '{default: '{default: 0}};
   longint sb_lm_code_pkts[MAX_MODULES][16] = '{default: '{default: 0}};
+  longint sb_train_code_pkts[MAX_MODULES][256] = '{default: '{default: 0}};  // TRAIN, per code
   int sb_pkt_errors[3] = '{default: 0};
   logic [15:0] sb_first_err_hdr[3] = '{default: 16'h0000};
   logic [7:0] sb_last_attempt[MAX_MODULES] = '{default: 8'h00};
@@ -306,6 +317,21 @@ interface dnb_tb_afe_if (
         sb_pkt_err_index[k]  = index;
         sb_pkt_err_kind[k]   = kind;
         sb_pkt_err_armed[k]  = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Arm a sideband packet error (bad CRC) by code; returns 0 when the table is full.
+  function automatic bit add_sb_code_error(int module_idx, int cls, logic [7:0] code, int skip);
+    for (int k = 0; k < MAX_SB_PKT_ERRORS; k++) begin
+      if (!sb_code_err_armed[k]) begin
+        sb_code_err_module[k] = module_idx;
+        sb_code_err_class[k]  = cls;
+        sb_code_err_code[k]   = code;
+        sb_code_err_skip[k]   = skip;
+        sb_code_err_armed[k]  = 1'b1;
         return 1'b1;
       end
     end

@@ -7,7 +7,8 @@
 // (sb_err_ppm) and directed (add_sb_error) bit errors are applied to the delivered words; sb_cut
 // replaces the transmitted bits by idle (0). Before the bit buffer the model follows the packets
 // of each module's transmitted bytes: it counts them, applies packet errors (a bad CRC or an
-// unknown code with a good CRC, add_sb_pkt_error, sb_class_err_kind), records the last
+// unknown code with a good CRC, add_sb_pkt_error, sb_class_err_kind; a bad CRC by code,
+// add_sb_code_error), counts the TRAIN packets per code, records the last
 // LM_PARAM_REQ, and inserts injected bytes between packets (inject_sb_bytes). The two sideband
 // clocks should have equal periods; an elastic buffer under- or overflow (unequal periods)
 // re-centres the buffer and is counted in sb_slips. Knobs: dnb_tb_afe_if.
@@ -43,6 +44,7 @@ module dnb_afe_sb_channel #(
   // bytes), during which pkt_pos counts the body bytes.
   localparam logic [7:0] SOP0 = 8'h5A;
   localparam logic [7:0] SOP1 = 8'hC3;
+  localparam int CLASS_TRAIN = 0;
   localparam int CLASS_LINKMGMT = 1;
   localparam logic [7:0] LM_PARAM_REQ = 8'h01;
   localparam int IDLE_RUN_SAFE = 24;  // idle bytes after which no packet is in progress
@@ -91,6 +93,28 @@ module dnb_afe_sb_channel #(
     return kind;
   endfunction
 
+  // The kind of packet error by code for the packet of class cls and code code on module m, whose
+  // code is known from its second header byte on: SB_PKT_CRC for the entry whose skip count has
+  // run out (the entry disarms), else SB_PKT_NONE; every matching entry counts the packet.
+  function automatic int code_error_kind(int m, int cls, logic [7:0] code);
+    int kind;
+    kind = knobs.SB_PKT_NONE;
+    for (int k = 0; k < knobs.MAX_SB_PKT_ERRORS; k++) begin
+      if (knobs.sb_code_err_armed[k] && knobs.sb_code_err_module[k] == m &&
+          knobs.sb_code_err_class[k] == cls && knobs.sb_code_err_code[k] == code) begin
+        if (knobs.sb_code_err_skip[k] == 0) begin
+          if (kind == knobs.SB_PKT_NONE) begin
+            kind = knobs.SB_PKT_CRC;
+            knobs.sb_code_err_armed[k] = 1'b0;
+          end
+        end else begin
+          knobs.sb_code_err_skip[k]--;
+        end
+      end
+    end
+    return kind;
+  endfunction
+
   // One transmitted byte of module m through the packet follower: returns the byte to send.
   function automatic logic [7:0] follow(int m, logic [7:0] b_in);
     logic [7:0] b;
@@ -121,6 +145,9 @@ module dnb_afe_sb_channel #(
         end else if (p == 1 && pkt_kind[m] == knobs.SB_PKT_UNKNOWN) begin
           b[3:0] = knobs.SB_UNKNOWN_CODE[7:4];
         end
+        if (p == 1 && pkt_kind[m] == knobs.SB_PKT_NONE) begin
+          pkt_kind[m] = code_error_kind(m, pkt_class[m], {b[3:0], pkt_bytes[m][2][7:4]});
+        end
         if (p == 1 && pkt_kind[m] != knobs.SB_PKT_NONE) begin
           if (knobs.sb_pkt_errors[pkt_kind[m]] == 0) begin
             knobs.sb_first_err_hdr[pkt_kind[m]] = {
@@ -146,6 +173,7 @@ module dnb_afe_sb_channel #(
           logic [7:0] code;
           pk_state[m] = PK_HUNT;
           code = {pkt_bytes[m][3][3:0], pkt_bytes[m][2][7:4]};
+          if (pkt_class[m] == CLASS_TRAIN) knobs.sb_train_code_pkts[m][code]++;
           if (pkt_class[m] == CLASS_LINKMGMT) begin
             knobs.sb_lm_code_pkts[m][code[3:0]]++;
             if (code == LM_PARAM_REQ && pkt_len[m] == 18) begin
