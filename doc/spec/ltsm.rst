@@ -168,7 +168,15 @@ attempt).
 H2. On the partner's ``X_REQ`` at the head of the TRAIN queue in the state that owns ``X``, a die
 records it and sends ``X_RSP`` at once (for START handshakes, after starting its compare).
 A duplicate ``X_REQ`` (resend) is answered again without repeating the action; a duplicate
-``X_RSP`` is popped and ignored.
+``X_RSP`` is popped and ignored. A die keeps answering after it has left the state: when it
+leaves a state ``S`` with the main handshake of ``S`` complete (its own ``X_REQ`` answered and the
+partner's received) for any state but RETRAIN and TRAINERROR, then, until its next transition,
+every ``X_REQ`` or ``RESULT_REQ`` of ``S`` with the attempt of ``S`` is popped and answered again
+with its response (``X_RSP`` or ``RESULT_RSP`` of ``S``, with that attempt and the record's
+module), without repeating the action and without a stale count. A partner whose final response
+was lost keeps resending into ``S`` (H1), so it is answered even where the die sends no TRAIN
+message of its own that could act as the implied response (H3): in ACTIVE after LINKINIT, in L1
+and L2 after the PM handshake of ACTIVE.
 
 H3. **Implied response.** While a die waits for ``X_RSP``, a message at the head of the TRAIN queue
 that is of a newer attempt, or of the same attempt and a later state, answers every outstanding
@@ -223,6 +231,11 @@ encoded in its code (``code[7:3]``), the first matching row applies:
      - wait at the head
    * - ``SB_TRAINERROR_NOTIFY``, ``d`` in 0..127, LTSM not in TRAINERROR
      - pop; enter TRAINERROR (the cause is the partner's; no first-error report)
+   * - ``X_REQ`` or ``RESULT_REQ`` of the state left by the last transition, with its attempt,
+       that transition taken with the main handshake complete and not into RETRAIN or
+       TRAINERROR (H2)
+     - pop and answer it again with its response, no other action (wait at the head while the
+       previous answer waits to be sent)
    * - ``d`` in 128..255 (older attempt)
      - pop, discard, ``phy.stale_msg`` event (``CNT_SB_STALE``)
    * - ``d = 0``, ``st`` below the current state
@@ -842,7 +855,8 @@ two implementations first met. Each is closed here by a rule that does not depen
    * - Sideband messages running ahead of the PHY and a loss of sync
      - A message waits at the head of its queue until the LTSM reaches its state; earlier-state
        and older-attempt messages are discarded; the attempt number changes at every backward
-       transition; a lost final response is covered by the implied response (H3); a partner
+       transition; a lost final response is covered by the answer to the resent request from
+       the state the die has moved to (H2), or by the implied response (H3); a partner
        restart is seen as ``SB_ALIGN`` or its reset notice and answered by TRAINERROR and a
        common SBINIT (section "Partner reset").
    * - Lane check order

@@ -13,8 +13,9 @@ patterns and compares it asks for are those of the chapter "Logical PHY", the me
 the chapter "Sideband controller".
 
 Files: ``rtl/ltsm/*.sv`` and the file list ``rtl/ltsm/ltsm.f`` (after ``rtl/pkg/pkg.f`` and
-``rtl/common/common.f``). Bound checker: none in ``dv/assertions/``; the unit tests have a checker
-of their own (``dv/tests/ltsm/common/dnb_ltsm_checker.svh``).
+``rtl/common/common.f``). Bound checker: ``dnb_ltsm_sva`` (``dv/assertions/``, bound into every
+``dnb_d2d_top`` of the two-die testbench); the unit tests have a checker of their own
+(``dv/tests/ltsm/common/dnb_ltsm_checker.svh``).
 
 Structure
 ---------
@@ -54,7 +55,8 @@ Structure
    * - ``dnb_ltsm_msg_rx``
      - message acceptance of the TRAIN queue head (combinational)
    * - ``dnb_ltsm_handshake``
-     - handshake flags of the current state, resend timer and count, transmit register
+     - handshake flags of the current state, the handshake that led into it (state left and its
+       attempt) and its answer slot, resend timer and count, transmit register
    * - ``dnb_ltsm_fsm``
      - the state machine: instances of the five units below and their interface
        ``dnb_ltsm_fsm_if`` (no logic of its own)
@@ -405,7 +407,10 @@ Message acceptance and handshakes
 "Message acceptance", with ``d`` = message attempt - local attempt and ``st`` = ``code[7:3]``, first
 matching row: RESET leaves the message; flush (the cycle after SBINIT entry until the queue is
 empty, and all of TRAINERROR) pops as stale; in SBINIT only SBINIT messages are acted on; a notify
-with ``d`` 0..127 is acted on; an older attempt or an earlier state is stale; the current state is
+with ``d`` 0..127 is acted on; a REQ or RESULT_REQ of the handshake that led into the current state
+(``prev_state`` and ``prev_attempt`` of the handshake engine, ``prev_valid``) is popped as
+``again`` while the answer slot is free and waits at the head while it is busy; an older attempt
+or an earlier state is stale; the current state is
 acted on (a ``START_REQ`` waits until a new lane map has settled); a later state or newer attempt
 waits and signals the implied response (H3); ``RETRAIN_REQ`` with d = 1 in ACTIVE or L1 and
 ``PARAM_REQ`` with d = 1 in L2 are left at the head and start the exit. A stale pop gives the
@@ -414,13 +419,21 @@ waits and signals the implied response (H3); ``RETRAIN_REQ`` with d = 1 in ACTIV
 ``dnb_ltsm_handshake`` keeps, per state, the main handshake (own REQ issued and answered, the
 partner's REQ received, response pending) and the per-module ones (SBINIT_DONE per module in
 SBINIT, RESULT per module in REPAIRMB and DATATRAIN, one RESULT elsewhere); every flag clears at a
-state change. An answer is the RSP or the implied response. Outstanding REQs are sent again each
+state change. An answer is the RSP or the implied response. At every transition it registers the
+state left and its attempt, and ``prev_valid`` = the main handshake of the state left was complete
+(own REQ answered, the partner's REQ received) and the next state is not RETRAIN or TRAINERROR: so
+LINKINIT to ACTIVE, ACTIVE to L1 or L2 and every handshake exit of MBINIT and MBTRAIN keep it;
+SBINIT (whose handshakes are per module), RESET, TRAINERROR, and the exits of ACTIVE to RETRAIN
+and of L1 and L2, which a request causes, do not. An ``again`` pop fills a one-entry answer slot
+with the response kind (the REQ kind with bit 0 set) and the record's module; the slot sends the
+response of ``prev_state`` with ``prev_attempt`` and clears at a state change. A second resent
+REQ waits at the queue head until the slot has gone out, so none is lost. Outstanding REQs are sent again each
 ``TMR_RESEND_TIMEOUT``; the timer restarts at every issue and resend (an answer to one module's
 record does not restart it, so the unanswered records are resent one interval after they were last
 sent); the count restarts at every issue and answer; after ``TMR_RESEND_LIMIT`` resends (0 acts as
 1) ``resend_exhausted`` (never in SBINIT). One transmit register takes, in this order: NOTIFY,
-module responses, response, module requests, request; each message is built from the current
-state when it is loaded.
+the answer again, module responses, response, module requests, request; each message is built
+from the current state when it is loaded (the answer again from the state left).
 
 Timers
 ~~~~~~
@@ -534,11 +547,18 @@ partner with a module whose sideband never locks, slow with relock in MBINIT.CAL
 partner RDI word, limited by ``LINK_CFG``; checks the state sequence, the negotiated values, the
 relock floor, one send per request, no error report); ``ltsm_early_msg`` (messages ahead of the
 state wait and are acted on in their state, stale ones are discarded and counted, implied
-responses); ``ltsm_timeout`` (resend spacing and limit, state timeout, PLL relock failure, a
-partner's MBINIT.REPAIRMB record of module 1 with verdict SPEED ending in ``ERR_LANE_REPAIR``
-with module 1 and the lane count in its context, TRAINERROR report, notify, hold and restart). The headers of these tests name no scenario with
-RETRAIN, L1, L2, MBTRAIN.REPAIR, SPEEDDEGRADE, a width degrade or reversed wiring. The unit runs
-inside the top-level tests (``dv/tests/top/*``), two dies training over a channel model. The
+responses; the partner's resent requests of the handshake that led into the state, module 1's
+REPAIRMB record in SPEEDCHANGE and LINKINIT_REQ in ACTIVE, answered again with the response of
+their state, module and attempt and not counted stale, while an older attempt's LINKINIT_REQ and a
+DATATRAIN_START_REQ in ACTIVE stay stale); ``ltsm_timeout`` (resend spacing and limit, state
+timeout, PLL relock failure, a partner's MBINIT.REPAIRMB record of module 1 with verdict SPEED
+ending in ``ERR_LANE_REPAIR`` with module 1 and the lane count in its context, TRAINERROR report,
+notify, hold and restart). The headers of these tests name no scenario with RETRAIN, L1, L2,
+MBTRAIN.REPAIR, SPEEDDEGRADE, a width degrade or reversed wiring. The unit runs inside the
+top-level tests (``dv/tests/top/*``), two dies training over a channel model. A lost final
+response and its answer from the next state (H2) are shown at the top level by
+``train_lost_rsp_rfctl`` (LINKINIT of the first training), ``train_lost_rsp_retrain_rfctl``
+(LINKINIT of a retrain under traffic) and ``pm_lost_rsp`` (the PM handshake of an L1 entry). The
 partner reset rule is measured and enforced by ``die_reset`` (RF-control) and ``die_reset_bbdfe``
 (Baseband-DFE): the partner's interrupt within ``PARTNER_RESET_BOUND`` cycles of the reset
 release, ``CNT_PARTNER_RESET`` + 1, SLVERR for its outstanding requests, training again.

@@ -120,6 +120,11 @@ module dnb_ltsm #(
   logic                                                                        stale;
   logic                          [ATTEMPT_W-1:0]                               stale_attempt;
   logic                                                                        implied;
+  logic                                                                        again;
+  logic                                                                        again_ready;
+  logic                                                                        prev_valid;
+  ltsm_state_e                                                                 prev_state;
+  logic                          [ATTEMPT_W-1:0]                               prev_attempt;
   logic                                                                        leave_retrain;
   logic                                                                        leave_param;
 
@@ -226,6 +231,10 @@ module dnb_ltsm #(
       .flush        (flush),
       .hold         (hold),
       .start_ok     (map_ready),
+      .prev_valid   (prev_valid),
+      .prev_state   (prev_state),
+      .prev_attempt (prev_attempt),
+      .again_ready  (again_ready),
       .act          (act),
       .act_kind     (act_kind),
       .act_module   (act_module),
@@ -233,6 +242,7 @@ module dnb_ltsm #(
       .act_data     (act_data),
       .act_attempt  (act_attempt),
       .notify       (notify),
+      .again        (again),
       .stale        (stale),
       .stale_attempt(stale_attempt),
       .implied      (implied),
@@ -246,12 +256,18 @@ module dnb_ltsm #(
       .clk             (clk),
       .rst_n           (rst_n),
       .state           (state),
+      .state_next      (state_next),
       .attempt         (attempt),
       .state_change    (state_change),
       .act             (act),
       .act_kind        (act_kind),
       .act_module      (act_module),
       .implied         (implied),
+      .again           (again),
+      .again_ready     (again_ready),
+      .prev_valid      (prev_valid),
+      .prev_state      (prev_state),
+      .prev_attempt    (prev_attempt),
       .issue_req       (issue_req),
       .issue_mreq      (issue_mreq),
       .issue_notify    (issue_notify),

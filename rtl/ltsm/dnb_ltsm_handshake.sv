@@ -6,10 +6,12 @@
 //   RESULT per module or one RESULT elsewhere). A received REQ sets its response pending; a
 //   received RSP, or the implied response, answers the issued REQs. Outstanding REQs are sent again
 //   every resend_timeout cycles (0: never) until answered; after resend_limit resends (0 acts as 1)
-//   resend_exhausted pulses (never in SBINIT, where the SBINIT timeout bounds it). Pending messages
-//   go out through one transmit register in the order NOTIFY, module responses, response, module
-//   requests, request; each is built from the current state when it is loaded. Every flag clears
-//   when the state changes.
+//   resend_exhausted pulses (never in SBINIT, where the SBINIT timeout bounds it). At a transition
+//   with the main handshake complete (not into RETRAIN or TRAINERROR) it keeps the state left and
+//   its attempt (prev_*): a resent REQ of that handshake (again) is answered with its response,
+//   built from them, in the new state (rule H2). Pending messages go out through one transmit
+//   register in the order NOTIFY, answer again, module responses, response, module requests,
+//   request; each is built when it is loaded. Every flag clears when the state changes.
 // Latency: a pending message is offered on tx_valid 1 cycle after it became pending (free
 //   register).
 // Handshakes: sb_train tx side, valid/ready; tx_valid and tx_msg hold until tx_ready.
@@ -21,6 +23,7 @@ module dnb_ltsm_handshake #(
     input  logic                                                  rst_n,
     // State
     input  dnb_phy_pkg::ltsm_state_e                              state,
+    input  dnb_phy_pkg::ltsm_state_e                              state_next,
     input  logic                     [dnb_phy_pkg::ATTEMPT_W-1:0] attempt,
     input  logic                                                  state_change,
     // Received messages acted on, and the implied response
@@ -28,6 +31,13 @@ module dnb_ltsm_handshake #(
     input  logic                     [                       2:0] act_kind,
     input  logic                     [   dnb_ltsm_pkg::MOD_W-1:0] act_module,
     input  logic                                                  implied,
+    // A resent REQ of the handshake that led into the state, to answer again (kind and module of
+    // act_*), and that handshake: the state left and its attempt
+    input  logic                                                  again,
+    output logic                                                  again_ready,
+    output logic                                                  prev_valid,
+    output dnb_phy_pkg::ltsm_state_e                              prev_state,
+    output logic                     [dnb_phy_pkg::ATTEMPT_W-1:0] prev_attempt,
     // Requests issued by the state machine
     input  logic                                                  issue_req,
     input  logic                     [       CFG.num_modules-1:0] issue_mreq,
@@ -110,9 +120,11 @@ module dnb_ltsm_handshake #(
   logic [NM-1:0] pend_mreq_q;
   logic [NM-1:0] pend_mrsp_q;
   logic          pend_notify_q;
+  logic          pend_again_q;
 
   // Transmit slot taken this cycle (one-hot or none).
   logic          take_notify;
+  logic          take_again;
   logic [NM-1:0] take_mrsp;
   logic          take_rsp;
   logic [NM-1:0] take_mreq;
@@ -138,6 +150,7 @@ module dnb_ltsm_handshake #(
       peer_mreq_q   <= '0;
       pend_mreq_q   <= '0;
       pend_mrsp_q   <= '0;
+      pend_again_q  <= 1'b0;
       // A NOTIFY issued at the entry of TRAINERROR follows the state change.
       pend_notify_q <= rst_n && issue_notify;
     end else begin
@@ -154,8 +167,55 @@ module dnb_ltsm_handshake #(
           ((resend ? {NM{1'b1}} : '0) & mreq_issued_q & ~mreq_ans_q);
       pend_mrsp_q <= (pend_mrsp_q & ~take_mrsp) | ev_mreq;
       pend_notify_q <= (pend_notify_q && !take_notify) || issue_notify;
+      pend_again_q <= (pend_again_q && !take_again) || again;
     end
   end
+
+  // Response kind and record module of the REQ answered again (msg_rx pops one only while the
+  // slot is free).
+  logic [      2:0] again_kind_q;
+  logic [MOD_W-1:0] again_module_q;
+
+  always_ff @(posedge clk) begin
+    if (again) begin
+      again_kind_q   <= act_kind | TK_RSP;
+      again_module_q <= act_module;
+    end
+  end
+
+  assign again_ready = !pend_again_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // The handshake that led into the current state: the state left and its attempt, kept at a
+  // transition with the main handshake complete (the own REQ answered and the partner's REQ
+  // received). RETRAIN is entered on a request, not on a handshake of the state left, and
+  // TRAINERROR flushes every message, so neither keeps one.
+  // ---------------------------------------------------------------------------------------------
+
+  logic                        prev_valid_q;
+  ltsm_state_e                 prev_state_q;
+  logic        [ATTEMPT_W-1:0] prev_attempt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+    end else if (state_change) begin
+      prev_valid_q <= req_ans_q && peer_req_q && (state_next != LTSM_RETRAIN) &&
+          (state_next != LTSM_TRAINERROR);
+    end
+  end
+
+  // Datapath registers: the state and attempt left at every transition.
+  always_ff @(posedge clk) begin
+    if (state_change) begin
+      prev_state_q   <= state;
+      prev_attempt_q <= attempt;
+    end
+  end
+
+  assign prev_valid    = prev_valid_q;
+  assign prev_state    = prev_state_q;
+  assign prev_attempt  = prev_attempt_q;
 
   assign req_issued    = req_issued_q;
   assign req_answered  = req_ans_q;
@@ -221,6 +281,7 @@ module dnb_ltsm_handshake #(
 
   always_comb begin
     take_notify = 1'b0;
+    take_again  = 1'b0;
     take_mrsp   = '0;
     take_rsp    = 1'b0;
     take_mreq   = '0;
@@ -228,6 +289,8 @@ module dnb_ltsm_handshake #(
     if (load) begin
       if (pend_notify_q) begin
         take_notify = 1'b1;
+      end else if (pend_again_q) begin
+        take_again = 1'b1;
       end else if (pend_mrsp_q != '0) begin
         take_mrsp = pend_mrsp_q & ~(pend_mrsp_q - 1'b1);
       end else if (pend_rsp_q) begin
@@ -246,7 +309,8 @@ module dnb_ltsm_handshake #(
   logic    [MOD_W-1:0] slot_module;
   logic                take_any;
 
-  assign take_any = take_notify || take_rsp || take_req || (take_mrsp != '0) || (take_mreq != '0);
+  assign take_any = take_notify || take_again || take_rsp || take_req || (take_mrsp != '0) ||
+      (take_mreq != '0);
 
   repair_rec_t slot_rec;
 
@@ -270,6 +334,12 @@ module dnb_ltsm_handshake #(
     if (take_notify) begin
       hdr.code                     = SB_TRAINERROR_NOTIFY;
       hdr.info[INFO_REASON_LSB+:8] = notify_code;
+    end else if (take_again) begin
+      // The response of the state left, with its attempt, so that the partner still in that
+      // state takes it (d = 0 there).
+      hdr.code                      = train_code(prev_state_q, again_kind_q);
+      hdr.attempt                   = prev_attempt_q;
+      hdr.info[INFO_MOD_LSB+:MOD_W] = is_record_state(prev_state_q) ? again_module_q : '0;
     end else if (take_mrsp != '0) begin
       if (sbinit) begin
         hdr.code      = train_code(LTSM_SBINIT, TK_RSP);
