@@ -5,7 +5,11 @@
 // - the attempt number changes only with the state;
 // - a TRAIN message is acted on only in the state it names and, outside SBINIT, with the local
 //   attempt number; the partner's TRAINERROR_NOTIFY is taken only when not older;
-// - the TRAIN transmit handshake: tx_msg held stable while tx_valid waits for tx_ready;
+// - the TRAIN transmit handshake: tx_msg held stable while tx_valid waits for tx_ready; every
+//   TRAIN message sent after SBINIT (but a TRAINERROR_NOTIFY, and outside TRAINERROR) names the
+//   current state and attempt, or the state and attempt left at the last transition (a response
+//   to a resent request of the handshake that led into the state, rule H2, or a message queued
+//   before the transition);
 // - afe_pll_relock_req is a one-cycle pulse, afe_rate changes only with it, never to the
 //   reserved code; MBTRAIN.SPEEDCHANGE leaves for DATATRAIN no earlier than TMR_PLL_RELOCK (at
 //   least PLL_LOCK_BLANK_CYCLES, 32) cycles after its relock request;
@@ -134,6 +138,8 @@ module dnb_ltsm_sva #(
   logic [31:0] since_relock_q;  // cycles since the relock request of this SPEEDCHANGE
   logic        spc_relock_q;  // a relock was requested in this stay in SPEEDCHANGE
   logic        first_q;
+  logic [ 4:0] left_state_q;  // state and attempt left at the last transition
+  logic [ 7:0] left_attempt_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,7 +151,13 @@ module dnb_ltsm_sva #(
       stalled_q      <= 1'b0;
       since_relock_q <= '0;
       spc_relock_q   <= 1'b0;
+      left_state_q   <= S_RESET;
+      left_attempt_q <= '0;
     end else begin
+      if (!first_q && state != state_q) begin
+        left_state_q   <= state_q;
+        left_attempt_q <= attempt_q;
+      end
       first_q   <= 1'b0;
       state_q   <= state;
       attempt_q <= attempt;
@@ -169,6 +181,19 @@ module dnb_ltsm_sva #(
   assign rx_kind    = rx_hdr[6:4];
   assign rx_attempt = rx_hdr[19:12];
   assign rx_d       = rx_attempt - attempt;
+
+  // Fields of the message sent, and the state and attempt left (state_q in the first cycle of a
+  // state, the register after it).
+  logic [4:0] tx_state;
+  logic [2:0] tx_kind;
+  logic [7:0] tx_attempt;
+  logic [4:0] left_state;
+  logic [7:0] left_attempt;
+  assign tx_state     = tx_msg.hdr[11:7];
+  assign tx_kind      = tx_msg.hdr[6:4];
+  assign tx_attempt   = tx_msg.hdr[19:12];
+  assign left_state   = (!first_q && state != state_q) ? state_q : left_state_q;
+  assign left_attempt = (!first_q && state != state_q) ? attempt_q : left_attempt_q;
 
   logic [31:0] relock_floor;
   assign relock_floor = (32'(pll_relock) > LOCK_BLANK) ? 32'(pll_relock) : LOCK_BLANK;
@@ -236,6 +261,20 @@ module dnb_ltsm_sva #(
       tx_msg
   ))
   else $error("dnb_ltsm_sva: TRAIN transmit message withdrawn or changed before tx_ready");
+
+  a_tx_state :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_ready &&
+                   tx_kind != KIND_NOTIFY && !(state inside {S_RESET, S_SBINIT, S_TRAINERROR}) |->
+                   (tx_state == state && tx_attempt == attempt) ||
+                   (tx_state == left_state && tx_attempt == left_attempt))
+  else
+    $error(
+        "dnb_ltsm_sva: TRAIN message of state %0d attempt %0d sent in state %0d attempt %0d",
+        tx_state,
+        tx_attempt,
+        state,
+        attempt
+    );
 
   a_relock_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) afe_pll_relock_req |=> !afe_pll_relock_req)
