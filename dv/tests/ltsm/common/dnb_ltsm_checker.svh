@@ -1,7 +1,8 @@
 // dnb_ltsm_checker: checks of the unit against the specification, every cycle, and the logs the
 // tests inspect afterwards. Checked: the message acceptance table for every pop (with the flush
 // at SBINIT and TRAINERROR entry), that a message the table says to pop is popped, that every
-// acted-on request is answered (H2) and no response is sent without one, the form, state and
+// acted-on request, and every request of the handshake that led into the state, is answered (H2)
+// and no response is sent without one, the form, state and
 // attempt of every transmitted message, SBINIT_DONE_REQ module and lock mask, the compare mode,
 // length and error limit in each pattern substate and that a compare follows the partner's
 // START_REQ, START_REQ only with the substate's pattern on the lanes, the ALIGN periods of
@@ -28,6 +29,9 @@ class dnb_ltsm_checker;
     sb_msg_t     msg;
     ltsm_state_e state;
     logic [7:0]  attempt;
+    ltsm_state_e prev_state;
+    logic [7:0]  prev_attempt;
+    bit          prev_ok;
   } pend_pop_t;
 
   dnb_ltsm_scn scn;
@@ -36,6 +40,9 @@ class dnb_ltsm_checker;
 
   ltsm_state_e st;
   ltsm_state_e prev_st;
+  logic [7:0] cur_att;  // attempt of the current state
+  logic [7:0] prev_att;  // attempt of the state left by the last transition
+  bit prev_ok;  // that transition keeps its handshake (dnb_ltsm_ref::keeps_handshake)
   longint st_since;
   bit first;
   bit flush_active;
@@ -78,6 +85,9 @@ class dnb_ltsm_checker;
     neg = n;
     partner = p;
     first = 1;
+    prev_ok = 0;
+    prev_att = 8'd0;
+    cur_att = 8'd0;
     flush_active = 0;
     ev_stale = 0;
     exp_stale = 0;
@@ -154,8 +164,15 @@ class dnb_ltsm_checker;
       acc_e a;
       msg_rec_t r;
       p = pend.pop_front();
-      a0 = dnb_ltsm_ref::classify(p.state, p.attempt, p.msg);
-      a1 = dnb_ltsm_ref::classify(s_now, a_now, p.msg);
+      a0 = dnb_ltsm_ref::classify(p.state, p.attempt, p.msg, p.prev_state, p.prev_attempt,
+                                  p.prev_ok);
+      // The state register may already be one state on: the state of the pop is then its past.
+      if (s_now != p.state) begin
+        a1 = dnb_ltsm_ref::classify(s_now, a_now, p.msg, p.state, p.attempt,
+                                    dnb_ltsm_ref::keeps_handshake(p.state, s_now));
+      end else begin
+        a1 = a0;
+      end
       a = (a0 != ACC_WAIT) ? a0 : a1;
       r.cycle = p.cycle;
       r.msg = p.msg;
@@ -174,6 +191,15 @@ class dnb_ltsm_checker;
                            ));
       end else if (a == ACC_STALE) begin
         exp_stale++;
+      end else if (a == ACC_AGAIN) begin
+        owe_t o;
+        ltsm_state_e ms;
+        ms = dnb_ltsm_ref::msg_state(p.msg);
+        o.cycle = p.cycle;
+        o.code = p.msg.hdr[11:4] + 8'd1;
+        o.module_idx = (dnb_ltsm_partner::per_module(ms) && p.msg.hdr[6:4] == TK_RESULT_REQ) ?
+            p.msg.hdr[25:24] : 2'd0;
+        owed.push_back(o);
       end else if (a == ACC_ACT) begin
         logic [2:0] kind;
         ltsm_state_e ms;
@@ -231,8 +257,9 @@ class dnb_ltsm_checker;
             "unit in state %0d sends a message of state %0d: %s", st, ms, dnb_ltsm_ref::msg_str(m))
     ));
     if (!(st inside {LTSM_RESET, LTSM_SBINIT}) && ms != LTSM_SBINIT) begin
+      // A message of the state left carries that state's attempt.
       void'(dnb_ltsm_log::check(
-          h.attempt == o.phy_status.attempt,
+          h.attempt == o.phy_status.attempt || (ms == prev_st && ms != st && h.attempt == prev_att),
           $sformatf(
               "message attempt %0d differs from TRAIN_STATUS.ATTEMPT %0d",
               h.attempt,
@@ -280,7 +307,7 @@ class dnb_ltsm_checker;
       end else begin
         owed.delete(idx);
       end
-      if (h.code[2:0] == TK_RSP && pattern_state(ms)) begin
+      if (h.code[2:0] == TK_RSP && pattern_state(ms) && ms == st) begin
         void'(dnb_ltsm_log::check(cmp_count > 0, $sformatf(
                                   "START_RSP of state %0d sent before the compare started", ms)));
       end
@@ -560,7 +587,10 @@ class dnb_ltsm_checker;
       t.state = s;
       trans.push_back(t);
       dnb_ltsm_log::info($sformatf("unit enters state %0d (attempt %0d)", s, o.phy_status.attempt));
+      prev_ok = !first && dnb_ltsm_ref::keeps_handshake(st, s);
       prev_st = first ? s : st;
+      prev_att = first ? o.phy_status.attempt : cur_att;
+      cur_att = o.phy_status.attempt;
       st = s;
       st_since = now;
       first = 0;
@@ -697,12 +727,16 @@ class dnb_ltsm_checker;
         p.msg = cur.sb_rx_msg;
         p.state = st;
         p.attempt = o.phy_status.attempt;
+        p.prev_state = prev_st;
+        p.prev_attempt = prev_att;
+        p.prev_ok = prev_ok;
         pend.push_back(p);
       end
       head_wait = 0;
     end else if (cur.sb_rx_valid) begin
       acc_e a;
-      a = dnb_ltsm_ref::classify(st, o.phy_status.attempt, cur.sb_rx_msg);
+      a = dnb_ltsm_ref::classify(st, o.phy_status.attempt, cur.sb_rx_msg, prev_st, prev_att,
+                                 prev_ok);
       if (a != ACC_WAIT && !(flush_active && now - st_since <= FLUSH_WINDOW)) begin
         head_wait++;
         if (head_wait == POP_DEADLINE) begin

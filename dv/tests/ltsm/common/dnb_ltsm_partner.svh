@@ -124,7 +124,8 @@ class dnb_ltsm_partner;
             64'd0
         );
         dnb_ltsm_log::info($sformatf("partner injects %s", dnb_ltsm_ref::msg_str(m)));
-        sb.partner_send(m, dnb_ltsm_sb_model::lowest(up_mask), now);
+        sb.partner_send(m, dnb_ltsm_sb_model::lowest(up_mask),
+                        now + longint'(scn.injects[k].delay));
       end
     end
   endfunction

@@ -28,9 +28,20 @@ class dnb_ltsm_ref;
     return m.hdr[21:20];
   endfunction
 
+  // Rule H2: leaving state from for state to keeps its handshake for answering again when from
+  // exits on its complete handshake (not RESET, SBINIT with its per-module handshakes, L1, L2 or
+  // TRAINERROR) and to is not RETRAIN or TRAINERROR (entered on a request or a failure).
+  static function bit keeps_handshake(ltsm_state_e from, ltsm_state_e to);
+    return !(from inside {LTSM_RESET, LTSM_SBINIT, LTSM_L1, LTSM_L2, LTSM_TRAINERROR}) &&
+        !(to inside {LTSM_RETRAIN, LTSM_TRAINERROR});
+  endfunction
+
   // Message acceptance table: first matching row (the flush at SBINIT and TRAINERROR entry is
-  // handled by the checker).
-  static function acc_e classify(ltsm_state_e s, logic [7:0] att, sb_msg_t m);
+  // handled by the checker). prev_s and prev_att: the state left by the last transition and its
+  // attempt, prev_ok when that transition keeps its handshake (keeps_handshake).
+  static function acc_e classify(ltsm_state_e s, logic [7:0] att, sb_msg_t m,
+                                 ltsm_state_e prev_s = LTSM_RESET, logic [7:0] prev_att = 8'd0,
+                                 bit prev_ok = 1'b0);
     ltsm_state_e st;
     logic [7:0] d;
     logic [7:0] code;
@@ -40,6 +51,10 @@ class dnb_ltsm_ref;
     if (s == LTSM_RESET) return ACC_WAIT;
     if (s == LTSM_SBINIT) return (st == LTSM_SBINIT) ? ACC_ACT : ACC_WAIT;
     if (code == SB_TRAINERROR_NOTIFY && d <= 8'd127 && s != LTSM_TRAINERROR) return ACC_NOTIFY;
+    if (prev_ok && s != LTSM_TRAINERROR && st == prev_s && msg_attempt(
+            m
+        ) == prev_att && (code[2:0] == TK_REQ || code[2:0] == TK_RESULT_REQ))
+      return ACC_AGAIN;
     if (d >= 8'd128) return ACC_STALE;
     if (d == 8'd0) begin
       if (st < s) return ACC_STALE;

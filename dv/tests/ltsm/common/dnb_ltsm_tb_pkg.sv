@@ -100,12 +100,14 @@ package dnb_ltsm_tb_pkg;
     bit     rev_allowed;
   } neg_t;
 
-  // Acceptance of the message at the head of the TRAIN receive queue.
+  // Acceptance of the message at the head of the TRAIN receive queue (ACC_AGAIN: a request of the
+  // handshake that led into the state, answered again).
   typedef enum int {
     ACC_WAIT,
     ACC_ACT,
     ACC_STALE,
-    ACC_NOTIFY
+    ACC_NOTIFY,
+    ACC_AGAIN
   } acc_e;
 
   // How the partner model stops answering in its silent state.
@@ -147,12 +149,14 @@ package dnb_ltsm_tb_pkg;
     rate_e  rate;
   } relock_rec_t;
 
-  // A message the partner model sends on entry to a state, ahead of its own requests.
+  // A message the partner model sends on entry to a state (delay cycles later), ahead of its own
+  // requests.
   typedef struct {
     ltsm_state_e in_state;
     logic [7:0]  code;
     int          attempt_delta;
     logic [39:0] info;
+    int          delay;
   } inject_t;
 
   `include "dnb_ltsm_log.svh"

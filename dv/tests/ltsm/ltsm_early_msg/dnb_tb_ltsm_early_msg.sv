@@ -1,5 +1,5 @@
 // dnb_tb_ltsm_early_msg: messages that reach the LTSM unit ahead of its state, and stale ones.
-// Two scenarios per seed, each a full bring-up:
+// Three scenarios per seed, each a full bring-up:
 //   ahead: before LINK_EN two messages wait in the TRAIN queue (the unit in RESET must leave
 //     them; SBINIT entry flushes them as stale). The partner is eager in MBINIT.CAL and in
 //     MBTRAIN.SPEEDCHANGE: once its own request is answered it moves on, so its REPAIRCLK and
@@ -11,9 +11,16 @@
 //   boundary: eager in SPEEDCHANGE with the forwarded clock late and the PLL unlocked at power-up;
 //     injected: an attempt 128 older DATATRAIN_START_REQ (d = 128) in SPEEDCHANGE, a same-attempt
 //     SPEEDCHANGE_DONE_REQ in LINKINIT.
+//   again (rule H2, a lost final response): the partner resends requests of the handshake that
+//     led the unit into its state, as a partner whose response was lost does: module 1's
+//     REPAIRMB_RESULT_REQ in SPEEDCHANGE (the forwarded clock late, so the unit is still there)
+//     and LINKINIT_REQ in ACTIVE, both of the same attempt; and, not of that handshake, an older
+//     attempt's LINKINIT_REQ and a same-attempt DATATRAIN_START_REQ in ACTIVE.
 // Checked: the early messages waited at the head in the earlier state and were acted on in
 // their own state without a resend (the partner never resends), the stale ones were discarded,
-// counted by phy_events.stale_msg and never answered, plus the checker's every-cycle rules.
+// counted by phy_events.stale_msg and never answered, the resent requests of the handshake that
+// led into the state were answered again from the next state (the response of their state,
+// module and attempt) and not counted stale, plus the checker's every-cycle rules.
 module dnb_tb_ltsm_early_msg;
 
   import dnb_pkg::*;
@@ -141,6 +148,67 @@ module dnb_tb_ltsm_early_msg;
     end
   endfunction
 
+  // The injected request code (attempt delta 0) was popped once in state s as a request of the
+  // handshake that led into s, and its response was sent once more after that pop.
+  function automatic void check_again(string name, ltsm_state_e s, logic [7:0] code, int exp_rsp);
+    int n;
+    longint t_pop;
+    longint t_rsp;
+    n = 0;
+    t_pop = -1;
+    foreach (env.chk.poplog[k]) begin
+      if (env.chk.poplog[k].msg.hdr[11:4] == code && env.chk.poplog[k].acc == ACC_AGAIN) begin
+        n++;
+        t_pop = env.chk.poplog[k].cycle;
+        void'(dnb_ltsm_log::check(
+            env.chk.poplog[k].state == s && env.chk.poplog[k].msg.hdr[19:12] == env.partner.pa,
+            $sformatf(
+                "%s: 0x%02h answered again in state %0d, expected %0d",
+                name,
+                code,
+                env.chk.poplog[k].state,
+                s)
+        ));
+      end
+    end
+    void'(dnb_ltsm_log::check(
+        n == 1,
+        $sformatf(
+            "%s: 0x%02h popped %0d times as a request to answer again, expected once",
+            name,
+            code,
+            n)
+    ));
+    t_rsp = -1;
+    foreach (env.chk.txlog[k]) begin
+      if (env.chk.txlog[k].msg.hdr[11:4] == code + 8'd1 && env.chk.txlog[k].cycle > t_pop) begin
+        t_rsp = env.chk.txlog[k].cycle;
+      end
+    end
+    void'(dnb_ltsm_log::check(
+        t_pop >= 0 && t_rsp > t_pop && t_rsp - t_pop <= ACT_DEADLINE,
+        $sformatf(
+            "%s: response 0x%02h at %0d, the request answered again popped at %0d",
+            name,
+            code + 8'd1,
+            t_rsp,
+            t_pop)
+    ));
+    void'(dnb_ltsm_log::check(
+        env.chk.count_tx(
+            code + 8'd1
+        ) == exp_rsp,
+        $sformatf(
+            "%s: response 0x%02h sent %0d times, expected %0d",
+            name,
+            code + 8'd1,
+            env.chk.count_tx(
+                code + 8'd1
+            ),
+            exp_rsp)
+    ));
+  endfunction
+
   // Each injected message was popped as stale exactly once and nothing answered it.
   function automatic void check_stale(string name, logic [7:0] code, int attempt_delta);
     int n;
@@ -259,6 +327,43 @@ module dnb_tb_ltsm_early_msg;
         env.chk.exp_stale == 2,
         $sformatf(
             "boundary: %0d stale messages, expected 2", env.chk.exp_stale)
+    ));
+    env.final_checks();
+
+    // Scenario "again"
+    s = new("again");
+    s.rx_clk_extra_cycles = 250;
+    inj.in_state = LTSM_MBTRAIN_SPEEDCHANGE;
+    inj.code = SB_REPAIRMB_RESULT_REQ;
+    inj.attempt_delta = 0;
+    inj.info = 40'(NM - 1);  // header bits [25:24]: the record's module
+    inj.delay = 100;
+    s.injects.push_back(inj);
+    inj.info = '0;
+    inj.in_state = LTSM_ACTIVE;
+    inj.code = SB_LINKINIT_REQ;
+    inj.delay = 300;
+    s.injects.push_back(inj);
+    inj.attempt_delta = -1;
+    s.injects.push_back(inj);
+    inj.code = SB_DATATRAIN_START_REQ;
+    inj.attempt_delta = 0;
+    s.injects.push_back(inj);
+    env = new(s);
+    reset_unit();
+    run_to_active("again");
+    // Let the ACTIVE injections arrive and be answered.
+    repeat (600) @(negedge clk);
+    // The partner, already in the next state, discards the two responses sent again.
+    env.check_bringup(2'b11, 2);
+    check_again("again", LTSM_MBTRAIN_SPEEDCHANGE, SB_REPAIRMB_RESULT_REQ, NM + 1);
+    check_again("again", LTSM_ACTIVE, SB_LINKINIT_REQ, 2);
+    check_stale("again", SB_LINKINIT_REQ, -1);
+    check_stale("again", SB_DATATRAIN_START_REQ, 0);
+    void'(dnb_ltsm_log::check(
+        env.chk.exp_stale == 2,
+        $sformatf(
+            "again: %0d stale messages, expected 2", env.chk.exp_stale)
     ));
     env.final_checks();
 
