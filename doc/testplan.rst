@@ -362,6 +362,17 @@ Top level
        header; die A captured no error; ``CNT_SB_STALE`` unchanged on both; the entry took at
        least that many ``TMR_RESEND_TIMEOUT`` (1,000); exit, every write once (scoreboard),
        ``dnb_lsm_pm_sva``, no ``LINK_DOWN``.
+   * - ``pm_lost_rsp``
+     - RF-control pair: writes both ways, 3,000 quiet cycles, then die B asks for L1 with the
+       sideband model dropping (bad CRC) die A's ``PM_RSP``, the LTSM's answer to die B's
+       ``PM_REQ``; then exit by ``PM_REQ`` = 0 and traffic. Seeds 1 2 (CI: 1).
+     - Die A enters L1, die B resends ``PM_REQ`` and die A answers it from L1 (LTSM rule H2):
+       both dies settle in L1 with ``PM_ENTRY`` no earlier than one ``TMR_RESEND_TIMEOUT`` after
+       the request; die B sent ``PM_REQ`` twice and die A ``PM_RSP`` twice (sideband model), each
+       other direction once; die B's ``CNT_SB_CRC_DROP`` +1 and first error ``ERR_SB_CRC`` with
+       the ``PM_RSP`` header, die A captured nothing; ``CNT_SB_STALE`` unchanged on both; no
+       ``TRAIN_ERROR``, no ``LINK_DOWN``, no SLVERR for link loss; exit, every write once
+       (scoreboard).
    * - ``pm_drain_timeout``
      - RF-control pair, test-length timers from the registers with ``TMR_REPLAY`` 12,000 on both
        dies; the valid lane toward die A held at idle, three writes from A, then A asks for L1
@@ -637,10 +648,28 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
      - LINK_CMD.RETRAIN written on B under traffic
      - one retrain (CNT_RETRAIN 1 on both dies), same rate, width and map; nothing lost or
        duplicated
+   * - ``train_lost_rsp_rfctl``
+     - the sideband model drops (bad CRC) die B's ``LINKINIT_RSP`` of the first training (the
+       driver's bring-up); then writes both ways. Seeds 1 2 (CI: 1)
+     - die B enters ACTIVE, die A resends ``LINKINIT_REQ`` and die B answers it from ACTIVE (LTSM
+       rule H2): the bring-up returns ``DNB_OK`` with no ``TRAIN_ERROR``; die A sent
+       ``LINKINIT_REQ`` twice, die B ``LINKINIT_RSP`` twice; die A's ``CNT_SB_CRC_DROP`` 1 and first
+       error ``ERR_SB_CRC`` with the ``LINKINIT_RSP`` header; die B captured nothing but possibly
+       ``ERR_SB_STALE`` (its adapter's duplicate ``LM_PARAM_RSP``); both LTSMs ACTIVE; every write
+       once, no ``LINK_DOWN``
+   * - ``train_lost_rsp_retrain_rfctl``
+     - under AXI writes both ways, LINK_CMD.RETRAIN on die A with die B's next ``LINKINIT_RSP``
+       dropped (bad CRC). Seeds 1 2 (CI: 1)
+     - one retrain (CNT_RETRAIN + 1 on both), both back in ACTIVE; die A sent ``LINKINIT_REQ``
+       twice, die B ``LINKINIT_RSP`` twice; die A's ``CNT_SB_CRC_DROP`` + 1 with ``ERR_SB_CRC``
+       (``LINKINIT_RSP``), die B's only error ``ERR_REPLAY_TIMEOUT`` (its flits sent while die A is
+       still in LINKINIT); ``CNT_SB_STALE`` and ``CNT_LINKDOWN_SLVERR`` unchanged; no
+       ``TRAIN_ERROR``, no ``LINK_DOWN``; every write once (scoreboard)
 
 Every top-level test also runs the bound LTSM checker ``dnb_ltsm_sva`` (legal states and
 transitions of the chapter, messages acted on only in their state and attempt, the TRAIN
-transmit handshake, relock pulse and rate changes only with it, the relock floor of
+transmit handshake, every TRAIN message sent of the current state and attempt or of the state and
+attempt left at the last transition, relock pulse and rate changes only with it, the relock floor of
 SPEEDCHANGE, the stall handshake, equalization presets from EQ_PRESET_M<m> per rate; module
 failover: 1, 2 or 4 active modules in ACTIVE, the failover event only at an exit of REPAIRMB or
 DATATRAIN, the mask shrinking only in the map build of a failover and growing only in DATATRAIN,
@@ -854,7 +883,10 @@ taken from their file headers.
        retrain and link error, a power-management drain.
    * - ``ltsm/*``
      - Link training state machine: bring-up, a sideband message ahead of the partner's state,
-       timeouts (folders present; contents being written at the time of this plan).
+       stale messages, the requests of the handshake that led into the state answered again from
+       the next state (rule H2: a record of REPAIRMB in SPEEDCHANGE, LINKINIT_REQ in ACTIVE), with
+       an older attempt's request and an earlier state's still stale (``ltsm_early_msg``),
+       timeouts.
    * - ``regs/regs_apb``, ``regs/regs_apb_rfctl``
      - Register block against its model over APB and the remote host, both configurations: reset
        values, access types, refusals, effective control values, status, counters, first-error

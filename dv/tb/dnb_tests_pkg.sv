@@ -116,6 +116,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/train_lost_rsp_rfctl/dnb_train_lost_rsp_rfctl_test.svh"
   `include "dv/tests/top/train_lost_rsp_retrain_rfctl/dnb_train_lost_rsp_retrain_rfctl_test.svh"
   `include "dv/tests/top/pm_lost_rsp/dnb_pm_lost_rsp_test.svh"
+  `include "dv/tests/top/train_lost_rsp_bbdfe/dnb_train_lost_rsp_bbdfe_test.svh"
   `include "dv/tests/top/wconv_wr_rd/dnb_wconv_wr_rd_test.svh"
   `include "dv/tests/top/wconv_stream/dnb_wconv_stream_test.svh"
   `include "dv/tests/top/wconv_linkdrop/dnb_wconv_linkdrop_test.svh"
@@ -533,6 +534,10 @@ package dnb_tests_pkg;
         dnb_pm_lost_rsp_test t = new();
         test = t;
       end
+      "train_lost_rsp_bbdfe": begin
+        dnb_train_lost_rsp_bbdfe_test t = new();
+        test = t;
+      end
       "wconv_wr_rd": begin
         dnb_wconv_wr_rd_test t = new();
         test = t;
@@ -639,7 +644,7 @@ package dnb_tests_pkg;
       " train_sb_delay_retrain_rfctl train_sb_delay_retrain_bbdfe pm_abort",
       " pm_mixed pm_l2_param pm_drain_timeout pm_wake_timeout retrain_align_loss",
       " f68_zero_word sb_corrupt die_reset pm_lost_ack",
-      " train_lost_rsp_rfctl train_lost_rsp_retrain_rfctl pm_lost_rsp",
+      " train_lost_rsp_rfctl train_lost_rsp_retrain_rfctl pm_lost_rsp train_lost_rsp_bbdfe",
       " wconv_wr_rd wconv_stream wconv_linkdrop wconv_perf wconv_perf_rfctl",
       " err_nop_idle_f68 err_nop_idle_f256",
       " margin_active_rfctl margin_active_bbdfe link_health_rfctl sw_margin",

@@ -12,8 +12,10 @@
 // packet dropped at the receiving die and none at the other, the request sent twice by the
 // receiving die (first send and one resend) and the response twice by the other (the lost one and
 // the answer to the resend), the other direction of the handshake once each way, the receiving
-// die's first error ERR_SB_CRC with the response's header and none at the other die, no message
-// counted stale, no TRAIN_ERROR or LINK_DOWN interrupt and no SLVERR for link loss.
+// die's first error ERR_SB_CRC with the response's header, at the other die no error or only the
+// one the test names, no message counted stale (where the test asks: the LTSM discards none; the
+// adapter may, see train_lost_rsp_rfctl), no TRAIN_ERROR or LINK_DOWN interrupt and no SLVERR for
+// link loss.
 virtual class dnb_lost_rsp_test_base extends dnb_case_test_base;
 
   // TRAIN codes (chapter "Sideband controller", message set)
@@ -40,11 +42,19 @@ virtual class dnb_lost_rsp_test_base extends dnb_case_test_base;
     return {code, 4'h0};
   endfunction
 
-  // Fail unless both dies are RF-control dies.
-  function void need_rfctl_pair();
-    if (die[DIE_A].cfg != dnb_pkg::CFG_RF_CONTROL ||
-        die[DIE_B].cfg != dnb_pkg::CFG_RF_CONTROL) begin
-      fail("this test needs two RF-control dies; build it with that testbench configuration");
+  // Fail unless both dies have the configuration the test was written for (RF-control; a
+  // Baseband-DFE variant overrides pair_cfg and pair_name).
+  virtual function dnb_pkg::cfg_t pair_cfg();
+    return dnb_pkg::CFG_RF_CONTROL;
+  endfunction
+
+  virtual function string pair_name();
+    return "RF-control";
+  endfunction
+
+  function void need_pair();
+    if (die[DIE_A].cfg != pair_cfg() || die[DIE_B].cfg != pair_cfg()) begin
+      fail({"this test needs two ", pair_name(), " dies; build it with that configuration"});
     end
   endfunction
 
@@ -79,8 +89,10 @@ virtual class dnb_lost_rsp_test_base extends dnb_case_test_base;
     end
   endfunction
 
-  // The checks of the header, with sender the die whose response was lost.
-  task check_lost(int sender, string what);
+  // The checks of the header, with sender the die whose response was lost. check_stale: no
+  // message counted stale on either die; sender_ferr: the one error code the sender may have
+  // captured first (-1: none).
+  task check_lost(int sender, string what, bit check_stale = 1'b1, int sender_ferr = -1);
     int rx;
     longint v;
     reg_data_t ctx;
@@ -90,7 +102,7 @@ virtual class dnb_lost_rsp_test_base extends dnb_case_test_base;
       read_counter(d, CNT_SB_CRC_DROP, v);
       expect_rise(d, "CNT_SB_CRC_DROP", crc_drop0[d], v, (d == rx) ? 1 : 0, what);
       read_counter(d, CNT_SB_STALE_IDX, v);
-      expect_rise(d, "CNT_SB_STALE", stale0[d], v, 0, what);
+      if (check_stale) expect_rise(d, "CNT_SB_STALE", stale0[d], v, 0, what);
       read_counter(d, CNT_LINKDOWN_SLVERR, v);
       expect_rise(d, "CNT_LINKDOWN_SLVERR", slverr0[d], v, 0, what);
       expect_rise(d, "bad-CRC packets sent", longint'(applied0[d]),
@@ -113,7 +125,13 @@ virtual class dnb_lost_rsp_test_base extends dnb_case_test_base;
            )
            ));
     end
-    expect_no_ferr(sender, what);
+    if (sender_ferr < 0) begin
+      expect_no_ferr(sender, what);
+    end else begin
+      reg_data_t st;
+      die[sender].apb.read(REG_FERR_STATUS, st);
+      if (st[FERR_STATUS_VALID]) expect_ferr(sender, sender_ferr, what, ctx);
+    end
     expect_no_link_down(what);
     info($sformatf(
          "%s: die %s sent 0x%02h twice, die %s answered with 0x%02h twice",

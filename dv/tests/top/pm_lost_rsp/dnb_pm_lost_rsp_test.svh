@@ -22,7 +22,7 @@ class dnb_pm_lost_rsp_test extends dnb_lost_rsp_test_base;
 
   virtual task configure();
     super.configure();
-    need_rfctl_pair();
+    need_pair();
   endtask
 
   virtual task body();

@@ -9,9 +9,13 @@
 // the checks of dnb_lost_rsp_test_base (die A drops one packet, sends LINKINIT_REQ twice, die B
 // sends LINKINIT_RSP twice, ERR_SB_CRC at die A with the header of LINKINIT_RSP, nothing stale,
 // no TRAIN_ERROR or LINK_DOWN interrupt, no SLVERR for link loss), and every write completes as
-// the scoreboard expects (nothing lost or duplicated).
+// the scoreboard expects (nothing lost or duplicated). Die B's adapter resumes at once (chapter
+// "Die-to-die adapter", RETRAIN row) and sends flits die A cannot take until its LTSM is answered,
+// so die B's replay timer expires (TR7, ERR_REPLAY_TIMEOUT, the one error die B may capture) and
+// its replays are held from escalating until a good flit arrives ("Escalation hold"): one retrain.
 class dnb_train_lost_rsp_retrain_rfctl_test extends dnb_lost_rsp_test_base;
 
+  localparam int ERR_REPLAY_TIMEOUT_CODE = 'h14;  // chapter "Register map", error codes
   int num_writes = 150;  // per direction, queued before the retrain
 
   virtual function string name();
@@ -20,7 +24,7 @@ class dnb_train_lost_rsp_retrain_rfctl_test extends dnb_lost_rsp_test_base;
 
   virtual task configure();
     super.configure();
-    need_rfctl_pair();
+    need_pair();
   endtask
 
   virtual task body();
@@ -54,7 +58,7 @@ class dnb_train_lost_rsp_retrain_rfctl_test extends dnb_lost_rsp_test_base;
       read_counter(d, CNT_RETRAIN_IDX, n);
       expect_rise(d, "CNT_RETRAIN", retrain0[d], n, 1, "retrain");
     end
-    check_lost(DIE_B, "retrain under traffic");
+    check_lost(DIE_B, "retrain under traffic", 1'b1, ERR_REPLAY_TIMEOUT_CODE);
     traffic(20, 20);
     expect_no_link_down("writes after the retrain");
   endtask

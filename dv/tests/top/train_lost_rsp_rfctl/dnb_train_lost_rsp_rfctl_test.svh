@@ -7,8 +7,12 @@
 // LINKINIT_RSP again, and die A enters ACTIVE. Expected: the driver's bring-up succeeds with no
 // TRAIN_ERROR interrupt, the checks of dnb_lost_rsp_test_base (die A drops one packet, sends
 // LINKINIT_REQ twice, die B sends LINKINIT_RSP twice, die A's first error is ERR_SB_CRC with the
-// header of LINKINIT_RSP, nothing stale), both LTSMs in ACTIVE, and writes in both directions
-// complete (scoreboard) without the link going down.
+// header of LINKINIT_RSP), both LTSMs in ACTIVE, and writes in both directions complete
+// (scoreboard) without the link going down. The stale count is not checked here: die B's adapter
+// enters RESET.PARAM about one TMR_RESEND_TIMEOUT before die A's and resends its LM_PARAM_REQ
+// after that interval, so both copies may reach die A, which answers both, and die B then
+// discards the duplicate LM_PARAM_RSP as stale (chapter "Die-to-die adapter", "Sideband message
+// acceptance"); that is also the one error die B may capture (ERR_SB_STALE).
 class dnb_train_lost_rsp_rfctl_test extends dnb_lost_rsp_test_base;
 
   virtual function string name();
@@ -17,7 +21,7 @@ class dnb_train_lost_rsp_rfctl_test extends dnb_lost_rsp_test_base;
 
   virtual task configure();
     super.configure();
-    need_rfctl_pair();
+    need_pair();
     arm_lost(DIE_B, SB_LINKINIT_RSP);
   endtask
 
@@ -26,7 +30,7 @@ class dnb_train_lost_rsp_rfctl_test extends dnb_lost_rsp_test_base;
       expect_field(die[d], REG_LINK_STATUS, LINK_STATUS_LTSM_LSB, 5, LTSM_ACTIVE,
                    "LINK_STATUS.LTSM_STATE");
     end
-    check_lost(DIE_B, "first training");
+    check_lost(DIE_B, "first training", 1'b0, ERR_SB_STALE_CODE);
     traffic(40, 40);
     expect_no_link_down("writes after the first training");
   endtask
