@@ -297,8 +297,10 @@ class dnb_ltsm_partner;
           reached_t[LTSM_TRAINERROR] = now;
           return;
         end
-        ACC_WAIT: wait_head();
-        default:  wait_head();
+        // The partner model keeps no handshake of a state it left (classify without one never
+        // gives ACC_AGAIN): a resent request of a state it left is stale to it.
+        ACC_WAIT, ACC_AGAIN: wait_head();
+        default: wait_head();
       endcase
     end
     if (ps == LTSM_SBINIT) begin

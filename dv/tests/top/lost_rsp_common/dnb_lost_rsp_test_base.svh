@@ -80,12 +80,13 @@ virtual class dnb_lost_rsp_test_base extends dnb_case_test_base;
   endtask
 
   // A count of die d against its expected increase.
-  function void expect_rise(int d, string counter, longint was, longint now, longint rise,
+  function void expect_rise(int d, string count_name, longint was, longint now, longint rise,
                             string what);
     if (now - was != rise) begin
-      fail($sformatf(
-           "die %s: %s: %s rose by %0d, expected %0d", die[d].name, what, counter, now - was, rise
-           ));
+      fail(
+          $sformatf(
+          "die %s: %s: %s rose by %0d, expected %0d", die[d].name, what, count_name, now - was, rise
+          ));
     end
   endfunction
 
