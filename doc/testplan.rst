@@ -665,6 +665,9 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
        (``LINKINIT_RSP``), die B's only error ``ERR_REPLAY_TIMEOUT`` (its flits sent while die A is
        still in LINKINIT); ``CNT_SB_STALE`` and ``CNT_LINKDOWN_SLVERR`` unchanged; no
        ``TRAIN_ERROR``, no ``LINK_DOWN``; every write once (scoreboard)
+   * - ``train_lost_rsp_bbdfe``
+     - as ``train_lost_rsp_rfctl`` on a Baseband-DFE pair. Seed 1
+     - the checks of ``train_lost_rsp_rfctl``
 
 Every top-level test also runs the bound LTSM checker ``dnb_ltsm_sva`` (legal states and
 transitions of the chapter, messages acted on only in their state and attempt, the TRAIN

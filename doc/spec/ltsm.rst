@@ -174,9 +174,9 @@ partner's received) for any state but RETRAIN and TRAINERROR, then, until its ne
 every ``X_REQ`` or ``RESULT_REQ`` of ``S`` with the attempt of ``S`` is popped and answered again
 with its response (``X_RSP`` or ``RESULT_RSP`` of ``S``, with that attempt and the record's
 module), without repeating the action and without a stale count. A partner whose final response
-was lost keeps resending into ``S`` (H1), so it is answered even where the die sends no TRAIN
-message of its own that could act as the implied response (H3): in ACTIVE after LINKINIT, in L1
-and L2 after the PM handshake of ACTIVE.
+was lost stays in ``S`` and resends its request (H1); it is answered even where the die sends no
+TRAIN message of its own that could act as the implied response (H3): in ACTIVE after LINKINIT,
+in L1 and L2 after the PM handshake of ACTIVE.
 
 H3. **Implied response.** While a die waits for ``X_RSP``, a message at the head of the TRAIN queue
 that is of a newer attempt, or of the same attempt and a later state, answers every outstanding
@@ -854,7 +854,8 @@ two implementations first met. Each is closed here by a rule that does not depen
      - Rule
    * - Sideband messages running ahead of the PHY and a loss of sync
      - A message waits at the head of its queue until the LTSM reaches its state; earlier-state
-       and older-attempt messages are discarded; the attempt number changes at every backward
+       and older-attempt messages are discarded, but for the requests of the state just left,
+       which are answered again (H2); the attempt number changes at every backward
        transition; a lost final response is covered by the answer to the resent request from
        the state the die has moved to (H2), or by the implied response (H3); a partner
        restart is seen as ``SB_ALIGN`` or its reset notice and answered by TRAINERROR and a

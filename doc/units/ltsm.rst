@@ -408,32 +408,32 @@ Message acceptance and handshakes
 matching row: RESET leaves the message; flush (the cycle after SBINIT entry until the queue is
 empty, and all of TRAINERROR) pops as stale; in SBINIT only SBINIT messages are acted on; a notify
 with ``d`` 0..127 is acted on; a REQ or RESULT_REQ of the handshake that led into the current state
-(``prev_state`` and ``prev_attempt`` of the handshake engine, ``prev_valid``) is popped as
-``again`` while the answer slot is free and waits at the head while it is busy; an older attempt
-or an earlier state is stale; the current state is
-acted on (a ``START_REQ`` waits until a new lane map has settled); a later state or newer attempt
-waits and signals the implied response (H3); ``RETRAIN_REQ`` with d = 1 in ACTIVE or L1 and
-``PARAM_REQ`` with d = 1 in L2 are left at the head and start the exit. A stale pop gives the
-``stale_msg`` event and ``ERR_SB_STALE`` (``[7:0]`` message attempt, ``[15:8]`` current attempt).
+(``prev_state`` and ``prev_attempt`` of the handshake engine, ``prev_valid``) is popped as ``again``
+while the answer slot is free and waits at the head while it is busy; an older attempt or an earlier
+state is stale; the current state is acted on (a ``START_REQ`` waits until a new lane map has
+settled); a later state or newer attempt waits and signals the implied response (H3);
+``RETRAIN_REQ`` with d = 1 in ACTIVE or L1 and ``PARAM_REQ`` with d = 1 in L2 are left at the head
+and start the exit. A stale pop gives the ``stale_msg`` event and ``ERR_SB_STALE`` (``[7:0]``
+message attempt, ``[15:8]`` current attempt).
 
 ``dnb_ltsm_handshake`` keeps, per state, the main handshake (own REQ issued and answered, the
-partner's REQ received, response pending) and the per-module ones (SBINIT_DONE per module in
-SBINIT, RESULT per module in REPAIRMB and DATATRAIN, one RESULT elsewhere); every flag clears at a
-state change. An answer is the RSP or the implied response. At every transition it registers the
-state left and its attempt, and ``prev_valid`` = the main handshake of the state left was complete
-(own REQ answered, the partner's REQ received) and the next state is not RETRAIN or TRAINERROR: so
-LINKINIT to ACTIVE, ACTIVE to L1 or L2 and every handshake exit of MBINIT and MBTRAIN keep it;
-SBINIT (whose handshakes are per module), RESET, TRAINERROR, and the exits of ACTIVE to RETRAIN
-and of L1 and L2, which a request causes, do not. An ``again`` pop fills a one-entry answer slot
-with the response kind (the REQ kind with bit 0 set) and the record's module; the slot sends the
-response of ``prev_state`` with ``prev_attempt`` and clears at a state change. A second resent
-REQ waits at the queue head until the slot has gone out, so none is lost. Outstanding REQs are sent again each
-``TMR_RESEND_TIMEOUT``; the timer restarts at every issue and resend (an answer to one module's
-record does not restart it, so the unanswered records are resent one interval after they were last
-sent); the count restarts at every issue and answer; after ``TMR_RESEND_LIMIT`` resends (0 acts as
-1) ``resend_exhausted`` (never in SBINIT). One transmit register takes, in this order: NOTIFY,
-the answer again, module responses, response, module requests, request; each message is built
-from the current state when it is loaded (the answer again from the state left).
+partner's REQ received, response pending) and the per-module ones (SBINIT_DONE per module in SBINIT,
+RESULT per module in REPAIRMB and DATATRAIN, one RESULT elsewhere); every flag clears at a state
+change. An answer is the RSP or the implied response. At every transition it registers the state
+left and its attempt, and ``prev_valid`` = the main handshake of the state left was complete (own
+REQ answered, the partner's REQ received) and the next state is not RETRAIN or TRAINERROR: so
+LINKINIT to ACTIVE, ACTIVE to L1 or L2, RETRAIN to DATATRAIN and every handshake exit of MBINIT and
+MBTRAIN keep it; SBINIT (whose handshakes are per module), RESET, TRAINERROR, and the exits of
+ACTIVE to RETRAIN and of L1 and L2, which a request causes, do not. An ``again`` pop fills a
+one-entry answer slot with the response kind (the REQ kind with bit 0 set) and the record's module;
+the slot sends the response of ``prev_state`` with ``prev_attempt`` and clears at a state change. A
+second resent REQ waits at the queue head until the slot has gone out, so none is lost. Outstanding
+REQs are sent again each ``TMR_RESEND_TIMEOUT``; the timer restarts at every issue and resend (an
+answer to one module's record does not restart it, so the unanswered records are resent one interval
+after they were last sent); the count restarts at every issue and answer; after ``TMR_RESEND_LIMIT``
+resends (0 acts as 1) ``resend_exhausted`` (never in SBINIT). One transmit register takes, in this
+order: NOTIFY, the answer again, module responses, response, module requests, request; each message
+is built from the current state when it is loaded (the answer again from the state left).
 
 Timers
 ~~~~~~
@@ -501,8 +501,9 @@ Timing for 500 MHz
   ORed with the compare vectors in one step.
 * Timers are 24-bit down counters with a compare to 1.
 * The longest combinational path is the pop decision: the head of the TRAIN queue (read side of
-  ``dnb_fifo_async``) through the acceptance compares (attempt difference, state order) and the
-  transition logic (``hold``) back to ``rx_ready``.
+  ``dnb_fifo_async``) through the acceptance compares (attempt difference, state order, and
+  beside them the equality with the registered state and attempt left) and the transition logic
+  (``hold``) back to ``rx_ready``.
 
 No synthesis or timing result for this unit is claimed here.
 
@@ -565,6 +566,26 @@ release, ``CNT_PARTNER_RESET`` + 1, SLVERR for its outstanding requests, trainin
 
 What was run
 ------------
+
+Answering the requests of the state left (rule H2), on the tree of this chapter (Verilator 5.052,
+assertions on, random initial values, 2 jobs, a loaded machine), with ``make test
+BUILD=<folder> JOBS=2 SEEDS=all TESTS=...``: on the RTL before the rule, ``train_lost_rsp_rfctl``,
+``train_lost_rsp_retrain_rfctl`` and ``pm_lost_rsp`` failed with seeds 1 and 2 each (6 of 6: the
+first training ended in TRAINERROR and the driver's bring-up returned ``DNB_ETRAIN``; the retrain
+under traffic took the link down and forwarded writes were answered SLVERR; the L1 entry ended in
+TRAINERROR), and ``ltsm_early_msg`` failed with seeds 1, 2 and 3 (scenario "again": the resent
+requests discarded as stale). With the rule all of them passed (6 of 6 and 3 of 3), and
+``train_lost_rsp_bbdfe`` passed with seed 1 (its build only, not run on the RTL before the
+rule). In ``train_lost_rsp_rfctl`` seed 1 (``+LTSM_TRACE``) die A resent ``LINKINIT_REQ`` 1,000
+cycles (``TMR_RESEND_TIMEOUT``) after its first send and entered ACTIVE 208 cycles after the
+resend, 1,014 cycles after die B. Also passed with the rule: ``ltsm_bringup`` and
+``ltsm_timeout`` (seeds 1 2 3), ``train_sb_stale_rfctl``, ``train_sb_delay_rfctl``,
+``train_cmd_retrain_rfctl`` and ``retrain_traffic_rfctl`` (seeds 1 2),
+``train_sb_delay_retrain_rfctl``, ``pm_l1``, ``pm_l2``, ``pm_lost_ack``, ``pm_abort``,
+``die_reset`` and ``bringup_rfctl`` (seeds 1 2 3), all with ``dnb_ltsm_sva`` bound in both dies;
+``make lint`` passed. Not run for this change: the other Baseband-DFE tests, the mixed pair, the
+test configurations of the parameter range, ``make elab``, ``make coverage``, the mutants and
+synthesis.
 
 Module failover: ``ltsm_bringup``, ``ltsm_early_msg`` and ``ltsm_timeout`` (seeds 1 2 3; in
 ``repairmb_speed_module1`` module 0's partner record is now WIDTH too, so that no module is left
