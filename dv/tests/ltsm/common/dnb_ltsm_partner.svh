@@ -124,7 +124,8 @@ class dnb_ltsm_partner;
             64'd0
         );
         dnb_ltsm_log::info($sformatf("partner injects %s", dnb_ltsm_ref::msg_str(m)));
-        sb.partner_send(m, dnb_ltsm_sb_model::lowest(up_mask), now);
+        sb.partner_send(m, dnb_ltsm_sb_model::lowest(up_mask),
+                        now + longint'(scn.injects[k].delay));
       end
     end
   endfunction
@@ -296,8 +297,10 @@ class dnb_ltsm_partner;
           reached_t[LTSM_TRAINERROR] = now;
           return;
         end
-        ACC_WAIT: wait_head();
-        default:  wait_head();
+        // The partner model keeps no handshake of a state it left (classify without one never
+        // gives ACC_AGAIN): a resent request of a state it left is stale to it.
+        ACC_WAIT, ACC_AGAIN: wait_head();
+        default: wait_head();
       endcase
     end
     if (ps == LTSM_SBINIT) begin
