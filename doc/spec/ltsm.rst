@@ -402,15 +402,18 @@ REPAIRCLK, REPAIRVAL, REVERSAL, REPAIRMB and DATATRAIN share one sequence, with 
 State details
 -------------
 
-Each entry gives: entry, sideband, logical PHY, exit, timeout.
+Each entry gives: entry, sideband, logical PHY, exit, timeout. Where a condition names
+``afe_rx_clk_lock``, the LTSM reads the lock as the logical PHY receive synchronizes it (once, with
+every module's lock taken as 1 in near-end loopback: chapter "Logical PHY", "Loopback").
 
 RESET
 ~~~~~
 
-* **Entry:** ``rst_n``; from TRAINERROR after the hold. Mainband off; ``afe_rate`` keeps its value
-  (``RATE_GT2`` after ``rst_n``): it may change only together with ``afe_pll_relock_req``
-  (chapter "Top-level ports", AFE), and MBINIT.CAL relocks to 2 GT/s when the PLL runs at another
-  rate; lane maps cleared (straight, no failed lanes, full width, all modules), ``pl_state_sts =
+* **Entry:** ``rst_n``; from TRAINERROR after the hold. Mainband off; from TRAINERROR
+  ``afe_rate`` keeps its value, and MBINIT.CAL relocks to 2 GT/s when the PLL runs at another
+  rate; ``rst_n`` returns it to ``RATE_GT2`` without a relock request (the front end returns its
+  PLL to 2 GT/s on that reset, chapter "Analog front-end ports"); otherwise it changes only
+  together with ``afe_pll_relock_req``; lane maps cleared (straight, no failed lanes, full width, all modules), ``pl_state_sts =
   RDI_STS_RESET``. Sideband transmit sends ``SB_IDLE``.
 * **Exit** to SBINIT when ``ctrl_t.link.link_en = 1`` and ``lp_state_req = RDI_REQ_ACTIVE``.
   No timeout.
