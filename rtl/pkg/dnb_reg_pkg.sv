@@ -624,12 +624,43 @@ package dnb_reg_pkg;
     ERR_AXI_RULE = 8'h67  // context: [3:0] rule, [4] write, [15:8] AXI ID
   } err_code_e;
 
-  // One error report per unit group; valid for one cycle per error.
+  // Further errors that one report stands for besides its own (reports merged into it in the
+  // same cycle or while it waited in a crossing); 0 when the report is not valid. The first-error
+  // capture adds them to FERR_MORE_COUNT. Saturates at ERR_MORE_MAX (255).
+  localparam int ERR_MORE_W = 8;
+  localparam logic [ERR_MORE_W-1:0] ERR_MORE_MAX = '1;
+
+  // One error report per unit group; valid for one cycle per error (or per merge of errors).
   typedef struct packed {
     logic valid;
     err_code_e code;
     logic [ERR_CONTEXT_W-1:0] err_context;
+    logic [ERR_MORE_W-1:0] more;
   } err_report_t;
+
+  // Saturating sum of two counts of further errors and an increment.
+  function automatic logic [ERR_MORE_W-1:0] err_more_add(logic [ERR_MORE_W-1:0] a,
+                                                         logic [ERR_MORE_W-1:0] b, logic inc);
+    logic [ERR_MORE_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b} + (ERR_MORE_W + 1)'(inc);
+    return sum[ERR_MORE_W] ? ERR_MORE_MAX : sum[ERR_MORE_W-1:0];
+  endfunction
+
+  // Two reports of one cycle as one: keep when valid, else other; a valid report that is not
+  // kept adds itself and its further errors to the kept one's.
+  function automatic err_report_t err_merge(err_report_t keep, err_report_t other);
+    err_report_t r;
+    r = keep.valid ? keep : other;
+    if (keep.valid && other.valid) begin
+      r.more = err_more_add(keep.more, other.more, 1'b1);
+    end
+    return r;
+  endfunction
+
+  // Two reports of one cycle as one, the lower code kept (the first when the codes are equal).
+  function automatic err_report_t err_merge_low(err_report_t a, err_report_t b);
+    return (b.valid && (!a.valid || (b.code < a.code))) ? err_merge(b, a) : err_merge(a, b);
+  endfunction
 
   typedef err_report_t [NUM_ERR_SRC-1:0] err_reports_t;  // indexed by err_src_e
   // One bit per source group (index err_src_e): a second report of the group in the same cycle
