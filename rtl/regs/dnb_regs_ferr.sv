@@ -5,13 +5,16 @@
 //   second report of the same group in that cycle, which the top level does not forward) are
 //   registered. When VALID is 0 and a report is valid, the one of lowest source index is captured
 //   with its source, the TIME counter and the link state of the same cycle, and VALID rises
-//   (capture pulse toward IRQ_STATUS.FIRST_ERROR). Every other error of the capture cycle and
-//   every error while VALID is 1 sets MORE and adds to FERR_MORE_COUNT (saturating), so no
-//   error goes unnoticed. Writing 1 to VALID clears VALID, MORE and the count and re-arms the
-//   capture; a report in that same cycle is captured (the set wins). Writing 1 to MORE clears
-//   MORE and the count unless an error adds to them in that cycle.
+//   (capture pulse toward IRQ_STATUS.FIRST_ERROR). A valid report stands for 1 + more errors, a
+//   coincidence flag for one more. Every other error of the capture cycle and every error while
+//   VALID is 1 sets MORE and adds to FERR_MORE_COUNT (saturating), so no error goes unnoticed.
+//   The errors of a cycle are added in the next one. Writing 1 to VALID clears VALID, MORE and
+//   the count and re-arms the capture; a report in that same cycle is captured and its errors
+//   counted (the set wins). Writing 1 to MORE clears MORE and the count unless an error adds to
+//   them in that cycle.
 // Latency: a report of cycle n is captured at the end of cycle n + 1 (capture pulse high in
-//   cycle n + 1); VALID and the FERR_* values show in cycle n + 2.
+//   cycle n + 1); VALID and the FERR_* values show in cycle n + 2, MORE and FERR_MORE_COUNT in
+//   cycle n + 3.
 // Handshakes: none.
 module dnb_regs_ferr (
     // lclk domain
@@ -105,40 +108,66 @@ module dnb_regs_ferr (
   assign capture      = any_report && (!valid_q || clear_valid);
 
   // Errors of the cycle beyond the captured one: all of them while VALID stays, all but one in
-  // a capture cycle.
-  localparam int NUM_W = $clog2(2 * NS + 1);
+  // a capture cycle (with VALID 0 and no capture there is no report). Each source gives its
+  // report, its coincidence flag and the report's further errors; the further errors are summed
+  // in a tree of two levels, the reports and flags counted beside it, the captured one taken off
+  // that small count. The sum is registered (more_add_q) and added to the count in the next
+  // cycle, where a clear drops it with the count: those errors came before the write.
+  localparam int MORE_W = dnb_reg_pkg::ERR_MORE_W;
+  localparam int NUM_W = MORE_W + 3;  // four sources of 1 + 1 + 255 errors: at most 1,028
+  localparam int FLAG_W = $clog2(2 * NS + 1);
   localparam logic [FERR_MORE_COUNT_W-1:0] MORE_MAX = '1;
 
-  logic [            NUM_W-1:0] num_errors;
-  logic [            NUM_W-1:0] num_more;
-  logic [FERR_MORE_COUNT_W-1:0] more_cnt_q;
-  logic [  FERR_MORE_COUNT_W:0] more_sum;
-  logic [FERR_MORE_COUNT_W-1:0] more_base;
-
-  always_comb begin
-    num_errors = '0;
-    for (int s = 0; s < NS; s++) begin
-      num_errors = num_errors + NUM_W'(rep_valid_q[s]) + NUM_W'(rep_extra_q[s]);
-    end
+  if (NS != 4) begin : g_bad_sources
+    $error("dnb_regs_ferr: the sum of further errors is written for four sources");
+  end
+  if (NUM_W > FERR_MORE_COUNT_W) begin : g_bad_count_w
+    $error("dnb_regs_ferr: the errors of one cycle must fit FERR_MORE_COUNT");
   end
 
-  assign num_more  = capture ? (num_errors - 1'b1) : (valid_q ? num_errors : '0);
-  assign more_base = (clear_valid || clear_more) ? '0 : more_cnt_q;
-  assign more_sum  = {1'b0, more_base} + (FERR_MORE_COUNT_W + 1)'(num_more);
+  logic [               NS-1:0][MORE_W-1:0] rep_more;
+  logic [             MORE_W:0]             more_pair0;
+  logic [             MORE_W:0]             more_pair1;
+  logic [           MORE_W+1:0]             more_all;
+  logic [           FLAG_W-1:0]             num_flags;
+  logic [           FLAG_W-1:0]             flags_more;
+  logic [            NUM_W-1:0]             num_more;
+  logic [            NUM_W-1:0]             more_add_q;
+  logic [FERR_MORE_COUNT_W-1:0]             more_cnt_q;
+  logic [  FERR_MORE_COUNT_W:0]             more_sum;
+
+  always_comb begin
+    num_flags = '0;
+    for (int s = 0; s < NS; s++) begin
+      rep_more[s] = rep_valid_q[s] ? rep_q[s].more : '0;
+      num_flags   = num_flags + FLAG_W'(rep_valid_q[s]) + FLAG_W'(rep_extra_q[s]);
+    end
+    more_pair0 = {1'b0, rep_more[0]} + {1'b0, rep_more[1]};
+    more_pair1 = {1'b0, rep_more[2]} + {1'b0, rep_more[3]};
+    more_all   = {1'b0, more_pair0} + {1'b0, more_pair1};
+    // A capture has at least one report in num_flags.
+    flags_more = capture ? (num_flags - 1'b1) : num_flags;
+    num_more   = NUM_W'(more_all) + NUM_W'(flags_more);
+  end
+
+  assign more_sum = {1'b0, more_cnt_q} + (FERR_MORE_COUNT_W + 1)'(more_add_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q    <= 1'b0;
       more_q     <= 1'b0;
+      more_add_q <= '0;
       more_cnt_q <= '0;
     end else begin
-      valid_q <= capture || (valid_q && !clear_valid);
-      if (num_more != '0) begin
-        more_q <= 1'b1;
-      end else if (clear_valid || clear_more) begin
-        more_q <= 1'b0;
+      valid_q    <= capture || (valid_q && !clear_valid);
+      more_add_q <= num_more;
+      if (clear_valid || clear_more) begin
+        more_q     <= 1'b0;
+        more_cnt_q <= '0;
+      end else begin
+        more_q     <= more_q || (more_add_q != '0);
+        more_cnt_q <= more_sum[FERR_MORE_COUNT_W] ? MORE_MAX : more_sum[FERR_MORE_COUNT_W-1:0];
       end
-      more_cnt_q <= more_sum[FERR_MORE_COUNT_W] ? MORE_MAX : more_sum[FERR_MORE_COUNT_W-1:0];
     end
   end
 

@@ -655,6 +655,14 @@ class dnb_regs_apb_test;
         r[s].valid = 1;
         r[s].code = dnb_reg_pkg::err_code_e'(codes[$urandom_range(0, unsigned'(codes.size()-1))]);
         r[s].err_context = $urandom;
+        // Further errors merged into the report: mostly none, sometimes a few, rarely up to 255.
+        case ($urandom_range(
+            0, 7
+        ))
+          0, 1: r[s].more = dnb_reg_pkg::ERR_MORE_W'($urandom_range(1, 3));
+          2: r[s].more = dnb_reg_pkg::ERR_MORE_W'($urandom_range(4, 255));
+          default: r[s].more = '0;
+        endcase
         picked++;
       end
     end

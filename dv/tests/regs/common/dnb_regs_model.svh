@@ -458,12 +458,13 @@ class dnb_regs_model;
   endfunction
 
   // Error reports of one cycle (t: testbench lclk cycle count of that cycle); extra[s]: a second
-  // report of source group s in the same cycle (register map, "First-error capture")
+  // report of source group s in the same cycle; a report stands for 1 + more errors (register
+  // map, "First-error capture")
   function void apply_reports(dnb_reg_pkg::err_reports_t r, bit [3:0] extra, longint unsigned t);
     int n;
     n = 0;
     for (int s = 0; s < 4; s++) begin
-      if (r[s].valid) n += 1 + int'(extra[s]);
+      if (r[s].valid) n += 1 + int'(extra[s]) + int'(r[s].more);
     end
     for (int s = 0; s < 4; s++) begin
       if (r[s].valid && !ferr_valid) begin
