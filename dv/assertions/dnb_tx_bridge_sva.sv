@@ -12,7 +12,8 @@
 // at least one piece while they hold a request and at most 16; W chunks stay within their beat
 // and WREADY rises only with a beat's last chunk; a narrow W or R beat has no byte above the
 // partner's width; toward a narrower partner only tags below the limit are allocated; class
-// outputs carry the narrow unit count of their header.
+// outputs carry the narrow unit count of their header. An event word of X8 with an AXI rule report
+// counts at least that rule error (the report's further errors are the count minus one).
 // Measurement: the credit round trip per pool, from the cycle a credit is consumed to the cycle
 // the partner's credit return that gives it back reaches the counters (credits of a pool come
 // back in the order they were spent: one ingress FIFO per pool, messages in order); printed at
@@ -102,7 +103,9 @@ module dnb_tx_bridge_sva #(
     input logic [2:0] cls_valid,
     input logic [2:0] cls_ready,
     input logic [2:0][64*dnb_pkg::max_msg_units(CFG)-1:0] cls_data,
-    input logic [2:0][$clog2(dnb_pkg::max_msg_units(CFG)+1)-1:0] cls_num_units
+    input logic [2:0][$clog2(dnb_pkg::max_msg_units(CFG)+1)-1:0] cls_num_units,
+    input logic evt_report_valid,
+    input logic [dnb_tx_pkg::EVT_CNT_W-1:0] evt_rule_errors
 );
 
   localparam int unsigned WR_TAGS = CFG.wr_tags;
@@ -410,6 +413,10 @@ module dnb_tx_bridge_sva #(
   assert property (@(posedge aclk) disable iff (!a_rst_n) r_out_valid &&
                    (a_narrow_log2 != '0) |-> ((r_out_data >> (DW >> a_narrow_log2)) == '0));
 
+  a_evt_report_counted :
+  assert property (
+      @(posedge lclk) disable iff (!l_rst_n) evt_report_valid |-> (evt_rule_errors != '0));
+
 endmodule
 
 bind dnb_tx_bridge dnb_tx_bridge_sva #(
@@ -576,5 +583,7 @@ bind dnb_tx_bridge dnb_tx_bridge_sva #(
     .cls_valid({strm_msg.valid, rsp_msg.valid, req_msg.valid}),
     .cls_ready({strm_msg.ready, rsp_msg.ready, req_msg.ready}),
     .cls_data({strm_msg.data, rsp_msg.data, req_msg.data}),
-    .cls_num_units({strm_msg.num_units, rsp_msg.num_units, req_msg.num_units})
+    .cls_num_units({strm_msg.num_units, rsp_msg.num_units, req_msg.num_units}),
+    .evt_report_valid(u_evt_cdc.dst_valid && u_evt_cdc.l_word.report_valid),
+    .evt_rule_errors(u_evt_cdc.l_word.axi_rule_errors)
 );

@@ -118,6 +118,7 @@ module dnb_tx_bridge #(
   localparam int B_E_W = dnb_tx_pkg::entry_w(dnb_tx_pkg::B_UNITS);
   localparam int R_E_W = dnb_tx_pkg::entry_w(dnb_tx_pkg::r_units(CFG.axi_data_w));
   localparam int S_E_W = dnb_tx_pkg::entry_w(dnb_tx_pkg::s_units(CFG.axi_data_w));
+  localparam int MORE_W = dnb_reg_pkg::ERR_MORE_W;
 
   // Elaboration checks of the fields this unit relies on
   if (dnb_pkg::cfg_error(CFG) != 0) begin : g_bad_cfg
@@ -281,6 +282,7 @@ module dnb_tx_bridge #(
   // lclk signals
   logic                                 l_rule_report_valid;
   logic    [dnb_tx_pkg::RULE_CTX_W-1:0] l_rule_report_context;
+  logic    [                MORE_W-1:0] l_rule_report_more;
   logic    [                       1:0] l_stream_drops;
   logic                                 proto_down_q;
 
@@ -751,7 +753,8 @@ module dnb_tx_bridge #(
       .evt_axi_rule_error (evt_axi_rule_error),
       .evt_stream_drop    (evt_stream_drop),
       .rule_report_valid  (l_rule_report_valid),
-      .rule_report_context(l_rule_report_context)
+      .rule_report_context(l_rule_report_context),
+      .rule_report_more   (l_rule_report_more)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -788,6 +791,7 @@ module dnb_tx_bridge #(
       .link               (link),
       .rule_report_valid  (l_rule_report_valid),
       .rule_report_context(l_rule_report_context),
+      .rule_report_more   (l_rule_report_more),
       .evt_credit_error   (evt_credit_error),
       .stream_drops       (l_stream_drops),
       .err_report         (err_report)

@@ -6,36 +6,40 @@
 //   something is pending, one word with the counts and the report crosses (crossing X8, TX part)
 //   and the counts restart from the events of that cycle. lclk adds the counts, plus the stream
 //   transfers it discards itself, to pending counts and emits one event pulse per cycle per count
-//   while it is not zero; a report is presented for the cycle in which its word arrives.
+//   while it is not zero; a report is presented for the cycle in which its word arrives. Every
+//   rule error is a report, so a word's rule count is the number of reports it merges: the report
+//   carries that count minus one as further errors (rule_report_more) for the first-error capture.
 // Latency: about 3 aclk + 3 lclk cycles from an event to its pulse. Counts saturate (aclk at
 //   EVT_CNT_W bits, lclk at EVT_CNT_W + 2), which only loses events when aclk runs far faster
-//   than lclk for a long time.
+//   than lclk for a long time; a saturated aclk count short-counts the counter and the capture
+//   alike.
 // Handshakes: the crossing's src_valid is an enable of a cycle with src_ready high.
 // Reset: accumulators on each domain's reset, the crossing on the crossing resets.
 module dnb_tx_evt_cdc (
     // aclk: clock, domain reset, crossing reset
-    input  logic                              aclk,
-    input  logic                              a_rst_n,
-    input  logic                              ax_rst_n,
+    input  logic                               aclk,
+    input  logic                               a_rst_n,
+    input  logic                               ax_rst_n,
     // aclk: events
-    input  logic                              aw_rule_valid,
-    input  logic [dnb_tx_pkg::RULE_CTX_W-1:0] aw_rule_context,
-    input  logic                              ar_rule_valid,
-    input  logic [dnb_tx_pkg::RULE_CTX_W-1:0] ar_rule_context,
-    input  logic                              w_rule_valid,
-    input  logic [dnb_tx_pkg::RULE_CTX_W-1:0] w_rule_context,
-    input  logic                              a_stream_drop,
+    input  logic                               aw_rule_valid,
+    input  logic [ dnb_tx_pkg::RULE_CTX_W-1:0] aw_rule_context,
+    input  logic                               ar_rule_valid,
+    input  logic [ dnb_tx_pkg::RULE_CTX_W-1:0] ar_rule_context,
+    input  logic                               w_rule_valid,
+    input  logic [ dnb_tx_pkg::RULE_CTX_W-1:0] w_rule_context,
+    input  logic                               a_stream_drop,
     // lclk: clock, domain reset, crossing reset
-    input  logic                              lclk,
-    input  logic                              l_rst_n,
-    input  logic                              lx_rst_n,
+    input  logic                               lclk,
+    input  logic                               l_rst_n,
+    input  logic                               lx_rst_n,
     // lclk: stream transfers discarded in lclk this cycle (0..2)
-    input  logic [                       1:0] l_stream_drops,
+    input  logic [                        1:0] l_stream_drops,
     // lclk: event pulses and the rule report
-    output logic                              evt_axi_rule_error,
-    output logic                              evt_stream_drop,
-    output logic                              rule_report_valid,
-    output logic [dnb_tx_pkg::RULE_CTX_W-1:0] rule_report_context
+    output logic                               evt_axi_rule_error,
+    output logic                               evt_stream_drop,
+    output logic                               rule_report_valid,
+    output logic [ dnb_tx_pkg::RULE_CTX_W-1:0] rule_report_context,
+    output logic [dnb_reg_pkg::ERR_MORE_W-1:0] rule_report_more
 );
 
   localparam int CNT_W = dnb_tx_pkg::EVT_CNT_W;
@@ -43,6 +47,10 @@ module dnb_tx_evt_cdc (
   localparam int WORD_W = $bits(dnb_tx_pkg::evt_word_t);
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
   localparam logic [PEND_W-1:0] PEND_MAX = '1;
+
+  if (CNT_W > dnb_reg_pkg::ERR_MORE_W) begin : g_bad_more_w
+    $error("dnb_tx_evt_cdc: a word's rule count must fit the report's further-error count");
+  end
 
   // aclk
   logic                  [                 CNT_W-1:0] rule_acc_q;
@@ -172,6 +180,11 @@ module dnb_tx_evt_cdc (
     evt_stream_drop     = (drop_pend_q != '0);
     rule_report_valid   = dst_valid && l_word.report_valid;
     rule_report_context = l_word.report_context;
+    // A word with a report has a rule count of at least 1 (both start with the same events).
+    rule_report_more    = '0;
+    if (rule_report_valid) begin
+      rule_report_more = dnb_reg_pkg::ERR_MORE_W'(l_word.axi_rule_errors - 1'b1);
+    end
   end
 
 endmodule

@@ -8,7 +8,8 @@
 //   RSP merges B, R round robin; each class has an output register toward the packer, and a
 //   message consumes its pool's credit when it is loaded there. Stream transfers dropped here are
 //   counted. Credit errors (Raw format) and the AXI rule reports from aclk leave as one error
-//   report, the credit error first when both coincide. Toward a narrower partner
+//   report, the credit error first when both coincide; the rule report then counts, with the
+//   further errors it carries, in the report's further errors (more). Toward a narrower partner
 //   (link.narrow_log2 > 0) W, R and stream entries hold messages of the narrow length (chapter
 //   "Protocol layer", DW5 and DW6): their unit counts follow dnb_pkg::data_units_narrow and
 //   strb_units_narrow; the units are already contiguous in the entry.
@@ -51,6 +52,7 @@ module dnb_tx_lclk #(
     // AXI rule reports from aclk
     input logic rule_report_valid,
     input logic [dnb_tx_pkg::RULE_CTX_W-1:0] rule_report_context,
+    input logic [dnb_reg_pkg::ERR_MORE_W-1:0] rule_report_more,
     // Events and error report
     output logic evt_credit_error,
     output logic [1:0] stream_drops,
@@ -151,6 +153,8 @@ module dnb_tx_lclk #(
   // Errors
   logic                                           credit_report_valid;
   logic                     [        2:0]         credit_report_pool;
+  dnb_reg_pkg::err_report_t                       credit_report;
+  dnb_reg_pkg::err_report_t                       rule_report;
   dnb_reg_pkg::err_report_t                       report_d;
   dnb_reg_pkg::err_report_t                       report_q;
 
@@ -341,20 +345,26 @@ module dnb_tx_lclk #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Error report: credit overflow (lower code) before an AXI rule report of the same cycle
+  // Error report: credit overflow (lower code) before an AXI rule report of the same cycle, which
+  // then counts in the further errors
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    report_d      = '0;
-    report_d.code = dnb_reg_pkg::ERR_NONE;
+    credit_report = '0;
+    credit_report.code = dnb_reg_pkg::ERR_NONE;
     if (credit_report_valid) begin
-      report_d.valid       = 1'b1;
-      report_d.code        = dnb_reg_pkg::ERR_CREDIT_OVERFLOW;
-      report_d.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(credit_report_pool);
-    end else if (rule_report_valid) begin
-      report_d.valid       = 1'b1;
-      report_d.code        = dnb_reg_pkg::ERR_AXI_RULE;
-      report_d.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(rule_report_context);
+      credit_report.valid       = 1'b1;
+      credit_report.code        = dnb_reg_pkg::ERR_CREDIT_OVERFLOW;
+      credit_report.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(credit_report_pool);
     end
+    rule_report = '0;
+    rule_report.code = dnb_reg_pkg::ERR_NONE;
+    if (rule_report_valid) begin
+      rule_report.valid       = 1'b1;
+      rule_report.code        = dnb_reg_pkg::ERR_AXI_RULE;
+      rule_report.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(rule_report_context);
+      rule_report.more        = rule_report_more;
+    end
+    report_d = dnb_reg_pkg::err_merge(credit_report, rule_report);
   end
 
   always_ff @(posedge clk) begin
