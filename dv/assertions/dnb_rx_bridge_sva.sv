@@ -11,7 +11,9 @@
 // beat's RLAST exactly at the release of a last piece, no interleaving inside a piece; the tag
 // picks are one-hot or zero; the reorder reservation count never exceeds the buffer. In lclk: no
 // ingress buffer overflows outside Raw format, every ingress occupancy and every pending credit
-// count stays within its pool, and the credit-return message holds until the packer takes it.
+// count stays within its pool, and the credit-return message holds until the packer takes it;
+// an event word of X8 with an error report counts at least that report (the report's further
+// errors are the count minus one).
 // Measurement: read first beats staged behind an active burst (counted, with a final check when
 // the plusarg RD_STAGED_EXPECT is given); per pool, the cycles from the release of a credit (an
 // entry leaving its ingress buffer) to the packer's handshake of the credit-return message that
@@ -88,7 +90,9 @@ module dnb_rx_bridge_sva #(
     input logic [dnb_pkg::NUM_POOLS-1:0] freed,
     input logic cred_valid,
     input logic cred_ready,
-    input logic [63:0] cred_hdr
+    input logic [63:0] cred_hdr,
+    input logic evt_report_valid,
+    input logic [dnb_rx_pkg::EVT_CNT_W-1:0] evt_report_count
 );
 
   localparam int unsigned WR_TAGS = CFG.wr_tags;
@@ -404,6 +408,10 @@ module dnb_rx_bridge_sva #(
       cred_hdr
   ) == cred_hdr || !cred_valid);
 
+  a_evt_report_counted :
+  assert property (
+      @(posedge lclk) disable iff (!l_rst_n) evt_report_valid |-> (evt_report_count != '0));
+
 endmodule
 
 bind dnb_rx_bridge dnb_rx_bridge_sva #(
@@ -538,5 +546,7 @@ bind dnb_rx_bridge dnb_rx_bridge_sva #(
     .freed(u_lclk.freed),
     .cred_valid(cred_msg.valid),
     .cred_ready(cred_msg.ready),
-    .cred_hdr(cred_msg.data[63:0])
+    .cred_hdr(cred_msg.data[63:0]),
+    .evt_report_valid(u_evt_cdc.dst_valid && u_evt_cdc.l_word.report_valid),
+    .evt_report_count(u_evt_cdc.l_word.report_count)
 );

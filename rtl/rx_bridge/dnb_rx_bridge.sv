@@ -121,6 +121,7 @@ module dnb_rx_bridge #(
   localparam int WR_TAG_W = dnb_pkg::clog2_min1(CFG.wr_tags);
   localparam int RD_TAG_W = dnb_pkg::clog2_min1(CFG.rd_tags);
   localparam int SLOT_DW = CFG.axi_data_w + 2 + CFG.axi_user_w;
+  localparam int MORE_W = dnb_reg_pkg::ERR_MORE_W;
   localparam int MSG_CTX_W = dnb_rx_pkg::MSG_CTX_W;
 
   // Elaboration checks of the fields this unit relies on
@@ -189,6 +190,7 @@ module dnb_rx_bridge #(
   logic                                                                        l_report_valid;
   dnb_reg_pkg::err_code_e                                                      l_report_code;
   logic                   [         MSG_CTX_W-1:0]                             l_report_context;
+  logic                   [            MORE_W-1:0]                             l_report_more;
   logic                   [dnb_pkg::NUM_POOLS-1:0][       dnb_pkg::CREDIT_W:0] l_occupancy;
   logic                   [dnb_pkg::NUM_POOLS-1:0]                             l_overflow;
   logic                   [dnb_pkg::NUM_POOLS-1:0][     dnb_pkg::CREDIT_W-1:0] l_pending;
@@ -275,6 +277,7 @@ module dnb_rx_bridge #(
       .report_valid      (l_report_valid),
       .report_code       (l_report_code),
       .report_context    (l_report_context),
+      .report_more       (l_report_more),
       .occupancy         (l_occupancy),
       .overflow          (l_overflow),
       .pending           (l_pending)
@@ -675,6 +678,7 @@ module dnb_rx_bridge #(
       .l_report_valid  (l_report_valid),
       .l_report_code   (l_report_code),
       .l_report_context(l_report_context),
+      .l_report_more   (l_report_more),
       .evt_msg_error   (evt_msg_error),
       .evt_credit_error(evt_credit_error),
       .evt_slverr_wr   (evt_slverr_wr),

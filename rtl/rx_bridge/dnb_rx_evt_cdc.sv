@@ -4,14 +4,16 @@
 //   link-down SLVERR answers of writes and of read bursts in saturating counts, and keeps the
 //   oldest pending error report: ERR_LINKDOWN_SLVERR with the number of requests that failed at
 //   one link loss (counted from the vectors of newly failed tags in two pipeline stages), or
-//   ERR_MSG_RSVD. Whenever the dnb_cdc_handshake is idle and counts or a report are pending, or
-//   the aclk link view differs from the last one sent, one word with all of them crosses. lclk
-//   keeps the last view received (not usable while the crossing reset is asserted) and shows
-//   drain_ok when it is usable in lclk's current epoch. lclk adds the counts (and its own
-//   message and credit errors) to pending counts and emits one pulse per cycle per count while
-//   it is not zero. The error report is a register: the lclk report of the cycle first, an aclk
-//   report waits in a holding register (a later aclk report is dropped while one waits there;
-//   the first-error capture only needs the first).
+//   ERR_MSG_RSVD, with a saturating count of the reports pending (that one included). Whenever
+//   the dnb_cdc_handshake is idle and counts or a report are pending, or the aclk link view
+//   differs from the last one sent, one word with all of them crosses. lclk keeps the last view
+//   received (not usable while the crossing reset is asserted) and shows drain_ok when it is
+//   usable in lclk's current epoch. lclk adds the counts (and its own message and credit errors)
+//   to pending counts and emits one pulse per cycle per count while it is not zero. The error
+//   report is a register: the report of an arriving word stands for its report count (the
+//   reports after the oldest counted in its further errors, more); with an lclk report of the
+//   same cycle the lower code is reported and the other counts in the further errors, so no
+//   report is lost.
 // Latency: about 3 aclk + 3 lclk cycles from an event or a view change to lclk.
 // Handshakes: the crossing's src_valid is an enable of a cycle with src_ready high.
 // Reset: accumulators on each domain's reset; the crossing, the sent view and the lclk view on
@@ -48,6 +50,7 @@ module dnb_rx_evt_cdc #(
     input logic l_report_valid,
     input dnb_reg_pkg::err_code_e l_report_code,
     input logic [dnb_rx_pkg::MSG_CTX_W-1:0] l_report_context,
+    input logic [dnb_reg_pkg::ERR_MORE_W-1:0] l_report_more,
     // lclk: event pulses and the error report
     output logic evt_msg_error,
     output logic evt_credit_error,
@@ -69,6 +72,10 @@ module dnb_rx_evt_cdc #(
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
   localparam logic [PEND_W-1:0] PEND_MAX = '1;
 
+  if (CNT_W > dnb_reg_pkg::ERR_MORE_W) begin : g_bad_more_w
+    $error("dnb_rx_evt_cdc: a word's report count must fit the report's further-error count");
+  end
+
   // aclk
   logic                     [NG*GROUP-1:0]             lost_vec;
   logic                     [      NG-1:0][GCNT_W-1:0] lost_group_q;
@@ -81,6 +88,9 @@ module dnb_rx_evt_cdc #(
   logic                     [   CNT_W-1:0]             wr_acc_d;
   logic                     [   CNT_W-1:0]             rd_acc_q;
   logic                     [   CNT_W-1:0]             rd_acc_d;
+  logic                     [   CNT_W-1:0]             rpt_cnt_q;
+  logic                     [   CNT_W-1:0]             rpt_cnt_d;
+  logic                     [         2:0]             new_count;
   logic                                                rpt_valid_q;
   logic                                                rpt_valid_d;
   logic                                                rpt_linkdown_q;
@@ -105,14 +115,12 @@ module dnb_rx_evt_cdc #(
   logic                     [  PEND_W-1:0]             cred_pend_q;
   logic                     [  PEND_W-1:0]             wr_pend_q;
   logic                     [  PEND_W-1:0]             rd_pend_q;
-  logic                                                hold_valid_q;
-  logic                                                hold_linkdown_q;
-  logic                     [   CTX_W-1:0]             hold_ctx_q;
-  logic                                                a_rpt_in;
+  dnb_reg_pkg::err_report_t                            a_report;
+  dnb_reg_pkg::err_report_t                            l_report;
   dnb_reg_pkg::err_report_t                            report_d;
   dnb_reg_pkg::err_report_t                            report_q;
 
-  function automatic logic [CNT_W-1:0] sat_add(logic [CNT_W-1:0] a, logic [1:0] b);
+  function automatic logic [CNT_W-1:0] sat_add(logic [CNT_W-1:0] a, logic [2:0] b);
     logic [CNT_W:0] sum;
     sum = {1'b0, a} + (CNT_W + 1)'(b);
     return sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
@@ -163,6 +171,7 @@ module dnb_rx_evt_cdc #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     new_valid    = loss_report || (a_msg_error != '0);
+    new_count    = 3'(unsigned'($countones(a_msg_error))) + 3'(loss_report);
     new_linkdown = loss_report;
     new_ctx      = lost_sum;
     if (!loss_report) begin
@@ -183,13 +192,15 @@ module dnb_rx_evt_cdc #(
       msg_acc_d      = CNT_W'(unsigned'($countones(a_msg_error)));
       wr_acc_d       = CNT_W'(a_slverr_wr);
       rd_acc_d       = CNT_W'(a_slverr_rd);
+      rpt_cnt_d      = CNT_W'(new_count);
       rpt_valid_d    = new_valid;
       rpt_linkdown_d = new_linkdown;
       rpt_ctx_d      = new_ctx;
     end else begin
-      msg_acc_d      = sat_add(msg_acc_q, 2'(unsigned'($countones(a_msg_error))));
-      wr_acc_d       = sat_add(wr_acc_q, 2'(a_slverr_wr));
-      rd_acc_d       = sat_add(rd_acc_q, 2'(a_slverr_rd));
+      msg_acc_d      = sat_add(msg_acc_q, 3'(unsigned'($countones(a_msg_error))));
+      wr_acc_d       = sat_add(wr_acc_q, 3'(a_slverr_wr));
+      rd_acc_d       = sat_add(rd_acc_q, 3'(a_slverr_rd));
+      rpt_cnt_d      = sat_add(rpt_cnt_q, new_count);
       rpt_valid_d    = rpt_valid_q || new_valid;
       rpt_linkdown_d = rpt_valid_q ? rpt_linkdown_q : new_linkdown;
       rpt_ctx_d      = rpt_valid_q ? rpt_ctx_q : new_ctx;
@@ -201,11 +212,13 @@ module dnb_rx_evt_cdc #(
       msg_acc_q   <= '0;
       wr_acc_q    <= '0;
       rd_acc_q    <= '0;
+      rpt_cnt_q   <= '0;
       rpt_valid_q <= 1'b0;
     end else begin
       msg_acc_q   <= msg_acc_d;
       wr_acc_q    <= wr_acc_d;
       rd_acc_q    <= rd_acc_d;
+      rpt_cnt_q   <= rpt_cnt_d;
       rpt_valid_q <= rpt_valid_d;
     end
   end
@@ -230,6 +243,7 @@ module dnb_rx_evt_cdc #(
     a_word.slverr_wr       = wr_acc_q;
     a_word.slverr_rd       = rd_acc_q;
     a_word.msg_errors      = msg_acc_q;
+    a_word.report_count    = rpt_cnt_q;
     a_word.report_valid    = rpt_valid_q;
     a_word.report_linkdown = rpt_linkdown_q;
     a_word.report_context  = rpt_ctx_q;
@@ -293,39 +307,33 @@ module dnb_rx_evt_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // lclk: error report (lclk report first, the aclk report from the holding register)
+  // lclk: error report (the lower code of the lclk report and an arriving aclk report)
   // ---------------------------------------------------------------------------------------------
-  assign a_rpt_in = dst_valid && l_word.report_valid;
-
   always_comb begin
-    report_d = '0;
+    l_report = '0;
     if (l_report_valid) begin
-      report_d.valid       = 1'b1;
-      report_d.code        = l_report_code;
-      report_d.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(l_report_context);
-    end else if (hold_valid_q) begin
-      report_d.valid = 1'b1;
-      report_d.code = hold_linkdown_q ? dnb_reg_pkg::ERR_LINKDOWN_SLVERR :
-          dnb_reg_pkg::ERR_MSG_RSVD;
-      report_d.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(hold_ctx_q);
+      l_report.valid       = 1'b1;
+      l_report.code        = l_report_code;
+      l_report.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(l_report_context);
+      l_report.more        = l_report_more;
     end
+    // A word with a report has a report count of at least 1 (both start with the same events).
+    a_report = '0;
+    if (dst_valid && l_word.report_valid) begin
+      a_report.valid = 1'b1;
+      a_report.code = l_word.report_linkdown ? dnb_reg_pkg::ERR_LINKDOWN_SLVERR :
+          dnb_reg_pkg::ERR_MSG_RSVD;
+      a_report.err_context = dnb_reg_pkg::ERR_CONTEXT_W'(l_word.report_context);
+      a_report.more = dnb_reg_pkg::ERR_MORE_W'(l_word.report_count - 1'b1);
+    end
+    report_d = dnb_reg_pkg::err_merge_low(l_report, a_report);
   end
 
   always_ff @(posedge lclk) begin
     if (!l_rst_n) begin
-      hold_valid_q <= 1'b0;
-      report_q     <= '0;
+      report_q <= '0;
     end else begin
-      hold_valid_q <= a_rpt_in || (hold_valid_q && l_report_valid);
-      report_q     <= report_d;
-    end
-  end
-
-  // A waiting aclk report is kept; a new one replaces it only once it has gone out.
-  always_ff @(posedge lclk) begin
-    if (a_rpt_in && !(hold_valid_q && l_report_valid)) begin
-      hold_linkdown_q <= l_word.report_linkdown;
-      hold_ctx_q      <= l_word.report_context;
+      report_q <= report_d;
     end
   end
 

@@ -7,11 +7,12 @@
 //   writes it into the ingress buffer of its pool (dnb_rx_ingress, pool-sized, two writes per
 //   cycle). Each buffer drains one entry per cycle into its crossing queue, tagged with the
 //   current epoch, while drain_ok shows that aclk has seen that epoch; every entry that leaves
-//   frees a credit (dnb_rx_credit_return). While the link
-//   is down, or the crossing reset is asserted, buffers and counts are empty; while the widths
-//   mismatch, arriving messages are dropped and counted as message errors, and ERR_WIDTH_MISMATCH
-//   (context: the partner's data width) is reported once per link up. A message for a full
-//   buffer is dropped and counted as a credit error (Raw format only; a design error otherwise).
+//   frees a credit (dnb_rx_credit_return). While the link is down, or the crossing reset is
+//   asserted, buffers and counts are empty; while the widths mismatch, arriving messages are
+//   dropped and counted as message errors, and ERR_WIDTH_MISMATCH (context: the partner's data
+//   width) is reported once per link up. A message for a full buffer is dropped and counted as a
+//   credit error (Raw format only; a design error otherwise). The report of a cycle names its
+//   first message or credit error and carries the others as further errors (report_more).
 // Latency: 0 cycles from the unpacker's delivery to the crossing queue write when the buffer is
 //   empty (bypass); the credit-return message follows the rules of dnb_rx_credit_return.
 // Handshakes: no backpressure from the unpacker; the queue writes are enables of cycles with the
@@ -62,6 +63,7 @@ module dnb_rx_lclk #(
     output logic report_valid,
     output dnb_reg_pkg::err_code_e report_code,
     output logic [dnb_rx_pkg::MSG_CTX_W-1:0] report_context,
+    output logic [dnb_reg_pkg::ERR_MORE_W-1:0] report_more,
     // Ingress occupancies and pending credits (for the bound checker)
     output logic [dnb_pkg::NUM_POOLS-1:0][dnb_pkg::CREDIT_W:0] occupancy,
     output logic [dnb_pkg::NUM_POOLS-1:0] overflow,
@@ -527,10 +529,13 @@ module dnb_rx_lclk #(
     end
   end
 
+  // Every refused message is an error of its own: the report stands for the message errors and
+  // the credit errors of its cycle, the ones not named counted in its further errors.
   always_comb begin
     report_valid   = 1'b0;
     report_code    = dnb_reg_pkg::ERR_NONE;
     report_context = '0;
+    report_more    = '0;
     if (mismatch_report) begin
       report_valid   = 1'b1;
       report_code    = dnb_reg_pkg::ERR_WIDTH_MISMATCH;
@@ -544,6 +549,10 @@ module dnb_rx_lclk #(
       report_valid   = 1'b1;
       report_code    = dnb_reg_pkg::ERR_CREDIT_OVERFLOW;
       report_context = dnb_rx_pkg::MSG_CTX_W'(first_drop_pool);
+    end
+    if ((msg_err_slot != '0) || (pool_drop != '0)) begin
+      report_more = dnb_reg_pkg::ERR_MORE_W'(msg_errors) + dnb_reg_pkg::ERR_MORE_W'(credit_errors) -
+          1'b1;
     end
   end
 

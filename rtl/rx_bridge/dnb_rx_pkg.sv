@@ -155,12 +155,14 @@ package dnb_rx_pkg;
   localparam int LOSS_CTX_W = 16;
 
   // Event counts accumulated in aclk and sent to lclk in one word (crossing X8, RX part), with
-  // the oldest pending error report (ERR_MSG_RSVD or ERR_LINKDOWN_SLVERR) and the aclk view.
+  // the oldest pending error report (ERR_MSG_RSVD or ERR_LINKDOWN_SLVERR), the number of reports
+  // the word merges (the oldest one included) and the aclk view.
   localparam int EVT_CNT_W = 7;
   typedef struct packed {
     logic [EVT_CNT_W-1:0] slverr_wr;
     logic [EVT_CNT_W-1:0] slverr_rd;
     logic [EVT_CNT_W-1:0] msg_errors;
+    logic [EVT_CNT_W-1:0] report_count;
     logic report_valid;
     logic report_linkdown;  // 1: ERR_LINKDOWN_SLVERR, 0: ERR_MSG_RSVD
     logic [MSG_CTX_W-1:0] report_context;
