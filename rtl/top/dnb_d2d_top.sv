@@ -759,12 +759,17 @@ module dnb_d2d_top #(
 
   // Two units share the PHY and the protocol error sources. When both units of a source report
   // in the same cycle, the LTSM's (or the TX bridge's) report is the one the register block can
-  // capture, and err_coincident tells it of the other, which then counts as a further error.
+  // capture, and err_coincident tells it of the other, which then counts as a further error; the
+  // further errors that both reports carry (more, 0 when not valid) are added.
   always_comb begin : p_err_reports
     err_reports[dnb_reg_pkg::ERR_SRC_ADAPTER] = adapter_err;
     err_reports[dnb_reg_pkg::ERR_SRC_PHY] = ltsm_err.valid ? ltsm_err : phy_rx_err;
+    err_reports[dnb_reg_pkg::ERR_SRC_PHY].more =
+        dnb_reg_pkg::err_more_add(ltsm_err.more, phy_rx_err.more, 1'b0);
     err_reports[dnb_reg_pkg::ERR_SRC_SIDEBAND] = sb_err;
     err_reports[dnb_reg_pkg::ERR_SRC_PROTOCOL] = txb_err.valid ? txb_err : rxb_err;
+    err_reports[dnb_reg_pkg::ERR_SRC_PROTOCOL].more =
+        dnb_reg_pkg::err_more_add(txb_err.more, rxb_err.more, 1'b0);
     err_coincident = '0;
     err_coincident[dnb_reg_pkg::ERR_SRC_PHY] = ltsm_err.valid && phy_rx_err.valid;
     err_coincident[dnb_reg_pkg::ERR_SRC_PROTOCOL] = txb_err.valid && rxb_err.valid;

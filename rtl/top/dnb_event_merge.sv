@@ -3,13 +3,16 @@
 //
 // Function: every cycle with at least one input pulse or a backlog gives one output pulse; the
 //   input pulses beyond the first of a cycle go into a backlog count that drains one a cycle.
-//   The backlog saturates at 2**BACKLOG_W - 1 (far above any burst of these error events; a
-//   saturated backlog drops the excess and is the only way to lose a count).
+//   The backlog saturates at 2**BACKLOG_W - 1 (1,023 by default; a saturated backlog drops the
+//   excess and is the only way to lose a count). With two inputs it grows by one in each cycle in
+//   which both pulse and shrinks by one in each cycle in which neither does, so a count is lost
+//   only when the pulses of both together run ahead of one per cycle by over 1,023 events (the
+//   bridges' event outputs pulse in every cycle for as long as their pending counts last).
 // Latency: 0 cycles for the first pulse of a cycle; one cycle per backlog entry after it.
 // Handshakes: none (pulses). Reset: synchronous, clears the backlog.
 module dnb_event_merge #(
     parameter int unsigned INPUTS = 2,
-    parameter int unsigned BACKLOG_W = 3
+    parameter int unsigned BACKLOG_W = 10
 ) (
     // Clock and reset (lclk)
     input  logic              clk,
