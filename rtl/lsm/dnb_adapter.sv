@@ -402,11 +402,9 @@ module dnb_adapter #(
     adapter_events.fec_uncorr    = evt_fec_uncorr;
   end
 
+  // The other report of the cycle counts in the further errors of the one reported.
   always_comb begin
-    err_report = retry_err;
-    if (lsm_err.valid && (!err_report.valid || (lsm_err.code < err_report.code))) begin
-      err_report = lsm_err;
-    end
+    err_report = dnb_reg_pkg::err_merge_low(retry_err, lsm_err);
   end
 
 endmodule

@@ -249,7 +249,8 @@ module dnb_lsm_link_err (
   end
 
   // -------------------------------------------------------------------------------------------
-  // Error report: the link-down cause or the phase's error, else a stale message
+  // Error report: the link-down cause or the phase's error, else a stale message; the others of
+  // the cycle count in its further errors
   // -------------------------------------------------------------------------------------------
 
   logic [ERR_CONTEXT_W-1:0] state_ctx;
@@ -269,12 +270,14 @@ module dnb_lsm_link_err (
 
   logic        [ERR_CONTEXT_W-1:0] le_ctx;
   logic        [ERR_CONTEXT_W-1:0] perr_ctx;
+  logic        [              1:0] err_count;
   err_report_t                     err_d;
 
   assign le_ctx   = ctx_value(st.act.le_ctx_kind, st.act.le_ctx_msg);
   assign perr_ctx = ctx_value(st.act.perr_ctx_kind, st.act.perr_ctx_msg);
 
   always_comb begin
+    err_count = 2'(st.act.le && st.act.le_report) + 2'(st.act.perr) + 2'(st.stale_pop);
     err_d = '0;
     if (st.act.le && st.act.le_report) begin
       err_d.valid       = 1'b1;
@@ -288,6 +291,9 @@ module dnb_lsm_link_err (
       err_d.valid       = 1'b1;
       err_d.code        = ERR_SB_STALE;
       err_d.err_context = {8'h0, st.head_code, phy_attempt, st.head_attempt};
+    end
+    if (err_d.valid) begin
+      err_d.more = ERR_MORE_W'(err_count - 1'b1);
     end
   end
 

@@ -8,8 +8,8 @@
 //   active modules, and the equalization presets (RATE_GT2 at MBINIT.CAL entry, the current rate at
 //   MBTRAIN.DATATRAIN entry). At ACTIVE entry it captures pl_rate, pl_width, pl_modules and the
 //   link and repair status. It forms the events (a partner restart counts as partner_reset in
-//   ACTIVE, L1 and L2) and the error report (a train error of the state machine first, else a
-//   stale-message report).
+//   ACTIVE, L1 and L2) and the error report (a train error of the state machine first, a stale
+//   message beside it counted in its further errors, else a stale-message report).
 // Latency: PHY and RDI controls are registered from the next state, so they change with the
 //   state register; AFE controls follow the state register by one cycle.
 // Handshakes: none.
@@ -242,12 +242,15 @@ module dnb_ltsm_drive #(
       ev_q.stale_msg <= stale;
       ev_q.partner_reset <= sb_partner_restart &&
           ((state == LTSM_ACTIVE) || (state == LTSM_L1) || (state == LTSM_L2));
+      // A stale message beside a train error counts in the report's further errors.
       if (fail_report.valid) begin
-        err_q <= fail_report;
+        err_q      <= fail_report;
+        err_q.more <= dnb_reg_pkg::ERR_MORE_W'(stale);
       end else if (stale) begin
         err_q.valid       <= 1'b1;
         err_q.code        <= dnb_reg_pkg::ERR_SB_STALE;
         err_q.err_context <= {16'b0, attempt, stale_attempt};
+        err_q.more        <= '0;
       end else begin
         err_q <= '0;
       end

@@ -5,8 +5,9 @@
 //   (LINKINIT, ACTIVE; in training an alignment loss is reported through align_done and the
 //   compare results only). ERR_FRAMING (context [25:24] module of the first mismatching valid
 //   word) for the first strobe with a valid-lane framing error after receive framing was turned
-//   on. When both occur in one cycle the lower code (ERR_DESKEW) is reported and the framing
-//   report stays armed. The lowest erroring lane is found one cycle after the FIFO error.
+//   on. When both occur in one cycle the lower code (ERR_DESKEW) is reported, the framing error
+//   counted in its further errors (more), and the framing report is spent. The lowest erroring
+//   lane is found one cycle after the FIFO error.
 // Latency: ERR_DESKEW 2 cycles after the FIFO error; ERR_FRAMING 1 cycle after the mismatch
 //   pulse of dnb_phy_rx_frame.
 // Handshakes: err_report.valid is high for one cycle per report.
@@ -61,6 +62,7 @@ module dnb_phy_rx_err_report #(
       report_d.code = ERR_DESKEW;
       report_d.err_context[23:16] = err_lane;
       report_d.err_context[25:24] = err_module;
+      report_d.more = ERR_MORE_W'(mismatch && framing_armed_q);
     end else if (mismatch && framing_armed_q) begin
       report_d.valid = 1'b1;
       report_d.code = ERR_FRAMING;
@@ -84,7 +86,7 @@ module dnb_phy_rx_err_report #(
         framing_armed_q <= 1'b0;
       end else if (!frame_en_q) begin
         framing_armed_q <= 1'b1;
-      end else if (report_d.valid && report_d.code == ERR_FRAMING) begin
+      end else if (mismatch) begin
         framing_armed_q <= 1'b0;
       end
     end

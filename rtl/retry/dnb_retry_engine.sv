@@ -294,14 +294,9 @@ module dnb_retry_engine #(
   // (TR13).
   assign rx_all_acked = rx_normal && !nak_pending && !ack_pending && !answer_pending;
 
+  // The lowest code of the cycle; the other reports count in its further errors.
   always_comb begin
-    err_report = rx_err;
-    if (tx_err.valid && (!err_report.valid || (tx_err.code < err_report.code))) begin
-      err_report = tx_err;
-    end
-    if (esc_err.valid && (!err_report.valid || (esc_err.code < err_report.code))) begin
-      err_report = esc_err;
-    end
+    err_report = dnb_reg_pkg::err_merge_low(dnb_reg_pkg::err_merge_low(rx_err, tx_err), esc_err);
   end
 
 endmodule

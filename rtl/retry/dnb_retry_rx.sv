@@ -347,10 +347,14 @@ module dnb_retry_rx #(
   end
 
   // -------------------------------------------------------------------------------------------
-  // Error report: the lower code wins
+  // Error report: the lower code wins; the other errors of the cycle (a flit error, a reserved
+  // ack command of a good flit, a gap, a nak timeout) count in its further errors
   // -------------------------------------------------------------------------------------------
 
+  logic [2:0] err_count;
+
   always_comb begin
+    err_count = 3'(flit_error) + 3'(good && ack_cmd_rsvd) + 3'(gap && !nak_state) + 3'(nak_expire);
     err_d = '0;
     if (flit_error && crc_fail) begin
       err_d.valid       = 1'b1;
@@ -368,6 +372,9 @@ module dnb_retry_rx #(
       err_d.valid       = 1'b1;
       err_d.code        = ERR_NAK_TIMEOUT;
       err_d.err_context = {24'h0, rx_last_good_q};
+    end
+    if (err_d.valid) begin
+      err_d.more = ERR_MORE_W'(err_count - 1'b1);
     end
   end
 

@@ -212,7 +212,7 @@ module dnb_retry_tx_ctrl #(
   end
 
   // -------------------------------------------------------------------------------------------
-  // Error report: the lower code wins
+  // Error report: the lower code wins; the other error of the cycle counts in its further errors
   // -------------------------------------------------------------------------------------------
 
   always_comb begin
@@ -221,6 +221,7 @@ module dnb_retry_tx_ctrl #(
       err_d.valid       = 1'b1;
       err_d.code        = ERR_ACK_INVALID;
       err_d.err_context = {16'h0, una_q, ack_seq};
+      err_d.more        = ERR_MORE_W'(timer_replay);
     end else if (timer_replay) begin
       err_d.valid       = 1'b1;
       err_d.code        = ERR_REPLAY_TIMEOUT;
