@@ -55,6 +55,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/pm_unacked/dnb_pm_unacked_test.svh"
   `include "dv/tests/top/pm_timeout/dnb_pm_timeout_test.svh"
   `include "dv/tests/top/axi_rule_rfctl/dnb_axi_rule_rfctl_test.svh"
+  `include "dv/tests/top/ferr_rule_burst_rfctl/dnb_ferr_rule_burst_rfctl_test.svh"
   `include "dv/tests/top/rra_mailbox/dnb_rra_mailbox_test.svh"
   `include "dv/tests/top/regs_top/dnb_regs_top_test.svh"
   `include "dv/tests/top/regs_loopback/dnb_regs_loopback_test.svh"
@@ -295,6 +296,10 @@ package dnb_tests_pkg;
       end
       "axi_rule_rfctl": begin
         dnb_axi_rule_rfctl_test t = new();
+        test = t;
+      end
+      "ferr_rule_burst_rfctl": begin
+        dnb_ferr_rule_burst_rfctl_test t = new();
         test = t;
       end
       "rra_mailbox": begin
@@ -606,7 +611,7 @@ package dnb_tests_pkg;
       " err_random_f256 err_cost_f256 err_directed_f68 err_final_ack_f68",
       " err_escalate_f68 err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68",
       " err_linkerror_f256 err_id_drop_f68 pm_l1 pm_l2 pm_unacked pm_timeout",
-      " axi_rule_rfctl rra_mailbox regs_top regs_loopback regs_sw",
+      " axi_rule_rfctl ferr_rule_burst_rfctl rra_mailbox regs_top regs_loopback regs_sw",
       " train_repair_stuck_rfctl train_repair_noisy_rfctl train_repair_spares_rfctl",
       " train_repair_half_rfctl train_repair_over_rfctl train_track_lane_rfctl",
       " train_clock_lane_rfctl train_valid_lane_rfctl train_reversal_rfctl",
