@@ -209,6 +209,15 @@ Top level
        forwarded; ``CNT_AXI_RULE_ERR`` grows by 6 per die for the writes (rule 0 included) and 5
        for the reads; the first-error capture holds ``ERR_AXI_RULE`` with rule 1, the direction and the ID, and
        ``MORE``; no ``LINK_DOWN``.
+   * - ``ferr_rule_burst_rfctl``
+     - RF-control pair, link never enabled: die A re-arms the first-error capture, then ten reads
+       with the reserved burst (``ARBURST`` 3, ``ARLEN`` 0) are handed over on ``s_axi`` in ten
+       consecutive ``aclk`` cycles, so that the ten ``ERR_AXI_RULE`` reports meet in the event
+       crossing (X8). Seeds 1 2 (CI 1).
+     - The ten handshakes in consecutive cycles (port monitor); every read answered locally with
+       SLVERR (scoreboard, model); ``CNT_AXI_RULE_ERR`` + 10; ``FERR_STATUS`` VALID and MORE;
+       ``FERR_CODE`` ``ERR_AXI_RULE`` from the protocol source with the first read's rule, direction
+       and ID; ``FERR_MORE_COUNT`` 9 (chapter "Register map", "First-error capture").
    * - ``linkdrop_wr``, ``linkdrop_wr_rfctl``
      - For die A, then die B: the partner's memory withholds every B; the die issues as many short
        writes as it has write tags (64; 8 on RF-control), the test waits until the partner's
@@ -858,7 +867,20 @@ taken from their file headers.
    * - ``regs/regs_apb``, ``regs/regs_apb_rfctl``
      - Register block against its model over APB and the remote host, both configurations: reset
        values, access types, refusals, effective control values, status, counters, first-error
-       capture, interrupts, mailbox, resets of each domain.
+       capture (reports with random further errors, ``more``), interrupts, mailbox, resets of each
+       domain.
+   * - ``events/rx_evt_reports``
+     - The RX bridge's event crossing (``dnb_rx_evt_cdc``, RF-control, ``aclk`` 2.0 ns and
+       ``lclk`` 2.1 ns) into the first-error capture (``dnb_regs_ferr``, protocol source): a burst
+       of 12 to 30 ``aclk`` cycles each with one or two ``ERR_MSG_RSVD`` reports (B and R intake)
+       and a link loss with failed tags (``ERR_LINKDOWN_SLVERR``) inside it, then lclk reports
+       with 0 to 2 further errors and lclk message errors in random cycles. ``FERR_STATUS`` VALID
+       and MORE, ``ERR_MSG_RSVD`` with the first error's context captured, ``FERR_MORE_COUNT`` =
+       errors reported - 1, one message-error pulse per message error. Seeds 1 2 3 (CI 1).
+   * - ``events/event_merge_burst``
+     - ``dnb_event_merge`` (default backlog, two inputs): six trains of 20 to 150 cycles in which
+       both inputs pulse in every cycle, with gaps and single pulses between them; one output
+       pulse per input pulse, none after the drain. Seeds 1 2 3 (CI 1).
    * - ``wconv/axis_split_pack``, ``wconv/axis_split_pack_rfctl``
      - Stream width converters (``s_axis`` split in the TX bridge's stream intake, ``m_axis`` pack
        in the RX bridge's stream output), each driven alone, at every ratio of the width (1, 2 and

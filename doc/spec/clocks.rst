@@ -121,7 +121,9 @@ Crossings
      - aclk
      - lclk
      - ``dnb_cdc_handshake``: one word of event increments accumulated since the last transfer, plus
-       the oldest pending error report; the lclk side adds them to the counters and the error log.
+       the oldest pending error report and the number of reports accumulated with it (7 bits,
+       saturating); the lclk side adds the increments to the counters and presents the report to
+       the first-error capture with the others counted as its further errors, so none is lost.
        The RX bridge's word also returns the aclk view of the link ``{usable, epoch}``, which gates
        the drain of its ingress buffers (chapter "Protocol layer", E1)
    * - X9

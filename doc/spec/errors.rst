@@ -8,8 +8,13 @@ report also raises ``IRQ_FIRST_ERROR`` when it is the one captured (the capture 
 report until software re-arms it). Reports of one cycle are captured by a fixed priority (adapter,
 LTSM, logical PHY receive, sideband controller, TX bridge, RX bridge); every report not captured,
 in the capture cycle or later, sets the sticky ``FERR_STATUS.MORE`` and adds one to
-``FERR_MORE_COUNT`` (chapter "Register map", "First-error capture"). Rule names in the table (TR9,
-PX2, ...) refer to the chapters "Die-to-die adapter" and "Protocol layer".
+``FERR_MORE_COUNT`` (chapter "Register map", "First-error capture"). Reports are never dropped
+where they meet: reports of one unit in one cycle, and the ``aclk`` reports that one crossing
+word carries (``ERR_AXI_RULE``, ``ERR_MSG_RSVD``, ``ERR_LINKDOWN_SLVERR``, crossing X8), reach the
+capture as one report with the others counted in it, so every error of the table with a code adds
+one to ``FERR_MORE_COUNT`` unless it is the one captured (the counts saturate and never wrap).
+Rule names in the table (TR9, PX2, ...) refer to the chapters "Die-to-die adapter" and "Protocol
+layer".
 
 Errors are never silent: each either has a counter or reaches the first-error capture, or both.
 Duplicate flits dropped by the retry receiver (TR8) are normal go-back-N behaviour and are not

@@ -1370,12 +1370,18 @@ report with the value of the ``TIME`` counter and the link state, and sets ``VAL
 logical PHY receive, sideband controller, TX bridge, RX bridge (lowest source index first, and
 within a group the unit named first). Every other error of the capture cycle, and every error
 while ``VALID`` is 1, sets ``MORE`` (sticky) and adds one to ``FERR_MORE_COUNT``, so no error goes
-unnoticed. Writing 1 to ``VALID`` clears ``VALID``, ``MORE`` and ``FERR_MORE_COUNT`` and re-arms the
-capture; an error in the cycle of that write is captured (the set wins). Writing 1 to ``MORE`` alone
-clears ``MORE`` and the count unless an error adds to them in that cycle. The other ``FERR_*``
-registers keep the last capture until the next one. Within one unit, two sources that report in
-the same cycle give the report of lowest code (section "Register block interface records"); the
-other is not counted.
+unnoticed. A report stands for one error plus the further errors it carries (``err_report_t.more``):
+the errors merged into it because they occurred in the same cycle in one unit, or while it waited
+in a clock crossing (``ERR_AXI_RULE``, ``ERR_MSG_RSVD`` and ``ERR_LINKDOWN_SLVERR`` of ``aclk``,
+crossing X8 of chapter "Clocks, resets and crossings"); each of them counts as an error after the
+captured one. ``FERR_MORE_COUNT`` (16 bits) and ``more`` (8 bits) saturate at their maximum and
+never wrap; past it further errors are not counted, and ``MORE`` stays set. Writing 1 to ``VALID``
+clears ``VALID``, ``MORE`` and ``FERR_MORE_COUNT`` and re-arms the capture; an error in the cycle of
+that write is captured and counted (the set wins). Writing 1 to ``MORE`` alone clears ``MORE`` and
+the count unless an error adds to them in that cycle. The other ``FERR_*`` registers keep the last
+capture until the next one. Within one unit, two sources that report in the same cycle give the
+report of lowest code (section "Register block interface records"); the other counts in its
+further errors.
 
 .. list-table::
    :header-rows: 1
@@ -2013,9 +2019,13 @@ cycle per event:
 * ``proto``: ``id_drop``, ``msg_error``, ``credit_error``, ``slverr_wr``, ``slverr_rd``,
   ``axi_rule_error``, ``stream_drop``.
 
-``err_reports_t``: one ``err_report_t`` (``valid``, ``code``, ``err_context``) per unit group,
-indexed by ``err_src_e`` (adapter, PHY, sideband, protocol). A unit with several error sources
-reports the one of lowest code when two coincide.
+``err_reports_t``: one ``err_report_t`` (``valid``, ``code``, ``err_context``, ``more``) per unit
+group, indexed by ``err_src_e`` (adapter, PHY, sideband, protocol). ``more`` (``ERR_MORE_W`` = 8
+bits, saturating at 255, 0 when ``valid`` is 0) is the number of further errors the report stands
+for. A unit with several error sources reports the one of lowest code when two coincide and adds
+the other, with its own ``more``, to the reported one's ``more``; a clock crossing that merges
+several reports into one word does the same. ``err_coincident`` flags a second report of a group in
+the same cycle (section "First-error capture"); its ``more`` is added to the group's.
 
 ``mbox_req_t`` (``write``, ``addr``, ``wdata``, ``strb``) from the register block to the sideband
 controller with ``mbox_go``, a one-cycle start pulse: ``mbox_req`` is valid in the cycle of

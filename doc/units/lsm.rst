@@ -144,7 +144,8 @@ lclk.
      - ``adapter_status`` (``status_adapter_t``); ``adapter_events`` (``ev_adapter_t``, one cycle
        each; ``flit_tx`` adds the gearbox's PDS flits to the retry engine's count);
        ``err_report`` (``err_report_t``: the retry engine's and the LSM's report, the lower code
-       wins when both report in one cycle)
+       wins when both report in one cycle and the other counts in its ``more``; within the LSM a
+       link-down report, a phase's error and a stale message of one cycle likewise)
 
 The retry engine's sequence-gap, framing and unsupported-type events have no ``ev_adapter_t``
 field (framing errors are counted by the logical PHY, the others go through the error report) and

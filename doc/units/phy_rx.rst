@@ -356,7 +356,8 @@ Error reports
 ``ERR_DESKEW`` (context ``[23:16]`` lane, ``P`` for the valid lane; ``[25:24]`` module): a FIFO
 over- or underflow of a recorded lane while ``rx_frame_en`` is 1. ``ERR_FRAMING`` (context
 ``[25:24]`` module of the first mismatching valid word): the first strobe with a framing mismatch
-after ``rx_frame_en`` rose. In one cycle ``ERR_DESKEW`` wins and the framing report stays armed.
+after ``rx_frame_en`` rose. In one cycle ``ERR_DESKEW`` wins, the framing error counts in its
+``more`` (further errors of the first-error capture) and the framing report is spent.
 
 Margin engine
 -------------

@@ -268,15 +268,20 @@ parallel, the previous and the current ``CNT_CRC_ERR`` value with the current ``
 (``prev < threshold <= current``, threshold not 0) and is registered: it fires only on a step of the
 counter, never when the threshold is written.
 
-First-error capture (``dnb_regs_ferr``). The four reports are registered. The lowest valid source
-is picked; while ``VALID`` is 0 it is captured with its code, source, context, the ``TIME`` value
-and the registered link state (LTSM and LSM state, rate, format, link up) of the capture cycle,
-which is the cycle after the unit's report; ``VALID`` and the ``FIRST_ERROR`` cause follow. While
-``VALID`` is 1 any valid report sets ``MORE``. Writing 1 to ``VALID`` clears ``VALID`` and ``MORE``;
-a report in the same cycle is captured at once (the set wins). Writing 1 to ``MORE`` clears it
-unless a report sets it in that cycle. Reports of other sources in the capture cycle itself do not
-set ``MORE``: the chapter defines ``MORE`` as an error after the capture. All ``FERR_*`` fields
-reset to 0.
+First-error capture (``dnb_regs_ferr``). The four reports and the coincidence flags are
+registered. The lowest valid source is picked; while ``VALID`` is 0 it is captured with its code,
+source, context, the ``TIME`` value and the registered link state (LTSM and LSM state, rate,
+format, link up) of the capture cycle, which is the cycle after the unit's report; ``VALID`` and
+the ``FIRST_ERROR`` cause follow. The errors of the cycle are the valid reports, the coincidence
+flags and the reports' further errors (``more``, up to 255 each), at most 1,028 (11 bits): all of
+them while ``VALID`` is 1, all but the captured one in a capture cycle. Their sum is registered
+and added to ``FERR_MORE_COUNT`` (16 bits, saturating) in the next cycle, which also sets ``MORE``
+when the sum is not 0; so ``MORE`` and the count show one cycle after ``VALID`` (cycle n + 3 for a
+report of cycle n), and the adder of the count does not follow the sum in one cycle. Writing 1 to
+``VALID`` clears ``VALID``, ``MORE``, the count and the sum waiting to be added (errors before the
+write) and re-arms the capture; a report in the same cycle is captured at once and its errors are
+counted (the set wins). Writing 1 to ``MORE`` clears ``MORE`` and the count the same way. All
+``FERR_*`` fields reset to 0.
 
 Mailbox (``dnb_regs_mbox``). A write of ``MBOX_CMD`` with ``READ`` or ``WRITE`` (not refused)
 raises ``BUSY``, clears ``DONE`` and ``ERROR``, and pulses ``mbox_go`` one cycle later with

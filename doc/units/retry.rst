@@ -405,8 +405,11 @@ Events and error reports
 Error reports, lowest code first when several coincide: ``ERR_CRC`` (context: expected sequence
 number), ``ERR_HDR_RSVD`` (header bits 15:0), ``ERR_SEQ_GAP`` (received, expected),
 ``ERR_ACK_INVALID`` (named, oldest outstanding), ``ERR_REPLAY_TIMEOUT`` (oldest unacknowledged),
-``ERR_ESCALATION`` (the limit reached), ``ERR_NAK_TIMEOUT`` (naked number). All events and reports
-are registered: one cycle after the cause.
+``ERR_ESCALATION`` (the limit reached), ``ERR_NAK_TIMEOUT`` (naked number). The errors of the cycle
+not reported (a flit error, a reserved ack command of a good flit, a gap, a nak timeout in
+``dnb_retry_rx``; an invalid ack and a replay timeout in ``dnb_retry_tx_ctrl``; the reports of the
+three parts in ``dnb_retry_engine``) count in the reported one's ``more`` (further errors of the
+first-error capture). All events and reports are registered: one cycle after the cause.
 
 Timing argument
 ---------------

@@ -138,7 +138,7 @@ Ports
      - ``evt_msg_error``, ``evt_credit_error``, ``evt_slverr_wr``, ``evt_slverr_rd`` (one-cycle
        pulses, the ``ev_proto_t`` fields of the same names); ``err_report``
        (``dnb_reg_pkg::err_report_t``, codes ``ERR_MSG_RSVD``, ``ERR_CREDIT_OVERFLOW`` and
-       ``ERR_LINKDOWN_SLVERR``)
+       ``ERR_LINKDOWN_SLVERR``, ``more``: the further errors merged into the report)
 
 Every valid output is a register, reset by its domain reset; the bridge has no ready output.
 
@@ -171,7 +171,10 @@ While the link is not usable (``link_up`` low, ``width_mismatch`` high, or the c
 asserted) the buffers and the pending credit counts are held empty. While the widths mismatch and
 the link is up, every received message is dropped and counted as a message error, and
 ``ERR_WIDTH_MISMATCH`` (context: ``partner_axi_data_w``) is reported once per link up, in the first
-cycle without another report of this unit (its code is the highest of them; rule E7).
+cycle without another report of this unit (its code is the highest of them; rule E7). Each
+refused message is an error of its own: the lclk report of a cycle names the first and carries
+the message errors and credit errors of that cycle beyond it as further errors
+(``report_more``).
 
 Ingress buffers
 ~~~~~~~~~~~~~~~
@@ -538,14 +541,18 @@ Events and error reports (X8, RX part)
 --------------------------------------
 
 aclk accumulates message errors (B intake, R intake), ``slverr_wr`` and ``slverr_rd`` in saturating
-7-bit counts and keeps the oldest pending report (``ERR_LINKDOWN_SLVERR`` or ``ERR_MSG_RSVD``).
-Whenever the ``dnb_cdc_handshake`` is idle and counts or a report are pending, or the aclk view
-``{usable, epoch}`` differs from the last one sent, one word with all of them crosses. lclk keeps
-the last view (cleared by the crossing reset) for ``drain_ok``, adds the counts and its own message
-and credit errors to 9-bit pending counts and emits one pulse per cycle per count while it is not
-zero. ``err_report`` is a register: the lclk report of the cycle first (``ERR_MSG_RSVD`` before
-``ERR_CREDIT_OVERFLOW``), an aclk report waits in a holding register (a later aclk report is
-dropped while one waits; the first-error capture needs only the first).
+7-bit counts and keeps the oldest pending report (``ERR_LINKDOWN_SLVERR`` or ``ERR_MSG_RSVD``)
+with a saturating 7-bit count of the reports pending since the last word (every message error and
+every link loss with failed requests is one; the kept one included). Whenever the
+``dnb_cdc_handshake`` is idle and counts or a report are pending, or the aclk view ``{usable,
+epoch}`` differs from the last one sent, one word with all of them crosses. lclk keeps the last
+view (cleared by the crossing reset) for ``drain_ok``, adds the counts and its own message and
+credit errors to 9-bit pending counts and emits one pulse per cycle per count while it is not zero.
+``err_report`` is a register: the report of an arriving word with ``more`` = its report count - 1,
+and the lclk report of the cycle (``ERR_MSG_RSVD`` before ``ERR_CREDIT_OVERFLOW``, with its own
+``more``); when both come in one cycle the lower code is reported and the other adds itself and its
+``more`` to the reported one's (``dnb_reg_pkg::err_merge_low``), so the first-error capture counts
+every report (chapter "Register map", "First-error capture").
 
 Resets
 ------
@@ -719,8 +726,9 @@ Known limitations
   is two assignments.
 * At most 16 writes may wait on ``m_axi`` for their W beats after their AW handshake (the W issue
   queue); further AWs wait in their queue.
-* Event counts saturate (7 bits in aclk, 9 in lclk). The lclk error report wins over an aclk report
-  of the same cycle, which waits one cycle; a second aclk report arriving meanwhile is dropped.
+* Event counts saturate (7 bits in aclk, 9 in lclk), and so does a word's report count (7 bits);
+  a saturated count short-counts the counter and the first-error capture alike. The further errors
+  of one report saturate at 255 (``dnb_reg_pkg::ERR_MORE_W``).
 * ``evt_credit_error`` and ``err_report`` of this bridge and of the TX bridge are separate outputs;
   ``ev_proto_t.credit_error`` and the protocol error source are one each, so the top level merges
   them.

@@ -126,7 +126,8 @@ Ports
      - lclk
      - ``evt_credit_error``, ``evt_axi_rule_error``, ``evt_stream_drop`` (one-cycle pulses, the
        ``ev_proto_t`` fields of the same names); ``err_report`` (``dnb_reg_pkg::err_report_t``,
-       codes ``ERR_CREDIT_OVERFLOW`` and ``ERR_AXI_RULE``)
+       codes ``ERR_CREDIT_OVERFLOW`` and ``ERR_AXI_RULE``, ``more``: the further errors merged
+       into the report)
 
 All ready outputs are low while ``a_rst_n`` is asserted and for the first cycle after it (a
 registered run flag gates them).
@@ -390,8 +391,13 @@ aclk accumulates AXI rule errors (AW, AR, WLAST; up to three per cycle) and stre
 saturating 7-bit counts and keeps the oldest pending ERR_AXI_RULE report. Whenever the
 ``dnb_cdc_handshake`` is idle and something is pending, one word crosses and the counts restart.
 lclk adds the counts (and its own stream drops) to pending counts and emits one pulse per cycle
-per count while it is not zero. ``err_report`` is registered: a credit overflow (lower code) wins
-over an AXI rule report of the same cycle.
+per count while it is not zero. Every AXI rule error is an ERR_AXI_RULE report, so a word's rule
+count n is also the number of reports it merges: the word's report leaves with ``more`` = n - 1
+(``dnb_tx_evt_cdc`` output ``rule_report_more``), and the first-error capture counts every one of
+them (chapter "Register map", "First-error capture"); a saturated count (127) short-counts
+``CNT_AXI_RULE_ERR`` and the capture alike. ``err_report`` is registered: a credit overflow (lower
+code) wins over an AXI rule report of the same cycle, which then adds itself and its ``more`` to
+the credit report's ``more``.
 
 Resets
 ------
