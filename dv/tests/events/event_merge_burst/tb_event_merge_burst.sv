@@ -31,7 +31,7 @@ module tb_event_merge_burst;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      pulses_in += $countones(evt_in);
+      pulses_in += longint'($countones(evt_in));
       pulses_out += longint'(evt_out);
     end
   end

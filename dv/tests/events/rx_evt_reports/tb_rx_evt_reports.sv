@@ -212,8 +212,8 @@ module tb_rx_evt_reports;
     #(50ns);
     arst_n = 1'b1;
     repeat (20) @(posedge aclk);
-    burst   = $urandom_range(30, 12);
-    loss_at = $urandom_range(burst - 1, 1);
+    burst   = int'($urandom_range(30, 12));
+    loss_at = int'($urandom_range(unsigned'(burst - 1), 1));
     fork
       aclk_burst(burst, loss_at);
       lclk_reports(40);

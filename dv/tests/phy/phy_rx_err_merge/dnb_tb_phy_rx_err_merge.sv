@@ -55,7 +55,7 @@ module dnb_tb_phy_rx_err_merge;
   // One run: framing on, the FIFO error at cycle 10, the mismatch at cycle 10 + offset.
   task automatic run(int offset);
     int lane;
-    lane = $urandom_range(P, 0);
+    lane = int'($urandom_range(P, 0));
     @(posedge clk);
     rst_n <= 1'b0;
     rx_frame_en <= 1'b0;

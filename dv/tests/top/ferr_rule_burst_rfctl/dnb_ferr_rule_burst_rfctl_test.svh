@@ -123,7 +123,7 @@ class dnb_ferr_rule_burst_rfctl_test extends dnb_regs_top_test_base;
            first_id
            ));
     end
-    if (more != READS - 1) begin
+    if (more != reg_data_t'(READS - 1)) begin
       fail($sformatf(
            "die A: FERR_MORE_COUNT %0d after %0d rule errors, expected %0d", more, READS, READS - 1
            ));
