@@ -48,6 +48,7 @@ package dnb_tests_pkg;
   `include "dv/tests/top/err_linkerror_f68/dnb_err_linkerror_f68_test.svh"
   `include "dv/tests/top/err_linkerror_f256/dnb_err_linkerror_f256_test.svh"
   `include "dv/tests/top/err_id_drop_f68/dnb_err_id_drop_f68_test.svh"
+  `include "dv/tests/top/err_saturated_m2x16/dnb_err_saturated_m2x16_test.svh"
   `include "dv/sw/dnb_sw_host.svh"
   `include "dv/tests/top/regs_common/dnb_regs_top_test_base.svh"
   `include "dv/tests/top/pm_l1/dnb_pm_l1_test.svh"
@@ -275,6 +276,10 @@ package dnb_tests_pkg;
       end
       "err_id_drop_f68": begin
         dnb_err_id_drop_f68_test t = new();
+        test = t;
+      end
+      "err_saturated_m2x16": begin
+        dnb_err_saturated_m2x16_test t = new();
         test = t;
       end
       "pm_l1": begin
@@ -605,7 +610,8 @@ package dnb_tests_pkg;
       " mixed_width f68_wr_rfctl raw_wr_rfctl f68_wr_bbdfe err_random_f68",
       " err_random_f256 err_cost_f256 err_directed_f68 err_final_ack_f68",
       " err_escalate_f68 err_directed_f256 err_ack_f68 err_ack_f256 err_linkerror_f68",
-      " err_linkerror_f256 err_id_drop_f68 pm_l1 pm_l2 pm_unacked pm_timeout",
+      " err_linkerror_f256 err_id_drop_f68 err_saturated_m2x16 pm_l1 pm_l2 pm_unacked",
+      " pm_timeout",
       " axi_rule_rfctl rra_mailbox regs_top regs_loopback regs_sw",
       " train_repair_stuck_rfctl train_repair_noisy_rfctl train_repair_spares_rfctl",
       " train_repair_half_rfctl train_repair_over_rfctl train_track_lane_rfctl",

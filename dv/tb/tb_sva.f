@@ -23,3 +23,5 @@ dv/assertions/dnb_lsm_pm_sva.sv
 dv/assertions/dnb_ltsm_sva.sv
 dv/assertions/dnb_adapter_sva_inject.sv
 dv/assertions/dnb_adapter_sva_nop.sv
+dv/assertions/dnb_adapter_sva_ring_pkg.sv
+dv/assertions/dnb_adapter_sva_ring.sv
