@@ -1288,6 +1288,29 @@ changes come from the rules of the chapter "Die-to-die adapter".
    * - ``err_id_drop_f68``
      - Beats with protocol ID 1, 2, 3 and with a foreign stack ID put on each die's FDI by the
        test helper ``dnb_adapter_sva_inject``; CNT_ID_DROP of the partner +4, then clean traffic.
+   * - ``err_saturated_m2x16``
+     - Test configuration m2x16 (64-byte RDI words, a word per cycle at 8 GT/s, F68), AXI4 writes of
+       16 full beats and stream beats with every byte kept, kept queued on both dies, always-ready
+       memories and sinks. 1. One corrupted lane word toward B, four times, each 2 or 3 strobes
+       after A's adapter has taken FDI beats in 3 cycles in a row (tried again after an idle
+       strobe): each time B one CRC error and one nak sent, A one nak received and one replay,
+       nothing toward A (RF1, TR9, TG4, TG6). 2. One corrupted strobe in 100 toward B for 5,000
+       strobes: B's CNT_CRC_ERR at least 1 and at most the corruptions on data strobes (each flit
+       error holds a corrupted byte), no CRC error or nak on A. In both: no RDI word lost at a full
+       F68 receive ring (``dnb_adapter_sva_ring``), no retrain, scoreboard. Seeds 1 2 3, CI seed 1.
+       Fails with a fixed ring of 8 words: phase 2 loses words at the full ring and counts more CRC
+       errors than corruptions (seed 1: 17 corruptions on data strobes, CNT_CRC_ERR 26, 10 words
+       lost).
+   * - ``retry/f68_rx_ring_bbdfe``, ``_rfctl``, ``_m2x16``, ``_m4x16``, ``_w32_gt8``
+     - Unit tests of the F68 receive gearbox behind the transmit gearbox (one bench,
+       ``tb_f68_rx_ring``) at the top word rate of each word width: a PHY model with a word per
+       word slot and zero words inside a block, bytes corrupted at random or after each RESYNC, a
+       receiver model with go-back-N replay and a nak timer; phases for every G from the word to
+       256 bytes (128-byte words: G of one word). Per phase: the ring never full (bound checker
+       and ``evt_overflow``), no flit lost in step, every flit accepted once and in order, flit
+       errors at most the corrupted words, the most words held within the bound of TG6 (chapter
+       "Die-to-die adapter", computed in the bench and printed beside it). Seeds 1 2, CI seed 1.
+       With a fixed ring of 8 words the m2x16, m4x16 and 32-byte 8 GT/s benches fail.
    * - ``retry/f68_tx_zero_word``, ``retry/f68_tx_bbdfe``
      - Unit tests of the F68 transmit gearbox against a PHY model that sends a zero word for a
        slot without ``lp_valid`` inside a block: a 32-byte word against a 256-byte G, and the

@@ -382,6 +382,27 @@ one flit. Where ``rdi_bytes`` is smaller, one flit takes ``256 / rdi_bytes`` wor
 never wider than the FDI beat (``rdi_bytes <= fdi_bytes``, refused at elaboration otherwise:
 chapter "Parameters and configurations"). F256 needs no PDS.
 
+TG6. **Receive backlog (F68).** The receive gearbox cuts at most one flit per cycle and checks each
+cut in a pipeline, so after a restart (TG3, TG4) it works through bytes that have already arrived
+while the RDI keeps delivering. In RESYNC it never tests a candidate whose first RDI word lies more
+than ``K`` words before the next word to arrive: where the next multiple of ``G`` lies further
+back, it goes on at the first multiple of ``G`` at most ``K`` words back. With ``W`` the local
+``rdi_bytes``, ``T`` the link-clock cycles per RDI word at the top rate (1 at 8 GT/s, 2 at 4, 4
+at 2), ``in(n) = ceil(n / T)`` the most words that arrive in ``n`` cycles, ``WIN`` the words one
+flit can touch (2, or 3 for 32-byte words) and ``R = 4`` the cycles from a cut to the cut that
+restarts after it, ``K = max(WIN, WIN + in(R - 1) - ceil(68 / W))``: the lag of the first
+candidate after an isolated flit error, so that an isolated error skips no candidate. The bytes
+skipped after an error arrived before the error was found, so they never hold the replay or the NOP
+that answers its nak; only acks and naks in skipped flits are missed, as in TG4 (a replay that an
+earlier nak asked for and that falls in skipped bytes is asked for again by the nak timer, TR9).
+With this limit, at most one RDI word per cycle and the one flit per cycle of TG2, the receiver
+keeps at most ``max(WIN, K + in(1) + in(R) - floor(68 / W) + (1 if W > 68)) + in(R + 1)`` words,
+whatever the partner and its ``G`` (a wider ``G`` moves candidates further, a narrower link brings
+fewer words): 7 for RF-control, 12 for 64-byte words at 8 GT/s, 15 for 128-byte and 256-byte
+words at 8 GT/s (the derivation, and the depths built, in the chapter "Die-to-die adapter and link
+state manager", section "Ring sizing"). The receiver holds that many words, so no received word is
+lost and each corrupted flit is one flit error (RF1), one nak (TR9) and one replay.
+
 Raw bypass
 ----------
 

@@ -7,7 +7,7 @@ retry engine (``dnb_retry_engine``, its own chapter "Retry engine"), the transmi
 gearboxes between whole flits and RDI words (with the 68-byte gearbox of the F68 format) and the
 adapter link state manager (LSM) with its LINKMGMT sideband client, parameter exchange, timers and
 the link status bundle. It implements the chapter "Die-to-die adapter", sections "68-byte
-gearbox" (TG1 to TG5), "Raw bypass" (the word framing of RW1), "Adapter link state manager",
+gearbox" (TG1 to TG6), "Raw bypass" (the word framing of RW1), "Adapter link state manager",
 "Sideband message acceptance", "Parameter exchange", "Other LINKMGMT messages", "PM entry
 ordering" and "Link status bundle"; the framing, CRC and retry rules are the retry engine's.
 Message codes are those of the chapter "Sideband controller".
@@ -98,8 +98,8 @@ Structure
      - receive gearbox: F256 and Raw word assembly with the framing flag; F68 through
        ``dnb_gearbox_f68_rx``
    * - ``dnb_gearbox_f68_rx``
-     - word ring, one F68 cut per cycle, CRC-16 check of every cut (``dnb_crc_chk``), PDS
-       realignment and RESYNC
+     - word ring sized for the receive backlog bound, one F68 cut per cycle, CRC-16 check of
+       every cut (``dnb_crc_chk``), PDS realignment, RESYNC and its lag limit (TG6)
 
 Ports
 -----
@@ -513,32 +513,131 @@ store takes one flit per cycle while the RDI takes a word per cycle with 256-byt
 68-byte receive gearbox
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``dnb_gearbox_f68_rx`` writes RDI words into a ring of ``RX_WORDS`` (8) words and cuts one F68
-flit per cycle at the cut position (a granule of the stream counted from offset 0) once the
-flit's last word is in. Each cut passes the cut register and a two-stage CRC-16 check
-(``dnb_crc_chk`` of an F68-only configuration). The next cut is chosen without waiting for the
-check: 68 bytes on, at the next multiple of G after a cut whose header says PDS, and at the next
-multiple of G in RESYNC. When the check disagrees with that choice (a flit error in step, or a
-good candidate in RESYNC) the younger cuts are dropped and cutting restarts where TG3 and TG4 say:
-after an error, RESYNC from the first multiple of G after the flit; after a good candidate, in step
-after it. Flit errors in step are delivered with their framing flag and the CRC-16 result
+``dnb_gearbox_f68_rx`` writes RDI words into a ring of ``RX_WORDS`` words and cuts one F68 flit
+per cycle at the cut position (a granule of the stream counted from offset 0) once the flit's last
+word is in. Each cut passes the cut register and a two-stage CRC-16 check (``dnb_crc_chk`` of an
+F68-only configuration). The next cut is chosen without waiting for the check: 68 bytes on, at the
+next multiple of G after a cut whose header says PDS, and at the next multiple of G in RESYNC, but
+never more than ``SKIP_WORDS`` words before the next word to arrive (TG6: the first multiple of G
+at or after that word, ``skip_pos``, computed from the write pointer register). When the check
+disagrees with that choice (a flit error in step, or a good candidate in RESYNC) the younger cuts
+are dropped and cutting restarts where TG3, TG4 and TG6 say: after an error, RESYNC from the first
+multiple of G after the flit or from ``skip_pos``, whichever is later; after a good candidate, in
+step after it. Flit errors in step are delivered with their framing flag and the CRC-16 result
 (``rx_flit_crc_bad``), which the retry engine takes instead of checking F68 flits again, so that it
 naks them; failed RESYNC candidates are not delivered.
 
 Words are kept from the oldest cut in flight, so a restart always finds its bytes. A word older
 than the oldest one needed (zero fill skipped by a jump) is dropped at the write. The ring holds
-the window of one cut (2 words at 256-byte words, 3 at 32-byte words; the elaboration check
-requires room for two windows), the three cuts in flight and a burst of complete words from the
-partner's transmit store; this sizing is the design argument and has not been shown by a test.
-A word that finds the ring full is lost: a flit of zeros flagged as an error is delivered and
-RESYNC restarts after the lost word.
+the backlog bound below at the configuration's word rate, for every partner, so no word finds it
+full: the gearbox then does not write the word and raises ``evt_overflow``, which the bound checker
+``dnb_adapter_sva_ring`` asserts never happens.
+
+Ring sizing
+^^^^^^^^^^^
+
+Terms, for an RDI word of ``W`` bytes (``WG = W / 4`` granules): ``T`` link-clock cycles per word
+at the top rate (1 at 8 GT/s, 2 at 4 GT/s, 4 at 2 GT/s); ``in(n) = ceil(n / T)``, the most words
+that arrive in ``n`` cycles; ``WIN`` the words one cut touches (2 for 64 bytes and wider, 3 for
+32); ``R = 4`` cycles from the issue of a cut to the issue of the cut that restarts after it (cut
+register, two check stages, decision); the lag of a cut, the words that have arrived from its
+first word on when it is issued. The bound, ``dnb_lsm_pkg::f68_rx_need``:
+
+* A cut in step that waited for its last word has lag at most ``WIN``. In step with a backlog
+  the cut issues every cycle and moves 68 bytes, at least one word where ``W <= 64``, while at
+  most one word arrives per cycle, so the lag does not grow; where a flit is shorter than the word
+  (128 and 256 bytes) the cuts follow the partner's flit positions one per cycle, the partner sends
+  at most one per cycle (TG2), and the lag grows by at most the one word in progress.
+* A RESYNC candidate has lag at most ``SKIP_WORDS + in(1)`` (TG6; ``skip_pos`` is taken from the
+  words in the cycle before the issue).
+* The first cut after a good candidate is issued ``R`` cycles after it, ``floor(68 / W)`` words
+  further (a candidate lies at a multiple of G, so at a word start): lag at most ``SKIP_WORDS +
+  in(1) + in(R) - floor(68 / W)``, plus one where ``W > 68`` (above), and at least ``WIN``.
+* The oldest word kept is that of the oldest cut in flight, issued at most ``R`` cycles before
+  the register that holds it, which lags one cycle: at a word's arrival the ring holds at most
+  the largest lag plus ``in(R + 1)`` words, the arriving one included.
+
+``SKIP_WORDS`` (``f68_rx_skip_words``) is the lag of the first candidate after a flit error of a
+cut of lag ``WIN``, ``WIN + in(R - 1) - ceil(68 / W)`` (the candidate lies at least ``ceil(68 /
+W)`` words after the cut's first word; the decision comes ``R - 1`` cycles after its issue), and
+at least ``WIN``: an isolated error skips no candidate, only errors that follow each other before
+the backlog drains do. None of the terms depends on G: a wider G only moves RESYNC candidates and
+PDS jumps further, and a narrower link (a mixed pair, a degraded width) brings fewer words per
+cycle. ``RX_WORDS`` (``f68_rx_ring_words``) is the smallest power of 2 that holds the bound (the
+ring indices are taken modulo it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RDI word, top rate
+     - ``T``
+     - ``WIN``
+     - ``SKIP_WORDS``
+     - Largest lag
+     - Bound
+     - ``RX_WORDS``
+   * - 32 bytes, 4 GT/s (RF-control)
+     - 2
+     - 3
+     - 3
+     - 4
+     - 7
+     - 8
+   * - 32 bytes, 8 GT/s (one 16-lane module, no shipped or test configuration)
+     - 1
+     - 3
+     - 3
+     - 6
+     - 11
+     - 16
+   * - 64 bytes, 8 GT/s (m2x16)
+     - 1
+     - 2
+     - 3
+     - 7
+     - 12
+     - 16
+   * - 128 bytes, 8 GT/s (m4x16, m1x64)
+     - 1
+     - 2
+     - 4
+     - 10
+     - 15
+     - 16
+   * - 256 bytes, 8 GT/s (Baseband-DFE)
+     - 1
+     - 2
+     - 4
+     - 10
+     - 15
+     - 16
+
+At 4 GT/s 32-byte and 64-byte words need 8 words and 128-byte and 256-byte words 16; at 2 GT/s
+every width needs 8.
+
+The unit benches ``retry/f68_rx_ring_*`` (section "Verification") measure the most words the ring
+held under flit errors up to one word in five (seed 1, ``make test TESTS=f68_rx_ring``):
+Baseband-DFE 5 words against the bound of 15, RF-control 5 against 7, m2x16 12 against 12, m4x16
+10 against 15, 32-byte words at 8 GT/s 11 against 11. The bound is tight for 32-byte and 64-byte
+words; for 128 and 256 bytes it counts a word per cycle, which F68 does not reach there (one flit
+of 68 bytes per cycle, TG2), and a tighter bound from the partner's flit rate is not derived.
+
+Cost of these depths against a ring of 8 words (flip-flops: ``RX_WORDS`` words of ``8 W`` data bits
+and a framing flag; the cut reads ``WIN`` window words through an ``RX_WORDS``:1 select of ``8 W +
+1`` bits each): RF-control the same (8 words, 2,056 flip-flops, 8:1 selects of 3 x 257 bits);
+Baseband-DFE 32,784 flip-flops instead of 16,392 and 2 x 2,049 select bits of 16 inputs instead of
+8; m4x16 and m1x64 16,400 instead of 8,200 flip-flops and 2 x 1,025 bits; m2x16 8,208 instead of
+4,104 flip-flops and 2 x 513 bits. The select of 16 inputs is one 2:1 level deeper (not timed: no
+synthesis was run with these depths). The lag limit adds a subtract and a granule round-up of the
+8-bit write pointer and two compares of stream positions with their 2:1 selects, all from registers
+and beside the cut's select and shifter.
 
 Crossings and RAMs
 ------------------
 
 None: the unit is entirely in lclk. The sideband queues are in the sideband controller; the retry
 buffer (``dnb_ram_1p``) is in the retry engine. The F68 store and ring are flops (Baseband-DFE:
-4,096 and 16,384 bits; RF-control: 1,024 and 2,048 bits).
+4,096 and 32,768 data bits; RF-control: 1,024 and 2,048 data bits).
 
 Timing for 500 MHz
 ------------------
@@ -554,8 +653,10 @@ Timing for 500 MHz
   registered tail, repeated over the store, with the granule mask rotated over ``STORE_GRANS``;
   the count, head and position updates are small adders; outputs from registers.
 * F68 receive: the cut reads the window words through an ``RX_WORDS``:1 select per window word
-  and a granule shifter into the cut register; the CRC-16 check is two stages; the decision at
-  the check output is a few compares that set the registered cut pointer.
+  (8 or 16 inputs, section "Ring sizing") and a granule shifter into the cut register; the CRC-16
+  check is two stages; the decision at the check output is a few compares that set the registered
+  cut pointer; the RESYNC lag limit (``skip_pos``) comes from the write pointer register and is
+  compared beside the flit path, not after it.
 
 No timing result for this unit is claimed here.
 
@@ -605,9 +706,14 @@ Parameters and elaboration checks
 
 ``CFG`` must pass ``dnb_pkg::cfg_error`` (every module checks it). The gearboxes also require
 ``rdi_bytes`` at most 256 and, with Raw, ``fdi_bytes >= rdi_bytes``; the F68 gearboxes require
-``rdi_bytes`` of 32 to 256 bytes, a transmit store of at least two words and a receive ring of at
-least two cut windows. Formats absent from ``CFG.formats`` are not built. Both shipped
-configurations pass.
+``rdi_bytes`` of 32 to 256 bytes, a transmit store of at least two words, a receive ring
+(``RX_WORDS``, a parameter whose default is ``f68_rx_ring_words(CFG)``) of a power of 2 that holds
+the backlog bound ``f68_rx_need(CFG, SKIP_WORDS)`` (the message names the bound, the word and the
+word rate) and a ``SKIP_WORDS`` of at least a window; and in every elaboration of the receive
+gearbox ``f68_rx_ring_words`` must hold the bound for every legal RDI word (32 to 256 bytes) at
+every top rate (2, 4, 8 GT/s), the only fields the bound depends on, so that the check covers every
+legal configuration. Formats absent from ``CFG.formats`` are not built. Both shipped
+configurations and the test configurations pass (``make lint``).
 
 Not built in this release
 -------------------------
@@ -659,3 +765,19 @@ timeouts and dropped ``LM_PM_REQ``/``LM_WAKE_REQ`` have tests of their own (``pm
 ``pm_drain_timeout``, ``pm_wake_timeout``, ``sb_corrupt``). Not exercised by any test: dies of
 different RDI widths in PM, a lost ``LM_PM_NAK``, and every resend of ``LM_PM_ACK`` lost (the
 LINKERROR at ``TMR_LSM_TIMEOUT`` after the entry).
+
+The F68 receive ring has the bound checker ``dnb_adapter_sva_ring`` (``dv/assertions``, bound to
+every ``dnb_gearbox_f68_rx``): no RDI word that arrives while the stream runs finds the ring full,
+and every cut reads only words in the ring; it records the ring depth, the most words held and the
+words lost per die (``dnb_adapter_sva_ring_pkg``) for the tests. The unit benches
+``dv/tests/retry/f68_rx_ring_*`` (one bench, ``tb_f68_rx_ring``, in five word widths and rates:
+Baseband-DFE, RF-control, m2x16, m4x16 and one 16-lane module at 8 GT/s) put the transmit gearbox, a
+model of the logical PHY (a word per word slot, zero words inside a block), an injector of corrupted
+bytes and a receiver model with go-back-N replay around the receive gearbox, and run phases for
+every G from the word to 256 bytes (128-byte words: G of one word, see "Differences from the
+specification"): isolated errors, one word in 100, in 20 and in 5 corrupted, an error on the first
+word after each RESYNC, and one in 100 with pauses in the flit stream. Each phase checks that the
+ring never overflows, that no flit is lost in step, that every flit arrives once and in order, that
+the flit errors are at most the corrupted words and that the most words held stay within the bound.
+The top-level test ``err_saturated_m2x16`` runs single corrupted words at six places in a burst and
+one corrupted strobe in 100 under saturated traffic on m2x16 (chapter "Test plan").

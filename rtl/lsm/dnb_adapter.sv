@@ -116,8 +116,8 @@ module dnb_adapter #(
   (* maybe_unused *)logic                         unused_evt_seq_error;
   (* maybe_unused *)logic                         unused_evt_frame_error;
   (* maybe_unused *)logic                         unused_evt_unsupported;
-  // Receive gearbox status: RESYNC and a lost word (covered by assertions; the lost word is also
-  // delivered as a flit error and so counted as a CRC error).
+  // Receive gearbox status: RESYNC and a word that found the F68 ring full (never: the ring holds
+  // its backlog bound; the bound checker dnb_adapter_sva_ring asserts it).
   (* maybe_unused *)logic                         unused_rx_resync;
   (* maybe_unused *)logic                         unused_rx_overflow;
 

@@ -1,20 +1,25 @@
-// dnb_gearbox_f68_rx: receive 68-byte gearbox (chapter "Die-to-die adapter", TG3 and TG4).
+// dnb_gearbox_f68_rx: receive 68-byte gearbox (chapter "Die-to-die adapter", TG3, TG4 and TG6).
 // Function: stores RDI words in a ring of RX_WORDS words and cuts one F68 flit per cycle at the
 //   cut position (a granule of the byte stream counted from offset 0). Each cut passes a CRC-16
 //   check (dnb_crc_chk) before it is delivered; the next cut is chosen without waiting for it:
 //   after a flit whose header says PDS at the next multiple of G, after other flits 68 bytes on,
-//   in RESYNC at the next multiple of G. When the check disagrees (a flit error outside RESYNC,
-//   a good candidate in RESYNC) the younger cuts are dropped and cutting restarts where the rules
-//   say: RESYNC at the first multiple of G after the flit, or back in step after the candidate.
-//   Flit errors are delivered (with the framing flag and the CRC result, which the retry engine
-//   takes instead of checking the flit again) so that the retry engine naks them; failed
-//   candidates are not. Words are kept from the oldest cut in flight, so a restart always finds
-//   its bytes. A word that finds the ring full is lost: an error flit is delivered and RESYNC
-//   restarts after it (never expected: see the unit document for the sizing).
+//   in RESYNC at the next multiple of G, but never more than SKIP_WORDS words before the next word
+//   to arrive (TG6). When the check disagrees (a flit error outside RESYNC, a good candidate in
+//   RESYNC) the younger cuts are dropped and cutting restarts where the rules say: RESYNC at the
+//   first multiple of G after the flit (or SKIP_WORDS words back), or back in step after the
+//   candidate. Flit errors are delivered (with the framing flag and the CRC result, which the
+//   retry engine takes instead of checking the flit again) so that the retry engine naks them;
+//   failed candidates are not. Words are kept from the oldest cut in flight, so a restart always
+//   finds its bytes; the ring holds the backlog bound of the unit document at the configuration's
+//   word rate, checked at elaboration, so no word finds it full (evt_overflow, asserted never).
 // Latency: RDI word in cycle t, its first flit cut in t+1, delivered in t+4.
 // Handshakes: none; words and flits without backpressure, at most one flit per cycle.
 module dnb_gearbox_f68_rx #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
+    // Ring depth in words and RESYNC lag limit in words (TG6); the defaults are the sizing of the
+    // unit document, and a smaller ring than its bound is refused at elaboration.
+    parameter int RX_WORDS = dnb_lsm_pkg::f68_rx_ring_words(CFG),
+    parameter int SKIP_WORDS = dnb_lsm_pkg::f68_rx_skip_words(CFG),
     localparam int RDI_W = dnb_pkg::rdi_bytes(CFG) * 8
 ) (
     // Clock and reset
@@ -32,7 +37,7 @@ module dnb_gearbox_f68_rx #(
     output logic [     dnb_lsm_pkg::F68_W-1:0] flit,
     output logic                               flit_err,
     output logic                               flit_crc_bad,
-    // Status and event
+    // Status and event (a word that found the ring full: never, by the sizing)
     output logic                               resync,
     output logic                               evt_overflow
 );
@@ -43,9 +48,6 @@ module dnb_gearbox_f68_rx #(
   localparam int WORD_GRANS = rdi_bytes(CFG) / GRAN_BYTES;
   localparam int WORD_SHIFT = $clog2(WORD_GRANS);
   localparam int GRAN_SHIFT = $clog2(GRAN_W);
-  // Ring depth in words (see the unit document): the window of the cut, the cuts in flight and
-  // the backlog of a burst from the partner's transmit store.
-  localparam int RX_WORDS = 8;
   localparam int SLOT_W = $clog2(RX_WORDS);
   // Words one cut can touch: offset up to WORD_GRANS - 1 plus 17 granules.
   localparam int WIN_WORDS = (WORD_GRANS - 1 + F68_GRANS - 1) / WORD_GRANS + 1;
@@ -56,14 +58,48 @@ module dnb_gearbox_f68_rx #(
   localparam logic [POS_W-1:0] FLIT_GRANS_P = POS_W'(F68_GRANS);
   localparam logic [POS_W-1:0] LAST_GRAN_P = POS_W'(F68_GRANS - 1);
   localparam logic [WIDX_W-1:0] RX_WORDS_W = WIDX_W'(RX_WORDS);
+  localparam logic [WIDX_W-1:0] SKIP_WORDS_W = WIDX_W'(SKIP_WORDS);
   localparam logic [WIDX_W-1:0] WIDX_ONE = WIDX_W'(1);
   localparam dnb_pkg::cfg_t CRC_CFG = f68_only(CFG);
 
   if (WORD_GRANS < G_MIN_GRANS || WORD_GRANS > G_MAX_GRANS / 2) begin : g_bad_rdi
     $error("dnb_gearbox_f68_rx: rdi_bytes must be 32 to 256");
   end
-  if (WIN_WORDS > RX_WORDS / 2) begin : g_bad_ring
-    $error("dnb_gearbox_f68_rx: the ring must hold at least two cut windows");
+  // The ring must hold the backlog bound at the configuration's word rate (any partner: the bound
+  // does not depend on G); the sizing function must meet it for every legal RDI width and rate.
+  localparam int NEED_WORDS = f68_rx_need(CFG, SKIP_WORDS);
+  localparam int WORD_BYTES = rdi_bytes(CFG);
+  localparam int WORD_CYCLES = f68_rx_word_cycles(CFG.max_rate);
+  if (RX_WORDS < NEED_WORDS) begin : g_bad_ring
+    $error(
+        "dnb_gearbox_f68_rx: RX_WORDS %0d < backlog bound f68_rx_need %0d (%0d-byte words, %s)",
+        RX_WORDS,
+        NEED_WORDS,
+        WORD_BYTES,
+        WORD_CYCLES == 1 ? "a word per cycle" : "a word per 2 or 4 cycles"
+    );
+  end
+  for (genvar wc = 0; wc < RDI_CODE_MAX; wc++) begin : g_range_w
+    for (genvar rt = 0; rt < 3; rt++) begin : g_range_rate
+      localparam cfg_t RANGE_CFG = f68_rx_range_cfg(wc, rate_e'(rt));
+      localparam int RANGE_NEED = f68_rx_need(RANGE_CFG, f68_rx_skip_words(RANGE_CFG));
+      localparam int RANGE_WORDS = f68_rx_ring_words(RANGE_CFG);
+      localparam int RANGE_BYTES = rdi_bytes(RANGE_CFG);
+      if (RANGE_WORDS < RANGE_NEED || 2 * RANGE_WORDS >= (1 << WIDX_W)) begin : g_bad_sizing
+        $error(
+            "dnb_gearbox_f68_rx: f68_rx_ring_words %0d < bound f68_rx_need %0d (%0d-byte words)",
+            RANGE_WORDS,
+            RANGE_NEED,
+            RANGE_BYTES
+        );
+      end
+    end
+  end
+  if ((RX_WORDS & (RX_WORDS - 1)) != 0 || 2 * RX_WORDS >= (1 << WIDX_W)) begin : g_bad_depth
+    $error("dnb_gearbox_f68_rx: RX_WORDS must be a power of 2 below %0d", 1 << (WIDX_W - 1));
+  end
+  if (SKIP_WORDS < WIN_WORDS) begin : g_bad_skip
+    $error("dnb_gearbox_f68_rx: SKIP_WORDS must hold a cut window (%0d words)", WIN_WORDS);
   end
 
   // Ring of received words (datapath) and its control
@@ -77,7 +113,6 @@ module dnb_gearbox_f68_rx #(
   logic                                            wr_behind;
   logic                                            wr_fits;
   logic                                            wr_en;
-  logic                                            ovf;
 
   // Cut pointer
   logic       [              POS_W-1:0]            cut_pos_q;
@@ -97,6 +132,9 @@ module dnb_gearbox_f68_rx #(
   logic                                            cut_pds;
   logic       [              POS_W-1:0]            spec_next;
   logic       [              POS_W-1:0]            gmask;
+  logic       [              POS_W-1:0]            skip_pos;
+  logic       [              POS_W-1:0]            resync_next;
+  logic       [              POS_W-1:0]            error_next;
 
   // Cuts in flight: cut register (c), CRC stage 1 (s1), CRC result (s2)
   logic                                            c_valid_q;
@@ -112,8 +150,6 @@ module dnb_gearbox_f68_rx #(
   logic                                            c_resync_q;
   logic                                            s1_resync_q;
   logic                                            s2_resync_q;
-  logic                                            ovf_q;
-  logic       [             WIDX_W-1:0]            ovf_word_q;
   logic       [              POS_W-1:0]            oldest_pos;
 
   // CRC check result and the decision on it
@@ -137,18 +173,27 @@ module dnb_gearbox_f68_rx #(
     return (p + mask) & ~mask;
   endfunction
 
-  assign gmask     = POS_W'(gran_mask(gran_code));
+  // The later of two stream positions (they are far less than half the position space apart).
+  function automatic logic [POS_W-1:0] later(logic [POS_W-1:0] a, logic [POS_W-1:0] b);
+    logic [POS_W-1:0] diff;
+    diff = a - b;
+    return diff[POS_W-1] ? b : a;
+  endfunction
+
+  assign gmask        = POS_W'(gran_mask(gran_code));
 
   // -------------------------------------------------------------------------------------------
-  // Word intake: a word before the oldest one needed (zero fill skipped by a jump) is dropped
+  // Word intake: a word before the oldest one needed (zero fill skipped by a jump) is dropped. A
+  // word that finds the ring full is not written (never: the sizing holds the backlog bound, and
+  // the bound checker asserts it); the cut that reads its slot fails its CRC.
   // -------------------------------------------------------------------------------------------
 
-  assign wr_dist   = wr_word_q - base_q;
-  assign wr_behind = wr_dist[WIDX_W-1];
-  assign wr_fits   = !wr_behind && (wr_dist < RX_WORDS_W);
-  assign wr_en     = run && pl_valid && wr_fits;
-  assign ovf       = run && pl_valid && !wr_behind && !wr_fits;
-  assign wr_word_d = run ? wr_word_q + (pl_valid ? WIDX_ONE : '0) : '0;
+  assign wr_dist      = wr_word_q - base_q;
+  assign wr_behind    = wr_dist[WIDX_W-1];
+  assign wr_fits      = !wr_behind && (wr_dist < RX_WORDS_W);
+  assign wr_en        = run && pl_valid && wr_fits;
+  assign evt_overflow = run && pl_valid && !wr_behind && !wr_fits;
+  assign wr_word_d    = run ? wr_word_q + (pl_valid ? WIDX_ONE : '0) : '0;
 
   always_ff @(posedge clk) begin
     if (wr_en) begin
@@ -185,12 +230,16 @@ module dnb_gearbox_f68_rx #(
     end
   end
 
-  // Next cut, assuming the header is right: PDS skips to the next G; RESYNC tests every G.
-  assign cut_pds = cut_flit[1:0] == FLIT_PDS;
+  // Next cut, assuming the header is right: PDS skips to the next G; RESYNC tests every G, but no
+  // candidate starts more than SKIP_WORDS words before the next word to arrive (TG6): the first
+  // multiple of G at or after that word is the earliest candidate (skip_pos, from registers).
+  assign cut_pds     = cut_flit[1:0] == FLIT_PDS;
+  assign skip_pos    = next_g({wr_word_q - SKIP_WORDS_W, {WORD_SHIFT{1'b0}}}, gmask);
+  assign resync_next = later(cut_pos_q + gmask + 1'b1, skip_pos);
 
   always_comb begin
     if (resync_q) begin
-      spec_next = cut_pos_q + gmask + 1'b1;
+      spec_next = resync_next;
     end else if (cut_pds) begin
       spec_next = next_g(cut_pos_q + FLIT_GRANS_P, gmask);
     end else begin
@@ -228,46 +277,39 @@ module dnb_gearbox_f68_rx #(
   // A flit error in step: RESYNC after it. A good candidate in RESYNC: back in step.
   assign miss_error = live && !s2_resync_q && chk_bad;
   assign hit_resync = live && s2_resync_q && !chk_bad;
-  assign kill       = miss_error || hit_resync || ovf_q;
+  assign kill       = miss_error || hit_resync;
   assign s2_next    = s2_pos_q + FLIT_GRANS_P;
+  // The first RESYNC candidate after an error: the next multiple of G, or later by TG6.
+  assign error_next = later(next_g(s2_next, gmask), skip_pos);
 
   always_comb begin
-    if (ovf_q) begin
-      target = next_g({ovf_word_q + WIDX_ONE, {WORD_SHIFT{1'b0}}}, gmask);
-    end else if (miss_error || (chk_type == FLIT_PDS)) begin
+    if (miss_error) begin
+      target = error_next;
+    end else if (chk_type == FLIT_PDS) begin
       target = next_g(s2_next, gmask);
     end else begin
       target = s2_next;
     end
   end
 
-  // Delivery: flits in step (errors included) and good candidates, with the CRC result; a lost
-  // word is reported as an error flit of zeros with both flags set.
-  always_comb begin
-    flit_valid   = live && (!s2_resync_q || !chk_bad);
-    flit         = chk_flit[F68_W-1:0];
-    flit_err     = s2_err_q;
-    flit_crc_bad = !chk_ok;
-    if (ovf_q) begin
-      flit_valid   = 1'b1;
-      flit         = '0;
-      flit_err     = 1'b1;
-      flit_crc_bad = 1'b1;
-    end
-  end
+  // Delivery: flits in step (errors included) and good candidates, with the CRC result.
+  assign flit_valid   = live && (!s2_resync_q || !chk_bad);
+  assign flit         = chk_flit[F68_W-1:0];
+  assign flit_err     = s2_err_q;
+  assign flit_crc_bad = !chk_ok;
 
   // -------------------------------------------------------------------------------------------
   // Next state of the cut pointer, the cuts in flight and the oldest word kept
   // -------------------------------------------------------------------------------------------
 
-  assign issue = run && have && !kill;
+  assign issue        = run && have && !kill;
 
   always_comb begin
     cut_pos_d = cut_pos_q;
     resync_d  = resync_q;
     if (kill) begin
       cut_pos_d = target;
-      resync_d  = ovf_q || miss_error;
+      resync_d  = miss_error;
     end else if (issue) begin
       cut_pos_d = spec_next;
     end
@@ -301,8 +343,6 @@ module dnb_gearbox_f68_rx #(
       c_valid_q  <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
-      ovf_q      <= 1'b0;
-      ovf_word_q <= '0;
     end else begin
       wr_word_q  <= wr_word_d;
       base_q     <= base_d;
@@ -311,10 +351,6 @@ module dnb_gearbox_f68_rx #(
       c_valid_q  <= issue;
       s1_valid_q <= run && c_valid_q && !kill;
       s2_valid_q <= run && s1_valid_q && !kill;
-      ovf_q      <= ovf;
-      if (ovf) begin
-        ovf_word_q <= wr_word_q;
-      end
     end
   end
 
@@ -338,8 +374,7 @@ module dnb_gearbox_f68_rx #(
     end
   end
 
-  assign resync       = resync_q;
-  assign evt_overflow = ovf_q;
+  assign resync = resync_q;
 
   // Bits of the checker's flit above the F68 flit are zero; the low bits of the oldest position
   // do not matter for the word it lies in.

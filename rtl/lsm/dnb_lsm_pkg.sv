@@ -70,6 +70,91 @@ package dnb_lsm_pkg;
     return flit;
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // F68 receive ring (dnb_gearbox_f68_rx): the backlog bound of the unit document (section
+  // "68-byte receive gearbox", "Ring sizing"), in RDI words, at the word rate of the top rate
+  // ---------------------------------------------------------------------------------------------
+
+  // Cycles from the issue of a cut to the issue of the cut that restarts after it: the cut
+  // register, the two CRC-16 stages and the decision.
+  localparam int F68_RX_RESTART = 4;
+
+  // Link-clock cycles per RDI word at the top rate: 1 at 8 GT/s, 2 at 4 GT/s, 4 at 2 GT/s.
+  function automatic int f68_rx_word_cycles(rate_e max_rate);
+    case (max_rate)
+      RATE_GT8: return 1;
+      RATE_GT4: return 2;
+      RATE_GT2, RATE_RSVD: return 4;
+      default: return 4;
+    endcase
+  endfunction
+
+  // The most RDI words that arrive in n consecutive cycles at a word every t cycles.
+  function automatic int f68_rx_words_in(int t, int n);
+    return (n + t - 1) / t;
+  endfunction
+
+  // Words one cut can touch: an offset of up to a word less one granule, plus 17 granules.
+  function automatic int f68_rx_win_words(cfg_t cfg);
+    int wg;
+    wg = rdi_bytes(cfg) / GRAN_BYTES;
+    return (wg - 1 + F68_GRANS - 1) / wg + 1;
+  endfunction
+
+  // RESYNC lag limit (TG6) in words before the next word to arrive: the lag of the first
+  // candidate after a flit error cut as soon as its last word was in, so that an isolated error
+  // skips no candidate. At least one window, so that a candidate at the limit can be cut.
+  function automatic int f68_rx_skip_words(cfg_t cfg);
+    int wg;
+    int t;
+    int skip;
+    wg = rdi_bytes(cfg) / GRAN_BYTES;
+    t = f68_rx_word_cycles(cfg.max_rate);
+    skip = f68_rx_win_words(cfg) + f68_rx_words_in(t, F68_RX_RESTART - 1) -
+        (F68_GRANS + wg - 1) / wg;
+    return (skip < f68_rx_win_words(cfg)) ? f68_rx_win_words(cfg) : skip;
+  endfunction
+
+  // The most words the ring holds for a RESYNC lag limit of skip words: the lag of a cut behind
+  // the next word to arrive (a RESYNC candidate at most skip + 1; the first cut after a good
+  // candidate that much more the words of a restart, less the words a flit covers; one word more
+  // in step where a flit is shorter than a word; at least a window), plus the words that arrive
+  // while that cut is in flight and in the cycle after it.
+  function automatic int f68_rx_need(cfg_t cfg, int skip);
+    int wg;
+    int t;
+    int lag;
+    wg  = rdi_bytes(cfg) / GRAN_BYTES;
+    t   = f68_rx_word_cycles(cfg.max_rate);
+    lag = skip + f68_rx_words_in(t, 1) + f68_rx_words_in(t, F68_RX_RESTART) - F68_GRANS / wg;
+    if (F68_GRANS < wg) lag = lag + 1;
+    if (lag < f68_rx_win_words(cfg)) lag = f68_rx_win_words(cfg);
+    return lag + f68_rx_words_in(t, F68_RX_RESTART + 1);
+  endfunction
+
+  // A legal configuration of the parameter range with an RDI word of 32 << wc bytes (modules of 16
+  // lanes up to 64 bytes, of 64 lanes from 128 bytes) and the top rate max_rate (chapter
+  // "Parameters and configurations"): the bound depends on the word and the rate only, so these
+  // cover every legal configuration.
+  function automatic cfg_t f68_rx_range_cfg(int wc, rate_e max_rate);
+    cfg_t c;
+    c             = CFG_BASEBAND_DFE;
+    c.lanes       = (wc < 2) ? 16 : 64;
+    c.num_modules = (wc < 2) ? (1 << wc) : (1 << (wc - 2));
+    c.max_rate    = max_rate;
+    return c;
+  endfunction
+
+  // Ring depth: the smallest power of 2 that holds the bound.
+  function automatic int f68_rx_ring_words(cfg_t cfg);
+    int need;
+    int words;
+    need  = f68_rx_need(cfg, f68_rx_skip_words(cfg));
+    words = 1;
+    while (words < need) words = words * 2;
+    return words;
+  endfunction
+
   // A configuration record whose only format is F68: the CRC checker of the receive gearbox then
   // carries and reduces only the 68 bytes of an F68 flit.
   function automatic cfg_t f68_only(cfg_t cfg);
