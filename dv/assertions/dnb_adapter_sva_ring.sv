@@ -56,7 +56,9 @@ module dnb_adapter_sva_ring #(
                    (!cut_age[WIDX_W-1] && cut_age <= DEPTH && !end_age[WIDX_W-1] && end_age != '0))
   else $error("dnb_adapter_sva_ring: a cut reads a word outside the ring");
 
-  always_ff @(posedge clk) begin
+  // The records of both dies' checkers are one package array, written from a plain always block
+  // (an always_ff may be its variable's only writer, and a mixed pair has two checker modules).
+  always @(posedge clk) begin
     if (rst_n === 1'b1 && write === 1'b1) begin
       if (kept >= DEPTH) begin
         dnb_adapter_sva_ring_pkg::ring_lost[die_idx]++;
