@@ -108,8 +108,11 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   partner's state held, those of an earlier attempt discarded; equalization presets per module;
   a die reset seen by its partner through a reset notice on the sideband and taken as link down
   within a bound of 300 link-clock cycles, with SLVERR for every outstanding request and
-  training again (`CNT_PARTNER_RESET`; `die_reset`, `die_reset_bbdfe`) (`bringup_*`, `train_*`,
-  `dv/tests/ltsm/*`).
+  training again (`CNT_PARTNER_RESET`; `die_reset`, `die_reset_bbdfe`); a lost final response
+  of a handshake (LINKINIT into ACTIVE, the PM handshake of ACTIVE into L1 or L2, and every
+  other handshake) is answered again when the partner resends its request, with nothing acted on
+  twice (`train_lost_rsp_rfctl`, `train_lost_rsp_retrain_rfctl`, `train_lost_rsp_bbdfe`,
+  `pm_lost_rsp`) (`bringup_*`, `train_*`, `dv/tests/ltsm/*`).
 - **Power management.** L1 and L2 entered and left from either die, with traffic before and
   after; entry waits until the retry buffer is empty and every flit acknowledged; wake by traffic
   from either side, also by a credit return held back by the drain; traffic offered at the FDI
@@ -120,10 +123,14 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   up to `TMR_LSM_TIMEOUT` ending in LINKERROR; front-end power controls (`pm_l1`, `pm_l2`,
   `pm_unacked`, `pm_late_rsp`, `pm_timeout`, `pm_abort`, `pm_lost_ack`, `pm_lost_ack_bbdfe`).
 - **Registers** over APB4: capabilities, control, status, per-lane and per-flit counters,
-  first-error capture with a sticky further-errors count, interrupts on `irq`, near-end loopback,
-  remote register access over the sideband mailbox with error response, timeout and a timeout of
-  0 that never expires (`regs_top`, `regs_loopback`, `rra_mailbox`, `dv/tests/regs/*`). The C driver in `sw/` runs in
-  these tests through DPI-C (`regs_sw` and the others of `dv/tests/top/regs_*`).
+  first-error capture with a sticky further-errors count that counts every report a crossing or
+  a merge combines (`ferr_rule_burst_rfctl`, `dv/tests/events/*`), interrupts on `irq`, every
+  status register at its documented reset value after a reset from any initial state
+  (`regs_reset`, `regs_reset_m2x16`), near-end loopback, also with no forwarded-clock lock from
+  the front end (`loopback_nolock_rfctl`), remote register access over the sideband mailbox with
+  error response, timeout and a timeout of 0 that never expires (`regs_top`, `regs_loopback`,
+  `rra_mailbox`, `dv/tests/regs/*`). The C driver in `sw/` runs in these tests through DPI-C
+  (`regs_sw` and the others of `dv/tests/top/regs_*`).
 - **Parameter range.** Besides the two shipped configurations, test configurations of four
   16-lane modules (standard package, 8 GT/s, 256-byte flits), one 64-lane module and two 16-lane
   modules without spares train, carry AXI traffic both ways, repair a lane (or degrade to half
