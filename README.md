@@ -442,6 +442,35 @@ failures were fixed after it and those tests pass alone (known issues).
 - **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
   behind another active burst bypasses the reorder buffer only when no other read is ready and
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
+- **Lost handshake responses, limits:** after a lost final LINKINIT response one die is in
+  ACTIVE up to one `TMR_RESEND_TIMEOUT` before its partner (1,000 cycles with the test-length
+  timers, 50,000 at reset values); the flits it sends meanwhile are replayed and nothing is lost,
+  but the partner may capture `ERR_REPLAY_TIMEOUT` or a stale parameter answer first
+  (`train_lost_rsp_retrain_rfctl`, `train_lost_rsp_rfctl` allow it). One answer slot: a second
+  resent request waits until the first answer is out. The added acceptance compares are in the
+  LTSM's message pop decision and were not synthesized.
+- **First-error capture, limits:** the count of merged reports adds up to three 8-bit saturating
+  adds in series on the adapter's error path before the register block's input register (not
+  synthesized). The merges in the retry engine, the adapter, the LSM's link-error unit, the LTSM's
+  drive unit, both bridges' lclk halves and the top's group merge were mended by reading; no test
+  makes their sources coincide. Found by reading and left: the LINKERROR row of the LSM phase
+  unit replaces a phase's own link-error proposal of the same cycle, whose error is then not
+  reported. The 7- and 8-bit report counts saturate (the capture and the counter then fall short
+  alike).
+- **F68 receive ring, sizing:** the backlog bound (chapter "Die-to-die adapter", TG6; unit
+  chapter "Die-to-die adapter and link state manager", "Ring sizing") assumes a word every cycle,
+  so 128- and 256-byte words take a 16-word ring where the unit bench never held more than 6 words on Baseband-DFE: 16,392 more
+  flip-flops there and a 16-input word select, not synthesized; for those widths the argument
+  that the lag does not grow relies on TG2 (at most one flit per cycle from the partner), shown
+  by the bench, not proved. A replay that lands in bytes skipped by the RESYNC lag limit is
+  recovered only by the nak timer (two errors close together; no test).
+- **Testbench front-end model:** the PLL model stays locked at the old rate across a die's lclk
+  reset, while chapter "Integration" asks the front end to return to 2 GT/s on that reset, so a
+  die reset at 4 or 8 GT/s trains on a PLL still at the old rate in the testbench. In near-end
+  loopback the scoreboard's summary lines keep their "A->B" and "B->A" labels (the counts and
+  checks are right). The register unit bench's model gives `FAILOVER_STATUS` a reset value of 0;
+  the bench drives that status itself, so it does not check the block's reset value
+  (`regs_reset` does).
 - **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the
   last `.ci/run` (above) took 80 minutes on 8 cores (aim 30) and 380 CPU-minutes, about 210
   minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop (not run with
