@@ -264,14 +264,14 @@ Each figure names the command that measured it, on this repository at the state 
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived or waived; 962 s wall, 4,003 s CPU on 8 jobs (the CI run below) | `make mutants` |
-| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.2 % lines, 93.3 % branches over `rtl/` (235 data files of 165 tests, the CI seed tier of both configurations, the mixed pair and the test configurations; the four seeds that failed in that run wrote none, see below); per unit `lsm` 73.0 % / 73.1 % and `pkg` 80.6 % / 87.5 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 36 listed gaps (known issues); that run's report **failed** on the four seeds without data and one unhit failover bin, since listed as a gap | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | In the CI run below: 28 of 30 killed, none survived or waived, 2 errors (the old texts of m14 and m28 were no longer found: the first-error changes had rewritten their lines); 912 s wall, 2,932 s CPU on 8 jobs. The two rows moved onto their rewritten lines (the same fault) and run alone after it: m14 killed by `regs/regs_apb`, m28 see known issues | `make mutants` |
+| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 94.6 % lines, 93.2 % branches over `rtl/` (258 data files of 184 tests, the CI seed tier of both configurations, the mixed pair and the test configurations; the known-failing `wconv_perf` writes none); per unit `lsm` 69.5 % / 72.2 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 36 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); `phy_tx`: 7,608 cells, 41.6 %, setup +823.8 ps (WC) and +1,016.2 ps (BC), hold +86.6 and +44.4 ps, no DRC violation, no unrouted net (commit e2fb24d); the other eight units not laid out yet | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on 8 cores of the merged tree before its last fixes, with up to five other test runs beside it part of the time: 79 min 56 s wall, 22,773 CPU-s (380 CPU-minutes); lint 175 s (60 checks pass), test 2,869 s wall and 17,479 s CPU (46 builds 7,609 s, 240 seeds 9,867 s; 235 passed, 4 failed, 1 known-fail), elab 661 s (pass), coverage 23 s (**failed**: no data from the four failed seeds, one unhit bin), formal 129 s (14 proofs pass), mutants 939 s (**failed**: 25 killed, m25 survived, 4 errors because the unmutated `rra_mailbox` failed). The four tests, the coverage gap and m25 were fixed after the run (known issues); the whole command was not run again. Both aims **missed**: 80 min against 30 on 8 cores; about 210 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on commit 5819497 (this README's tree before the TX bridge output stages and the constraint work, see known issues), 8 cores shared with a layout run of 4 threads and a synthesis run the whole time: 93 min 25 s wall, 408 CPU-minutes (399 user, 9 system); lint 182 s (70 checks pass), test 3,738 s wall and 19,010 s CPU (56 builds 8,284 s, seeds 10,723 s; 258 passed, 0 failed, 1 known-fail), elab 555 s (pass), coverage 25 s (pass), formal 185 s (14 proofs pass), mutants 912 s (**failed**: 2 rows whose lines had been rewritten, moved after the run). Both aims **missed**: 93 min against 30 on 8 cores (on a loaded machine); about 205 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
 
 Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
 placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk).
@@ -297,8 +297,7 @@ adds the FEC path, the margin engine, module failover and a new bit-lock rule, n
 synthesized yet (known issues).
 
 The last full `make test` (the `.ci/run` above, CI seed tier, instrumented builds) closed with
-`235 passed, 4 failed` and 1 known-fail (`wconv_perf`, the mixed-pair throughput miss); the four
-failures were fixed after it and those tests pass alone (known issues).
+`258 passed, 0 failed` and 1 known-fail (`wconv_perf`, the mixed-pair throughput miss);
 `dv/tests/known_failing.txt` lists `wconv_perf` with its reason.
 
 ## Known issues
@@ -472,8 +471,8 @@ failures were fixed after it and those tests pass alone (known issues).
   the bench drives that status itself, so it does not check the block's reset value
   (`regs_reset` does).
 - **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the
-  last `.ci/run` (above) took 80 minutes on 8 cores (aim 30) and 380 CPU-minutes, about 210
-  minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop (not run with
+  last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run
+  (aim 30) and 408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop (not run with
   `taskset -c 0,1`). The cuts of chapter "Build and check flow", "CPU budget" (one seed of the
   target tests in CI, one Yosys read per elaboration target, the unmutated two-die runs of the
   mutants taken from the test run's pass records, ccache for the mutant builds) took about 43
@@ -481,19 +480,13 @@ failures were fixed after it and those tests pass alone (known issues).
   three next-release features added more than that back. The two-die builds (about 80
   CPU-minutes) and the Baseband-DFE seeds (about 60) are the rest; the levers left are in that
   chapter.
-- **Last CI run failed, fixed after it and not run again whole:** `rra_mailbox` and `regs_sw`
-  read 0x800 as an unmapped address, which the FEC region now maps (they read 0xC00 now);
-  `fec_errors_bbdfe` seed 1 met no double error toward one die (phase 2 now runs rounds of
-  writes until each direction has two); `wconv_linkdrop` found die A's stream stopped after a
-  link drop with a transmit-gearbox change that was then withdrawn; coverage failed on those
-  seeds' missing data and the failover bin listed above; mutant m25 had drifted to a twin line
-  eleven lines off its drawn one as the file grew (moved back: killed by `ltsm/ltsm_timeout`),
-  and m02, m10, m12, m15 could not run because unmutated `rra_mailbox` failed. Run again after
-  the fixes: the four tests (all seeds), `wconv_wr_rd`, `wconv_stream`, `mixed_width`,
-  `f68_zero_word`, `pm_mixed`, `wconv_perf_rfctl` (pass) and `wconv_perf` (5.78 and 6.08, as
-  listed), `make mutants` for m25 (killed) and for m02, m10, m12, m15 against the fixed `rra_mailbox` (all four killed, the unmutated run passing). Three other rows of
-  `dv/mutants/mutants.tsv` (m01, m07, m09) have their old text more than once within the
-  script's 60-line window, so they may no longer sit on their drawn lines (killed in that run);
-  `scripts/mutants.py` and `scripts/coverage_report.py` should refuse such an anchor.
+- **Last CI run: mutants failed on two moved lines, and the tree changed after it:** in the
+  `.ci/run` above the old texts of m14 (`rtl/regs/dnb_regs_ferr.sv`) and m28
+  (`rtl/rx_bridge/dnb_rx_evt_cdc.sv`) were not found, since the first-error changes had
+  rewritten their lines (m14 realigned, m28's increment one bit wider); both rows now sit on the
+  rewritten lines with the same fault, and `scripts/mutants.py --locate` finds all 30. Run alone
+  after it: m14 killed. Three other rows (m01, m07, m09) have their old text more than once
+  within the script's 60-line window, so they may not sit on their drawn lines (killed in that
+  run); `scripts/mutants.py` and `scripts/coverage_report.py` should refuse such an anchor.
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
