@@ -72,7 +72,7 @@ Structure
    * - ``dnb_tx_credits``
      - the six ``dnb_credit_counter`` and the credit error report
    * - ``dnb_tx_msg_out``
-     - one class output: round-robin merge (``dnb_rr_arb``) and output register
+     - one class output: round-robin merge (``dnb_rr_arb``) and two-entry output stage
 
 Ports
 -----
@@ -373,14 +373,19 @@ the AW queue is in AW order, the head beat's AW has then been handed over; ARs a
 pass W beats that wait (rules W7, P1). ``aw_ahead`` is cleared while the link is not usable.
 
 Merge and output. ``dnb_tx_msg_out`` per class: REQ merges AW, W, AR, RSP merges B, R
-(``dnb_rr_arb`` among the eligible heads), STRM has one source. When the output register is empty
-or being taken, the granted head is read, its credit consumed and the message loaded; the packer
-sees it the next cycle. One message per class per cycle is sustained. While the link is not usable
-nothing is loaded. A message already in an output register stays there until the packer takes it
-as long as ``link_up`` is high (the crossing reset or a width mismatch alone never withdraws a
-message the running packer may be taking, rule P4); when ``link_up`` falls the register is emptied
-(its credit is void: the counters are reloaded at the next link up), and a stream message emptied
-this way is counted as a stream drop. A request that leaves this way after the crossing reset has
+(``dnb_rr_arb`` among the eligible heads), STRM has one source. Each class has a two-entry output
+stage: the output register toward the packer and a spare entry. While the spare entry is free,
+the granted head is read, its credit consumed and the message loaded into the output register
+when it is empty or being taken (the packer sees it the next cycle), else into the spare entry,
+which refills the output register first. The read does not depend on the packer's ready (which
+the packer computes combinationally in its arbiter), so no path runs from the packer's
+arbitration through the credit counters and queue reads in one cycle. One message per class per
+cycle is sustained. While the link is not usable nothing is loaded. A message already in the
+output stage stays there until the packer takes it as long as ``link_up`` is high (the crossing
+reset or a width mismatch alone never withdraws a message the running packer may be taking, rule
+P4); when ``link_up`` falls both entries are emptied (their credits are void: the counters are
+reloaded at the next link up), and every stream message emptied this way is counted as a stream
+drop. A request that leaves this way after the crossing reset has
 risen reaches the partner in the ending epoch; the partner discards its response (rule M4).
 
 Events and error reports (X8, TX part)
@@ -793,8 +798,8 @@ Known limitations
 * The queue writes assert valid only in cycles with the queue's ready high. There is no
   combinational loop (the queues' ready outputs are functions of registers), but valid is not
   independent of ready in the letter of the handshake rule.
-* A credit is consumed when the message is loaded into the class output register, one cycle before
-  the packer takes it; the register always hands it over unless the link goes down, when the
+* A credit is consumed when the message is loaded into the class output stage, at least one cycle
+  before the packer takes it; the stage always hands it over unless the link goes down, when the
   counters are reloaded anyway. At link down the output registers withdraw their valid (the
   packer then takes nothing, rule P4); the crossing reset alone never withdraws it.
 * The credit error flag is sticky until the next ``credits_load``: at most one event and one report

@@ -5,14 +5,16 @@
 //   and dropped. Otherwise it is eligible when its pool has a credit, and a W beat also only when
 //   the AW of its write has been handed over (aw_ahead: AWs handed over minus W bursts finished,
 //   so beats follow their AW while ARs and later AWs may pass waiting beats). REQ merges AW, W, AR,
-//   RSP merges B, R round robin; each class has an output register toward the packer, and a
-//   message consumes its pool's credit when it is loaded there. Stream transfers dropped here are
-//   counted. Credit errors (Raw format) and the AXI rule reports from aclk leave as one error
-//   report, the credit error first when both coincide. Toward a narrower partner
+//   RSP merges B, R round robin; each class has a two-entry output stage toward the packer (its
+//   take does not wait for the packer's ready), and a message consumes its pool's credit when it
+//   is taken into it. Stream transfers dropped here are counted. Credit errors (Raw format) and
+//   the AXI rule reports from aclk leave as one error report, the credit error first when both
+//   coincide. Toward a narrower partner
 //   (link.narrow_log2 > 0) W, R and stream entries hold messages of the narrow length (chapter
 //   "Protocol layer", DW5 and DW6): their unit counts follow dnb_pkg::data_units_narrow and
 //   strb_units_narrow; the units are already contiguous in the entry.
-// Latency: a queue head is offered to the packer one cycle after it is read.
+// Latency: a queue head is offered to the packer one cycle after it is read (when its class
+//   output register is empty or taken that cycle).
 // Handshakes: queue reads are enables of cycles with the head valid; dnb_msg_if toward the packer.
 // Reset: synchronous (lclk domain reset).
 module dnb_tx_lclk #(
@@ -147,6 +149,10 @@ module dnb_tx_lclk #(
   logic                     [        2:0]         req_take;
   logic                     [        1:0]         rsp_take;
   logic                     [        0:0]         strm_take;
+  logic                     [        1:0]         strm_held;  // stream messages in the output stage
+  // The request and response output stages are not counted at a flush (no event counts them).
+  logic                     [        1:0]         unused_req_held;
+  logic                     [        1:0]         unused_rsp_held;
 
   // Errors
   logic                                           credit_report_valid;
@@ -259,7 +265,8 @@ module dnb_tx_lclk #(
       .out_valid    (req_msg.valid),
       .out_ready    (req_msg.ready),
       .out_units    (req_msg.data),
-      .out_num_units(req_msg.num_units)
+      .out_num_units(req_msg.num_units),
+      .held_count   (unused_req_held)
   );
 
   dnb_tx_msg_out #(
@@ -278,7 +285,8 @@ module dnb_tx_lclk #(
       .out_valid    (rsp_msg.valid),
       .out_ready    (rsp_msg.ready),
       .out_units    (rsp_msg.data),
-      .out_num_units(rsp_msg.num_units)
+      .out_num_units(rsp_msg.num_units),
+      .held_count   (unused_rsp_held)
   );
 
   dnb_tx_msg_out #(
@@ -297,7 +305,8 @@ module dnb_tx_lclk #(
       .out_valid    (strm_msg.valid),
       .out_ready    (strm_msg.ready),
       .out_units    (strm_msg.data),
-      .out_num_units(strm_msg.num_units)
+      .out_num_units(strm_msg.num_units),
+      .held_count   (strm_held)
   );
 
   always_comb begin
@@ -314,8 +323,9 @@ module dnb_tx_lclk #(
     b_ready      = drop[P_B] || take[P_B];
     r_ready      = drop[P_R] || take[P_R];
     s_ready      = drop[P_S] || take[P_S];
-    // Stream transfers lost here: a stale queue head, or the output register at a flush.
-    stream_drops = 2'(drop[P_S]) + 2'(flush && strm_msg.valid);
+    // Stream transfers lost here: a stale queue head, or the output stage at a flush (at most
+    // two; a stale head and a flush together at most three).
+    stream_drops = 2'(drop[P_S]) + (flush ? strm_held : 2'd0);
   end
 
   // ---------------------------------------------------------------------------------------------
