@@ -10,5 +10,7 @@ DNB_FILE_LIST = rtl/fec/fec.f
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config_common.mk
 
-# syn/dnb_d2d.sdc in unit mode: clk is lclk (500 MHz), the same 20 % I/O delays.
+# syn/dnb_d2d.sdc in unit mode for a module alone: clk is lclk (500 MHz), every port with the
+# pins' 20 % input and output delays.
 export DNB_SDC_UNIT = 1
+export DNB_UNIT = alone

@@ -14,6 +14,8 @@ endif
 include $(dir $(lastword $(MAKEFILE_LIST)))config_$(DNB_CONFIG).mk
 
 export DESIGN_NAME = dnb_unit_$(DNB_UNIT)
-# syn/dnb_d2d.sdc in unit mode: clock ports by name (clk is lclk), the top's periods and I/O
-# delays, the same crossing exceptions.
+# syn/dnb_d2d.sdc in unit mode: clock ports by name (clk is lclk), the top's periods, the pin
+# delays, the unit-boundary budgets of the unit's ports (DNB_UNIT names it), the same crossing
+# exceptions.
 export DNB_SDC_UNIT = 1
+export DNB_UNIT

@@ -32,11 +32,14 @@ SYNTH_DESIGN = dnb_d2d_$(CONFIG)
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_DESIGN)/base
 
 # Units of the unit-by-unit flow: name=instance path below the configuration's top. Every unit
-# of dnb_d2d_top is listed once; the top's own logic (reset synchronizers, event merges) is not
-# synthesized in this flow.
+# of dnb_d2d_top is listed once, and top=u_top is the top's own logic (reset synchronizers,
+# crossing-reset gates, event merges, status and error-report assembly), cut out by
+# syn/top_extract.tcl. DNB_ALL_UNITS tells the flow every unit, whichever of them a run takes.
 SYNTH_UNITS = tx_bridge=u_top.u_tx_bridge rx_bridge=u_top.u_rx_bridge packer=u_top.u_packer \
   unpacker=u_top.u_unpacker adapter=u_top.u_adapter phy_tx=u_top.u_phy_tx \
-  phy_rx=u_top.u_phy_rx ltsm=u_top.u_ltsm sideband=u_top.u_sideband regs=u_top.u_regs
+  phy_rx=u_top.u_phy_rx ltsm=u_top.u_ltsm sideband=u_top.u_sideband regs=u_top.u_regs \
+  top=u_top
+export DNB_ALL_UNITS = $(SYNTH_UNITS)
 SYNTH_FLOW_rfctl = whole
 SYNTH_FLOW_bbdfe = units
 SYNTH_FLOW ?= $(SYNTH_FLOW_$(CONFIG))
@@ -47,9 +50,13 @@ UNIT_JOBS ?= 1
 # routing (syn/pnr_units.sh); the table of syn/pnr_table.sh at the end, and a FAIL for any unit
 # with a negative slack at either corner, a router DRC violation or an unrouted net. Not part of
 # the per-landing CI (each unit takes up to about an hour).
+# make pnr-report: the layout summary (syn/pnr_report.tcl: the routed design, its extracted
+# parasitics, syn/dnb_d2d.sdc as it is now) made again for every unit of PNR_UNITS that has a
+# routed design in BUILD, and the table; no layout step runs. Signs off routed units under
+# constraints changed after their layout.
 PNR_UNITS ?= $(SYNTH_UNITS)
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
 
 synth:
 	@test -n "$(filter $(CONFIG),$(SYNTH_CONFIGS))" \
@@ -77,3 +84,8 @@ pnr:
 	@test -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "FAIL pnr: FLOW_HOME does not point to the ORFS flow folder"; exit 1; }
 	FLOW_HOME=$(FLOW_HOME) syn/pnr_units.sh $(CONFIG) $(BUILD) $(JOBS) $(PNR_UNITS)
+
+pnr-report:
+	@test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FAIL pnr-report: FLOW_HOME does not point to the ORFS flow folder"; exit 1; }
+	FLOW_HOME=$(FLOW_HOME) syn/pnr_units.sh --report-only $(CONFIG) $(BUILD) $(JOBS) $(PNR_UNITS)
