@@ -240,10 +240,14 @@ set dnb_unit_budgets {
     {*.rdi.pl_trdy}
     {the PHY transmit's word ready: combinational from the LTSM's pattern select (group
       phy_ctrl) and afe_tx_strobe through the pattern decode and its fanout}}
-  {rdi_tx 0.6
-    {*.rdi.lp_valid *.rdi.lp_data}
-    {transmit words from the adapter (the F68 transmit gearbox's word selection after its
-      registers) to the PHY transmit}}
+  {rdi_tx_data 0.6
+    {*.rdi.lp_data}
+    {transmit words from the adapter (the transmit gearbox's word selection, 900 to 1,000 ps
+      after its registers) to the PHY transmit's lane registers}}
+  {rdi_tx_valid 0.55
+    {*.rdi.lp_valid}
+    {the adapter's transmit word valid (the gearbox's word decode) into the PHY transmit's
+      framing and scrambler control}}
   {rdi_rx 0.25
     {*.rdi.pl_valid *.rdi.pl_data *.rdi.pl_frame_err}
     {received words from the PHY receive's output registers to the adapter}}
@@ -263,17 +267,22 @@ set dnb_unit_budgets {
     {u_ltsm.phy.* u_phy_tx.ctrl.* u_phy_rx.ctrl.*}
     {the LTSM's PHY controls (registers) to both PHY units, kept short for the PHY transmit's
       word ready above}}
-  {sb_rx_ready 0.82
+  {sb_rx_ready 0.75
     {*.sb_train.rx_ready *.sb_linkmgmt.rx_ready}
     {ready of the LTSM and the adapter LSM for a received sideband message: combinational from
-      the message through their message match and state checks}}
-  {sb_rx 0.35
+      the message through their message match and state checks, into the sideband controller's
+      receive register slices}}
+  {sb_rx 0.25
     {*.sb_train.rx_* *.sb_linkmgmt.rx_*}
-    {received sideband messages from the sideband controller's receive queues (read
-      selection after the queue registers)}}
+    {received sideband messages from the register slices after the sideband controller's
+      receive queues}}
+  {sb_tx_ready 0.35
+    {*.sb_train.tx_ready *.sb_linkmgmt.tx_ready}
+    {the sideband transmit queues' ready (the full compare of the queue's pointers after their
+      registers)}}
   {sb_tx 0.25
     {*.sb_train.tx_* *.sb_linkmgmt.tx_*}
-    {sideband messages to send and the transmit queues' ready, from registers on both sides}}
+    {sideband messages to send, from the registers of the LTSM and the adapter LSM}}
   {sb_lock 0.4
     {u_*.sb_rx_locked u_*.sb_tx_align_done}
     {the sideband controller's receive lock and transmit alignment per module: registers, and

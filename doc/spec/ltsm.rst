@@ -353,8 +353,8 @@ parts, each rounded up:
        not the complement of the idle byte before it) + 1 (a receive word boundary inside a byte)
      - 90
    * - receive registers and the crossing of the restart pulse into ``lclk``: the header-only
-       sideband message latency was measured as 88 to 93 ``lclk`` cycles in ``regs_loopback``, of
-       which 60 are the 12 bytes on the wire, so about 33 for the registers and crossings
+       sideband message latency was measured as 89 to 94 ``lclk`` cycles in ``regs_loopback``, of
+       which 60 are the 12 bytes on the wire, so about 34 for the registers and crossings
      - 35
    * - LTSM: cause, stall request, the adapter's stall acknowledge at a flit boundary, transition
        and the registered ``pl_state_sts``

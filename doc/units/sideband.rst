@@ -99,8 +99,8 @@ Ports
    * - ``dnb_sb_msg_if.ctrl sb_train, sb_linkmgmt``
      - lclk
      - the TRAIN (LTSM) and LINKMGMT (adapter LSM) classes: ``tx_valid``/``tx_ready`` into the
-       transmit queue, ``rx_valid``/``rx_msg`` the head of the receive queue, popped by the client
-       with ``rx_ready``
+       transmit queue, ``rx_valid``/``rx_msg`` the head of the receive queue after a register
+       slice (``dnb_skid_buffer``), popped by the client with ``rx_ready``
    * - LTSM control (in)
      - lclk
      - ``sbinit_active``, ``sb_module_up[NM]``, ``sb_up`` (levels)
@@ -249,7 +249,8 @@ Crossings and resets
      - 131 bits ``{module, has_data, hdr, data}``
    * - receive queues, sbclk to lclk (X14)
      - ``dnb_fifo_async`` x 4, depth 8
-     - 129 bits ``sb_msg_t``; the queue head is what the client sees
+     - 129 bits ``sb_msg_t``; the queue head is what the client sees (TRAIN and LINKMGMT through
+       a ``dnb_skid_buffer`` each)
    * - receive events, sbclk to lclk
      - ``dnb_fifo_async``, depth 4
      - event kind and 16-bit context
@@ -276,11 +277,12 @@ transmitter; a received packet is in its holding register 2 cycles after the wor
 CRC byte and is written into its queue in the cycle it is picked. Measured from the cycle a
 TRAIN or LINKMGMT message is taken (``tx_valid`` and ``tx_ready``) to the rise of ``rx_valid``,
 with nothing else of its class in flight, in near-end loopback (no channel; 100 MHz ``sbclk``,
-500 MHz ``lclk``): header-only messages (12 bytes on the wire, 60 lclk cycles) 88 to 93 lclk
-cycles, messages with data (20 bytes, 100 cycles) 128 to 133 (``make test TESTS=regs_loopback``,
+500 MHz ``lclk``): header-only messages (12 bytes on the wire, 60 lclk cycles) 89 to 94 lclk
+cycles, messages with data (20 bytes, 100 cycles) 129 to 134 (``make test TESTS=regs_loopback``,
 LATENCY lines of ``dnb_sideband_sva``, seeds 1 to 3, both dies). The part beyond the bytes on the
-wire, about 30 cycles, is spent in the two crossings, the engines' registers and the CRC check
-(not measured stage by stage). Requester:
+wire, about 30 cycles, is spent in the two crossings, the engines' registers, the CRC check and
+the receive register slice of the TRAIN and LINKMGMT classes (one cycle; not measured stage by
+stage). Requester:
 the request reaches the REGREQ queue 2 cycles after ``mbox_go``; ``mbox_done`` follows the cycle
 of the matching completion, or ``remote_timeout + 1`` cycles after ``mbox_go``.
 
@@ -290,8 +292,11 @@ Timing
 The packet engine runs in ``sbclk`` (100 MHz in the latency figures of the chapter "Sideband
 controller"): the CRC is a 128-input XOR tree (7 levels) and a 2:1 select, registered in both
 directions; everything else is byte-wide. The lclk side has no wide logic: the requester's 24-bit
-down counter, small state machines, the error merge; the queue heads feed the clients directly
-(the LTSM's and LSM's acceptance logic is theirs). No synthesis or timing result for this unit is
+down counter, small state machines, the error merge; the TRAIN and LINKMGMT queue heads feed
+their clients through a register slice each (``dnb_skid_buffer``: registered valid, data and
+queue pop), so that neither the queue's read selection nor the clients' combinational ready (the
+LTSM's and LSM's acceptance logic) forms a path across the units; the other queue heads feed
+the requester and responder directly. No synthesis or timing result for this unit is
 claimed here.
 
 Parameters and elaboration checks

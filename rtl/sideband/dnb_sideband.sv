@@ -6,13 +6,13 @@
 //   one receive event queue (X14: drops with their report context), dnb_cdc_sync per status and
 //   control bit (X15, among them the reset notice request, from the lclk reset until the first
 //   SBINIT) and dnb_cdc_pulse for the partner restart. lclk: the TRAIN and LINKMGMT
-//   clients on dnb_sb_msg_if (a received message waits at its queue head until the client pops
-//   it), the remote register access (dnb_sb_requester for the mailbox, dnb_sb_responder for the
+//   clients on dnb_sb_msg_if (a received message passes a register slice after its queue and
+//   waits there until the client pops it), the remote register access (dnb_sb_requester for the mailbox, dnb_sb_responder for the
 //   partner's requests on reg_host), the choice of the transmit module (SBINIT_DONE_* on the
 //   module named in sb_module, everything else on the message module: the lowest up module),
 //   and the events and error report (dnb_sb_err_merge).
 // Latency (lclk cycles at 500 MHz lclk, 100 MHz sbclk, near-end loopback): header-only message
-//   88 to 93 from tx_valid to rx_valid (12 bytes on the wire), with data 128 to 133 (20 bytes).
+//   89 to 94 from tx_valid to rx_valid (12 bytes on the wire), with data 129 to 134 (20 bytes).
 // Handshakes: dnb_sb_msg_if valid/ready both ways; dnb_reg_if host; mbox_go / mbox_done pulses.
 // Resets: sb_rst_n for the engine, rst_n for lclk logic, sbx_rst_n / lx_rst_n (both domains'
 //   reset inputs ANDed and synchronized into sbclk / lclk) for every crossing cell.
@@ -358,13 +358,36 @@ module dnb_sideband #(
     );
   end
 
-  assign sb_train.rx_valid          = rxq_rd_valid[CLS_TRAIN];
-  assign sb_train.rx_msg            = rxq_rd_data[CLS_TRAIN];
-  assign rxq_rd_ready[CLS_TRAIN]    = sb_train.rx_ready;
+  // TRAIN and LINKMGMT heads reach their clients through a register slice: the queue's read
+  // select after its read pointer, and the clients' combinational ready (the LTSM's and the
+  // LSM's message match) back into the read pointer, would otherwise make one path across the
+  // units in each direction. The slice adds one lclk cycle to the received message; it is reset
+  // with the queue's read side, so a crossing reset empties both.
+  dnb_skid_buffer #(
+      .WIDTH(MSG_W)
+  ) u_train_rx_slice (
+      .clk      (clk),
+      .rst_n    (lx_rst_n),
+      .in_valid (rxq_rd_valid[CLS_TRAIN]),
+      .in_ready (rxq_rd_ready[CLS_TRAIN]),
+      .in_data  (rxq_rd_data[CLS_TRAIN]),
+      .out_valid(sb_train.rx_valid),
+      .out_ready(sb_train.rx_ready),
+      .out_data (sb_train.rx_msg)
+  );
 
-  assign sb_linkmgmt.rx_valid       = rxq_rd_valid[CLS_LINKMGMT];
-  assign sb_linkmgmt.rx_msg         = rxq_rd_data[CLS_LINKMGMT];
-  assign rxq_rd_ready[CLS_LINKMGMT] = sb_linkmgmt.rx_ready;
+  dnb_skid_buffer #(
+      .WIDTH(MSG_W)
+  ) u_linkmgmt_rx_slice (
+      .clk      (clk),
+      .rst_n    (lx_rst_n),
+      .in_valid (rxq_rd_valid[CLS_LINKMGMT]),
+      .in_ready (rxq_rd_ready[CLS_LINKMGMT]),
+      .in_data  (rxq_rd_data[CLS_LINKMGMT]),
+      .out_valid(sb_linkmgmt.rx_valid),
+      .out_ready(sb_linkmgmt.rx_ready),
+      .out_data (sb_linkmgmt.rx_msg)
+  );
 
   // Receive events (X14): drops with their report context
   dnb_fifo_async #(
