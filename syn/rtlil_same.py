@@ -3,10 +3,11 @@
 
 Two cut-outs of one unit from two elaborations of the configuration differ in what does not
 change the design: the source locations (src attributes), the counter of generated names
-(autoidx) and the numbers in generated names ($procmux$53404, $auto$rtlil.cc:3488:NotGate$2),
-which count across the whole configuration and so shift when any other unit changes. Each file is
-read with those removed and the generated names numbered in order of first appearance; the exit
-status is 0 when the results are equal, 1 otherwise.
+(autoidx), the numbers in generated names ($procmux$53404, $auto$rtlil.cc:3488:NotGate$2),
+which count across the whole configuration and so shift when any other unit changes, and the
+order in which the modules are written. Each file is read with those removed: its modules are
+taken apart, the generated names of each module numbered in order of first appearance in it, and
+the modules sorted by name; the exit status is 0 when the results are equal, 1 otherwise.
 
 Usage: rtlil_same.py A B
 """
@@ -16,8 +17,8 @@ import sys
 GENERATED = re.compile(r"(\$[^\s$]*\$)([0-9]+)")
 
 
-def canonical(path):
-    """The lines of an RTLIL file without locations, with generated names renumbered."""
+def canonical_module(lines):
+    """One module's lines with its generated names renumbered from 0."""
     numbers = {}
 
     def renumber(match):
@@ -26,14 +27,33 @@ def canonical(path):
             numbers[key] = len(numbers)
         return f"{match.group(1)}{numbers[key]}"
 
-    lines = []
+    return [GENERATED.sub(renumber, line) for line in lines]
+
+
+def canonical(path):
+    """The modules of an RTLIL file, without locations, renumbered, sorted by their header."""
+    modules = []
+    current = []
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             stripped = line.strip()
             if stripped.startswith("attribute \\src ") or stripped.startswith("autoidx "):
                 continue
-            lines.append(GENERATED.sub(renumber, line))
-    return lines
+            current.append(line)
+            # Module attributes precede "module"; a module ends with an "end" at column 0.
+            if line.rstrip("\n") == "end":
+                modules.append(canonical_module(current))
+                current = []
+    if current:
+        modules.append(canonical_module(current))
+
+    def header(module):
+        for line in module:
+            if line.startswith("module "):
+                return line
+        return ""
+
+    return sorted(modules, key=header)
 
 
 def main():
