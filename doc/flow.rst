@@ -54,8 +54,25 @@ Make targets
 
 ``make synth CONFIG=rfctl`` (or ``CONFIG=bbdfe``)
   Synthesis of one shipped configuration with the OpenROAD flow scripts on ASAP7 and its
-  post-synthesis timing report (``syn/synth.mk``; settings, constraints and results in
-  ``syn/README.rst``). Not part of CI.
+  post-synthesis timing report at the slow corner for setup and the fast corner for hold
+  (``syn/synth.mk``; settings, constraints and results in ``syn/README.rst``). RF-control runs
+  as one flat design by default and ``SYNTH_FLOW=units`` unit by unit; Baseband-DFE runs unit
+  by unit (``UNIT_JOBS`` units at a time): each unit of ``dnb_d2d_top`` and the top's own logic
+  (reset synchronizers, crossing-reset gates, event merges, status and error-report assembly) is
+  cut out of the elaborated configuration and synthesized and timed as its own top under
+  ``syn/dnb_d2d.sdc`` in unit mode. Before the units, the budget check compares the
+  unit-boundary budgets of the SDC on every net of the elaborated top and stops the run on a
+  mismatch. Not part of CI.
+
+``make pnr CONFIG=rfctl PNR_UNITS="..."``
+  Layout unit by unit (``syn/pnr_units.sh``): each unit of ``PNR_UNITS`` synthesized as in the
+  unit flow, then floorplan, placement, clock-tree synthesis, routing and the flow's final
+  report (which extracts the parasitics), then ``syn/pnr_report.tcl`` times the routed unit with
+  those parasitics under ``syn/dnb_d2d.sdc`` at both corners, and ``syn/pnr_table.sh`` prints
+  the table and fails a unit with a negative setup or hold slack, a router violation or an
+  unrouted net. ``make pnr-report`` makes the timing report and the table again for the units
+  of ``PNR_UNITS`` that are routed in ``BUILD``, under the SDC as it is now, with no layout step.
+  Not part of CI (a unit takes up to hours).
 
 ``make gates CONFIG=rfctl``
   Gate-level checks of the netlist of ``make synth`` with the same ``BUILD``

@@ -47,11 +47,32 @@ Clocks and resets
   its own running clock.
 * Every clock-domain crossing is inside the block and goes through the common cells
   (``dnb_cdc_sync``, ``dnb_cdc_pulse``, ``dnb_cdc_handshake``, ``dnb_fifo_async``,
-  ``dnb_rst_sync``). For static timing, declare the four clocks asynchronous to each other
-  (``set_clock_groups -asynchronous``) and constrain the data paths of ``dnb_cdc_handshake`` and
-  of the async FIFOs' memories with a maximum delay of one destination period (the cells' headers
-  describe these paths). No timing constraint files are shipped with this release (see the
-  README's known issues).
+  ``dnb_rst_sync``).
+* Constraints: use ``syn/dnb_d2d.sdc``, one file for both configurations (OpenSTA's Tcl dialect of
+  SDC; read it for the block as top, without the environment variable ``DNB_SDC_UNIT``, which
+  selects the project's unit-by-unit flow). It creates the four clocks on the ports ``lclk``,
+  ``aclk`` (2,000 ps), ``pclk`` and ``sbclk`` (10,000 ps) and holds these exceptions, each with its
+  reason in the file; nothing else is relaxed (no multicycle path, no other false path):
+
+  - the four clocks asynchronous to each other (``set_clock_groups -asynchronous
+    -allow_paths``). Every path from a register of one clock to a register of another is instead
+    bounded by one period of the destination clock, measured on the data path alone
+    (``set_max_delay -ignore_clock_latency``), with no hold check
+    (``set_false_path -hold``): the handshake data of ``dnb_cdc_handshake`` (``src_data_q`` to the
+    destination logic), the storage of ``dnb_fifo_async`` (``mem_q`` to the read data) and every
+    synchronizer input;
+  - the gray pointers of every ``dnb_fifo_async`` (``wr_gray_q`` into ``u_wr_ptr_sync``,
+    ``rd_gray_q`` into ``u_rd_ptr_sync``): a maximum delay of the shortest of the four periods
+    (2,000 ps), so that the arrival spread between the bits of a pointer stays below the shorter
+    of the FIFO's two periods and the synchronized value is one the source has held;
+  - false paths from the four reset inputs (asynchronous assertion into ``dnb_rst_sync``;
+    deassertion is re-timed by its two stages) and from ``afe_pll_lock`` and
+    ``afe_rx_clk_lock`` (asynchronous status sampled by a ``dnb_cdc_sync``);
+  - port delays: every port is in the clock of chapter "Top-level ports" and has an input or
+    output delay of 20 % of that clock's period for setup, and for hold a minimum input delay of
+    0 ps and a minimum output delay of -35 ps (the receiving flop's hold time at the fast corner);
+    each input is driven by a ``BUFx2_ASAP7_75t_R`` and each output loads 4 fF. Replace the port
+    delays by the budget of the surrounding logic once it is known.
 
 Front end and channel
 ---------------------
