@@ -26,8 +26,9 @@ and AXI4-Stream traffic through the data-width converters (its throughput target
 known issues). Three test configurations of the parameter range (four 16-lane modules, one
 64-lane module, two 16-lane modules without spares) are linted, elaborated and run at the top
 level. CI (`make ci`) runs lint, test, elab, coverage, the formal proofs and the planted faults
-(mutants); the layout target has laid out two units so far and the gate-level checks of
-RF-control pass (known issues). This is not a release: release 1.0 waits for the layout of
+(mutants); the constraints give every port a minimum delay and every unit boundary an exact
+budget, the layout is timed with extracted parasitics, one unit of RF-control signs off under
+them, and the gate-level checks of RF-control pass on an earlier netlist (known issues). This is not a release: release 1.0 waits for the layout of
 every RF-control unit, the mixed-pair throughput target and a CI that fits a 2-core machine
 (known issues). Three next-release features run at the top level: module failover, forward
 error correction on the F256 flit (selected by register) and margin sweeps with link-health
@@ -260,7 +261,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Module failover, Baseband-DFE, from ACTIVE under traffic | ACTIVE on one module about 3,180 cycles after a forwarded-clock loss and 3,610 after five stuck lanes; rejoin by command and at a retrain | `make test TESTS=failover_bbdfe` |
 | After failover to one module, 4 KB writes and saturated stream (targets 85 % payload of the remaining lanes, 32 AXI to AXI, enforced) | payload 90.5 % both ways, AXI to AXI 26.1 cycles idle; FDI to FDI 15 cycles (printed; the 14-cycle target is the full link's) | `make test TESTS=perf_failover_bbdfe` |
 | Margin sweep in ACTIVE on the spare lanes under AXI traffic (W rate within 5 %, each margin within one step of the channel's eye, enforced) | W beats per cycle before / during the sweep: RF-control 0.252 / 0.248, 0.249 / 0.249, 0.240 / 0.243; Baseband-DFE 0.806 / 0.804, 0.807 / 0.805; every margin equal to the model's eye | `make test TESTS="margin_active_rfctl margin_active_bbdfe" SEEDS=all` |
-| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 88 to 93 link-clock cycles, with data 128 to 133 (seeds 1 to 3, both dies; on the tree before this README's changes) | `make test TESTS=regs_loopback` |
+| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 89 to 94 link-clock cycles, with data 129 to 134 (seed 1, both dies; one cycle more than before the receive-head register slices of the sideband controller) | `make test TESTS=regs_loopback` |
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
@@ -268,7 +269,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 94.6 % lines, 93.2 % branches over `rtl/` (258 data files of 184 tests, the CI seed tier of both configurations, the mixed pair and the test configurations; the known-failing `wconv_perf` writes none); per unit `lsm` 69.5 % / 72.2 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 36 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
-| Layout of RF-control, unit by unit, WC and BC | `ltsm`: 8,550 cells, 42.8 % utilization, setup +350.3 ps (WC) and +783.5 ps (BC), hold +74.8 and +37.5 ps, no DRC violation, no unrouted net (commit e0870a3); `phy_tx`: 7,608 cells, 41.6 %, setup +823.8 ps (WC) and +1,016.2 ps (BC), hold +86.6 and +44.4 ps, no DRC violation, no unrouted net (commit e2fb24d); the other eight units not laid out yet | `make pnr CONFIG=rfctl` |
+| Layout of RF-control, unit by unit, WC and BC, with the extracted parasitics under `syn/dnb_d2d.sdc` of this tree | `phy_tx` (routed on commit 27fb22f; `rtl/phy_tx` unchanged since): 9,655 cells, 44.5 % utilization, setup +161.8 ps (WC) and +326.6 ps (BC), hold +82.4 and +30.4 ps, no DRC violation, no unrouted net: **pass**; `sideband` (routed on 27fb22f, before its receive-head slices): 25,999 cells, 50.0 %, setup **-467.5 ps** (WC) and **-19.3 ps** (BC), hold +57.8 and +16.2 ps, no DRC violation, no unrouted net: fails (the path fixed since, not laid out again); the other nine units not laid out under these constraints | `make pnr CONFIG=rfctl`, then `make pnr-report CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
 | CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on commit 5819497 (this README's tree before the TX bridge output stages and the constraint work, see known issues), 8 cores shared with a layout run of 4 threads and a synthesis run the whole time: 93 min 25 s wall, 408 CPU-minutes (399 user, 9 system); lint 182 s (70 checks pass), test 3,738 s wall and 19,010 s CPU (56 builds 8,284 s, seeds 10,723 s; 258 passed, 0 failed, 1 known-fail), elab 555 s (pass), coverage 25 s (pass), formal 185 s (14 proofs pass), mutants 912 s (**failed**: 2 rows whose lines had been rewritten, moved after the run). Both aims **missed**: 93 min against 30 on 8 cores (on a loaded machine); about 205 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
@@ -305,14 +306,32 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
 - **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
   mixed-pair throughput target to be met and CI to fit a 2-core machine; each is open below.
   The gate-level checks pass and no known-failing test but `wconv_perf` remains.
-- **Layout: two units of RF-control laid out** (`make pnr CONFIG=rfctl`, `syn/README.rst`,
-  section "Layout"): the LTSM (8,550 cells, commit e0870a3; its RTL has changed since, the split
-  into units and the partner reset rule, and it was not laid out again) and the logical PHY
-  transmit (7,608 cells, commit e2fb24d, unchanged since) pass: no negative setup or hold slack
-  at WC and BC, no router DRC violation, no unrouted net. The other eight units have not been
-  laid out: on the shared, loaded machine detailed routing took over two hours for 7,600 cells;
-  the largest units (the bridges, about 84,000 and 125,000 cells with the hierarchy kept) must
-  be split to fit the machine's memory.
+- **Layout: one unit of RF-control signs off under the constraints of this tree**
+  (`make pnr CONFIG=rfctl`, `make pnr-report CONFIG=rfctl`, `syn/README.rst`, section
+  "Layout"): the logical PHY transmit (9,655 cells) has no negative setup or hold slack at WC and
+  BC with the extracted parasitics, no router DRC violation and no unrouted net. The sideband
+  controller was routed (no DRC violation, no unrouted net) before its receive-head register
+  slices and fails setup on the receive queue heads (-467.5 ps WC, -19.3 ps BC); the fixed RTL
+  was not laid out. The earlier layouts of the LTSM and of the PHY transmit were timed without
+  parasitics and without minimum port delays, and are superseded. The other nine units,
+  including the top's own logic, have not been laid out under these constraints: one layout
+  run per session on the shared machine routed two units in 4 h 45 min; the largest units
+  (the bridges, 40,593 and 80,145 cells in the unit flow) may need to be split to fit the
+  machine's memory. Layout attempts on this target have now spanned three sessions: listed,
+  not closed.
+- **Unit-boundary budgets and the synthesis of this tree** (`make synth CONFIG=rfctl
+  SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`): every RF-control unit and
+  the top's own logic meet setup at WC under the exact budgets (worst +43.5 ps, the top's event
+  merge into the register block; units +153 to +377 ps); their pre-layout hold violations (pins
+  and a flop straight into memory macros, up to -42.2 ps) are left to the layout's hold repair.
+  Baseband-DFE under the same SDC: the TX bridge (+143.2 ps), the packer (+62.9 ps) and the
+  unpacker (+111.5 ps) meet setup; the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a
+  register path inside the unit, the R return's dequeue tag into the reorder buffer's head slot
+  (aclk), not fixed in the RTL; the adapter, both logical PHY units, the LTSM, the sideband
+  controller, the register block and the top's own logic of Baseband-DFE were not timed under
+  this SDC (the run had not finished at the close). The unit netlists are of tree 27fb22f except
+  the TX bridge and the sideband controller: the F68 receive ring, the merged error counts, the
+  clock-lock register and the lost-response answer of this tree are not synthesized.
 - **RF-control area: 304,988 cells against the goal of under 200,000** (`make synth
   CONFIG=rfctl`, commit d53eaca, best figure after two attempts: crossing queues 4 deep, then a
   clock gate per entry in every flop array through `dnb_clk_gate`, 343,743 before it). The flop
