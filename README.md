@@ -322,7 +322,7 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
 - **Unit-boundary budgets and the synthesis of this tree** (`make synth CONFIG=rfctl
   SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`): every RF-control unit and
   the top's own logic meet setup at WC under the exact budgets (worst +43.5 ps, the top's event
-  merge into the register block; units +153 to +377 ps); their pre-layout hold violations (pins
+  merge into the register block; units +163 to +377 ps); their pre-layout hold violations (pins
   and a flop straight into memory macros, up to -42.2 ps) are left to the layout's hold repair.
   Baseband-DFE under the same SDC: the TX bridge (+143.2 ps), the packer (+62.9 ps) and the
   unpacker (+111.5 ps) meet setup; the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a
