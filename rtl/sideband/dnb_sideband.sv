@@ -5,12 +5,12 @@
 //   sbclk, X13, depth SB_TXQ_DEPTH) and a receive queue (sbclk to lclk, X14, depth SB_RXQ_DEPTH),
 //   one receive event queue (X14: drops with their report context), dnb_cdc_sync per status and
 //   control bit (X15, among them the reset notice request, from the lclk reset until the first
-//   SBINIT) and dnb_cdc_pulse for the partner restart. lclk: the TRAIN and LINKMGMT
-//   clients on dnb_sb_msg_if (a received message passes a register slice after its queue and
-//   waits there until the client pops it), the remote register access (dnb_sb_requester for the mailbox, dnb_sb_responder for the
-//   partner's requests on reg_host), the choice of the transmit module (SBINIT_DONE_* on the
-//   module named in sb_module, everything else on the message module: the lowest up module),
-//   and the events and error report (dnb_sb_err_merge).
+//   SBINIT) and dnb_cdc_pulse for the partner restart. lclk: the TRAIN and LINKMGMT clients on
+//   dnb_sb_msg_if (a received message passes a register slice after its queue and waits there
+//   until the client pops it), the remote register access (dnb_sb_requester for the mailbox,
+//   dnb_sb_responder for the partner's requests on reg_host), the choice of the transmit module
+//   (SBINIT_DONE_* on the module named in sb_module, everything else on the message module: the
+//   lowest up module), and the events and error report (dnb_sb_err_merge).
 // Latency (lclk cycles at 500 MHz lclk, 100 MHz sbclk, near-end loopback): header-only message
 //   89 to 94 from tx_valid to rx_valid (12 bytes on the wire), with data 129 to 134 (20 bytes).
 // Handshakes: dnb_sb_msg_if valid/ready both ways; dnb_reg_if host; mbox_go / mbox_done pulses.
