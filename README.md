@@ -326,10 +326,12 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   and a flop straight into memory macros, up to -42.2 ps) are left to the layout's hold repair.
   Baseband-DFE under the same SDC: the TX bridge (+143.2 ps), the packer (+62.9 ps), the
   unpacker (+111.5 ps), the adapter (+125.7 ps) and the logical PHY transmit (+178.2 ps) meet
-  setup; the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a
+  setup; the logical PHY receive fails by **-326.6 ps** from the margin control field of the
+  register block into the read enables of the margin results memory's 64 macros (the controls
+  are not registered at the unit's input; not fixed); the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a
   register path inside the unit, the R return's dequeue tag into the reorder buffer's head slot
-  (aclk), not fixed in the RTL; the logical PHY receive, the LTSM, the sideband controller,
-  the register block and the top's own logic of Baseband-DFE were not timed under this SDC (the run had not finished at the close). The unit netlists are of tree 27fb22f except
+  (aclk), not fixed in the RTL; the LTSM, the sideband controller, the register block and the
+  top's own logic of Baseband-DFE were not timed under this SDC (the run had not finished at the close). The unit netlists are of tree 27fb22f except
   the TX bridge and the sideband controller: the F68 receive ring, the merged error counts, the
   clock-lock register and the lost-response answer of this tree are not synthesized.
 - **RF-control area: 304,988 cells against the goal of under 200,000** (`make synth
