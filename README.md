@@ -314,11 +314,11 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   slices and fails setup on the receive queue heads (-467.5 ps WC, -19.3 ps BC); the fixed RTL
   was not laid out. The earlier layouts of the LTSM and of the PHY transmit were timed without
   parasitics and without minimum port delays, and are superseded. The other nine units,
-  including the top's own logic, have not been laid out under these constraints: one layout
-  run per session on the shared machine routed two units in 4 h 45 min; the largest units
+  including the top's own logic, have not been laid out under these constraints: the last layout
+  run, on the shared machine, routed two units in 4 h 45 min; the largest units
   (the bridges, 40,593 and 80,145 cells in the unit flow) may need to be split to fit the
-  machine's memory. Layout attempts on this target have now spanned three sessions: listed,
-  not closed.
+  machine's memory. This target has been attempted three times: listed, not
+  closed.
 - **Unit-boundary budgets and the synthesis of this tree** (`make synth CONFIG=rfctl
   SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`): every RF-control unit and
   the top's own logic meet setup at WC under the exact budgets (worst +43.5 ps, the top's event
