@@ -304,7 +304,8 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
 ## Known issues
 
 - **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
-  mixed-pair throughput target to be met and CI to fit a 2-core machine; each is open below.
+  Baseband-DFE units to meet timing under the unit-boundary budgets (two fail), the mixed-pair
+  throughput target to be met and CI to fit a 2-core machine; each is open below.
   The gate-level checks pass and no known-failing test but `wconv_perf` remains.
 - **Layout: one unit of RF-control signs off under the constraints of this tree**
   (`make pnr CONFIG=rfctl`, `make pnr-report CONFIG=rfctl`, `syn/README.rst`, section
