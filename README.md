@@ -243,14 +243,14 @@ Each figure names the command that measured it, on this repository at the state 
 | What | Figure | Command |
 |---|---|---|
 | Bring-up, two Baseband-DFE dies, lane skew up to 159 UI, test-length timers | 6,713 to 6,717 link-clock cycles from `LINK_EN` to link up, full width, 8 GT/s, F256 | `make test TESTS=bringup_bbdfe` |
-| Bring-up, two RF-control dies | 6,460 to 6,464 link-clock cycles | `make test TESTS=bringup_rfctl` |
+| Bring-up, two RF-control dies | 6,530 to 6,534 link-clock cycles on die A (6,460 to 6,464 before the sideband receive-head slices; the cause of the difference is not found) | `make test TESTS=bringup_rfctl` |
 | 4 KB writes both ways, W beats per cycle of the sending die's aclk (target 0.9, enforced) | A to B 0.958, B to A 0.994 (seeds 1, 2) | `make test TESTS=wr_4k_throughput` |
 | 4 KB writes and saturated stream both ways, payload of raw lane bandwidth (target 85 %, enforced) | 89.6 to 89.7 % per direction; W 0.934 to 0.936, stream 0.856 to 0.857 beats per cycle (seeds 1, 2) | `make test TESTS=perf_stream` |
 | Stream beat `s_axis` to `m_axis`, idle link, 6-cycle channel (target 32, enforced) | 25.06 to 25.54 link-clock cycles | `make test TESTS=perf_stream` |
 | Stream beat FDI to FDI, idle link, 6-cycle channel (target 14, enforced) | 14 cycles, idle and under load | `make test TESTS=perf_stream` |
 | Credit round trip per pool, 6-cycle channel (budget 47) | 42.7 to 44.8 cycles mean (WREQ_DATA, RSP_HDR, STRM_DATA); 63.6 to 65.1 with the bring-up lane skew | `make test TESTS=perf_stream`, `TESTS=wr_4k_throughput` |
 | Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | 0.32 to 0.34 % per direction scaled from 31 to 38 corruptions at one in 400 strobes (about 32 link-clock cycles lost per corruption, error bound 0.04 to 0.05 %); a direct run at one in 10,000: 0.09 to 0.54 % from 1 to 3 corruptions (seeds 1, 2) | `make test TESTS=err_cost_f256` |
-| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,026 cycles; RF-control 3,143; four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
+| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,055 cycles; RF-control 3,143 and 3,172 (after the sideband receive-head slices); four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
 | NAK_SENT ended on an idle link after a corrupted NOP or last payload flit (bound 96 cycles, enforced) | RF-control, F68: 62 to 64 cycles; Baseband-DFE, F256: 52 to 53 cycles | `make test TESTS="err_nop_idle_f68 err_nop_idle_f256" SEEDS=all` |
 | Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 158 to 163 cycles; Baseband-DFE 163 (was about 6,000) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
@@ -321,20 +321,22 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   machine's memory. This target has been attempted three times: listed, not
   closed.
 - **Unit-boundary budgets and the synthesis of this tree** (`make synth CONFIG=rfctl
-  SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`): every RF-control unit and
-  the top's own logic meet setup at WC under the exact budgets (worst +43.5 ps, the top's event
-  merge into the register block; units +163 to +377 ps); their pre-layout hold violations (pins
-  and a flop straight into memory macros, up to -42.2 ps) are left to the layout's hold repair.
-  Baseband-DFE under the same SDC: the TX bridge (+143.2 ps), the packer (+62.9 ps), the
-  unpacker (+111.5 ps), the adapter (+125.7 ps) and the logical PHY transmit (+178.2 ps) meet
-  setup; the logical PHY receive fails by **-326.6 ps** from the margin control field of the
-  register block into the read enables of the margin results memory's 64 macros (the controls
-  are not registered at the unit's input; not fixed); the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a
-  register path inside the unit, the R return's dequeue tag into the reorder buffer's head slot
-  (aclk), not fixed in the RTL; the LTSM, the sideband controller, the register block and the
-  top's own logic of Baseband-DFE were not timed under this SDC (the run had not finished at the close). The unit netlists are of tree 27fb22f except
-  the TX bridge and the sideband controller: the F68 receive ring, the merged error counts, the
-  clock-lock register and the lost-response answer of this tree are not synthesized.
+  SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`): every RF-control unit and the
+  top's own logic meet setup at WC under the exact budgets (worst +43.5 ps, the top's event merge
+  into the register block; units +163 to +377 ps); their pre-layout hold violations (pins and a flop
+  straight into memory macros, up to -42.2 ps) are left to the layout's hold repair. Baseband-DFE
+  under the same SDC: the TX bridge (+143.2 ps), the packer (+62.9 ps), the unpacker (+111.5 ps),
+  the adapter (+125.7 ps) and the logical PHY transmit (+178.2 ps) meet setup; the logical PHY
+  receive fails by **-326.6 ps** from the margin control field of the register block into the read
+  enables of the margin results memory's 64 macros (the controls are not registered at the unit's
+  input; not fixed); the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a register path
+  inside the unit, the R return's dequeue tag into the reorder buffer's head slot (aclk), not fixed
+  in the RTL; the LTSM (+200.3 ps), the sideband controller (+158.5 ps), the register block (+278.7
+  ps) and the top's own logic (+43.5 ps) of Baseband-DFE meet setup (about 1.93 million cells in
+  all). The unit netlists are of tree 27fb22f except the TX bridge and the sideband controller: the
+  F68 receive ring, the merged error counts, the clock-lock register and the lost-response answer of
+  this tree are not synthesized. The RX bridge path is one inverter driving 152 loads (a trial
+  resizer repair gave +181.8 ps).
 - **RF-control area: 304,988 cells against the goal of under 200,000** (`make synth
   CONFIG=rfctl`, commit d53eaca, best figure after two attempts: crossing queues 4 deep, then a
   clock gate per entry in every flop array through `dnb_clk_gate`, 343,743 before it). The flop
@@ -392,7 +394,7 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   is not synthesized or timed. The whole configuration has not been synthesized as one design
   (its units alone are about 1.7 million cells). Timing is before placement.
 - **Retrain margin on four modules:** the `m4x16` retrain that repairs a lane takes 3,667 cycles
-  against the 4,000 target (Baseband-DFE 3,026); the cause of the difference is not known.
+  against the 4,000 target (Baseband-DFE 3,055); the cause of the difference is not known.
 - **Not exercised by any test:** the sideband receive-queue overflow; a check that
   `CNT_PARTNER_RESET` stays 0 through stale sideband messages (`retrain_traffic` checks it
   through retrains).
