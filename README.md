@@ -480,13 +480,13 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   unit replaces a phase's own link-error proposal of the same cycle, whose error is then not
   reported. The 7- and 8-bit report counts saturate (the capture and the counter then fall short
   alike).
-- **F68 receive ring, sizing:** the backlog bound (chapter "Die-to-die adapter", TG6; unit
-  chapter "Die-to-die adapter and link state manager", "Ring sizing") assumes a word every cycle,
-  so 128- and 256-byte words take a 16-word ring where the unit bench never held more than 6 words on Baseband-DFE: 16,392 more
-  flip-flops there and a 16-input word select, not synthesized; for those widths the argument
-  that the lag does not grow relies on TG2 (at most one flit per cycle from the partner), shown
-  by the bench, not proved. A replay that lands in bytes skipped by the RESYNC lag limit is
-  recovered only by the nak timer (two errors close together; no test).
+- **F68 receive ring, sizing:** the backlog bound (chapter "Die-to-die adapter", TG6; unit chapter
+  "Die-to-die adapter and link state manager", "Ring sizing") assumes a word every cycle, so 128-
+  and 256-byte words take a 16-word ring where the unit bench never held more than 6 words on
+  Baseband-DFE: 16,392 more flip-flops there and a 16-input word select, not synthesized; for those
+  widths the argument that the lag does not grow relies on TG2 (at most one flit per cycle from the
+  partner), shown by the bench, not proved. A replay that lands in bytes skipped by the RESYNC lag
+  limit is recovered only by the nak timer (two errors close together; no test).
 - **Testbench front-end model:** the PLL model stays locked at the old rate across a die's lclk
   reset, while chapter "Integration" asks the front end to return to 2 GT/s on that reset, so a
   die reset at 4 or 8 GT/s trains on a PLL still at the old rate in the testbench. In near-end
@@ -494,16 +494,15 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   checks are right). The register unit bench's model gives `FAILOVER_STATUS` a reset value of 0;
   the bench drives that status itself, so it does not check the block's reset value
   (`regs_reset` does).
-- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the
-  last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run
-  (aim 30) and 408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop (not run with
-  `taskset -c 0,1`). The cuts of chapter "Build and check flow", "CPU budget" (one seed of the
-  target tests in CI, one Yosys read per elaboration target, the unmutated two-die runs of the
-  mutants taken from the test run's pass records, ccache for the mutant builds) took about 43
-  CPU-minutes off the tree they were measured on (287 by measured parts), and the tests of the
-  three next-release features added more than that back. The two-die builds (about 80
-  CPU-minutes) and the Baseband-DFE seeds (about 60) are the rest; the levers left are in that
-  chapter.
+- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the last
+  `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim 30) and
+  408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop
+  (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow", "CPU budget" (one
+  seed of the target tests in CI, one Yosys read per elaboration target, the unmutated two-die runs
+  of the mutants taken from the test run's pass records, ccache for the mutant builds) took about 43
+  CPU-minutes off the tree they were measured on (287 by measured parts), and the tests of the three
+  next-release features added more than that back. The two-die builds (about 80 CPU-minutes) and the
+  Baseband-DFE seeds (about 60) are the rest; the levers left are in that chapter.
 - **Last CI run: mutants failed on two moved lines, and the tree changed after it:** in the
   `.ci/run` above the old texts of m14 (`rtl/regs/dnb_regs_ferr.sv`) and m28
   (`rtl/rx_bridge/dnb_rx_evt_cdc.sv`) were not found, since the first-error changes had
