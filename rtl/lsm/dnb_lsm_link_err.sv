@@ -4,8 +4,9 @@
 //   ACTIVE.any row (PHY stall or retrain, the retrain escalation, LINK_CMD.RETRAIN, a received
 //   LM_RETRAIN_REQ) and the phases RETRAIN_STOP, RETRAIN, LINKERROR (LM_LINKERROR sent, the hold)
 //   and LE_FLUSH. Holds the pulse requests until a phase acts on them (the escalation hold), the
-//   RDI RETRAIN request, the reason of LM_LINKERROR, and the error report: the link-down cause or
-//   a phase's error with its first-error context, else a stale message.
+//   RDI RETRAIN request, the reason of LM_LINKERROR, and the error report: every error of the
+//   cycle (the link-down cause, a phase's own errors, a stale message) as one report of the
+//   lowest code with its first-error context, the others in its further errors.
 // Latency: proposals are combinational; requests, the error report and the stale event are
 //   registered (t+1).
 // Handshakes: none of its own (messages through the LINKMGMT unit).
@@ -249,8 +250,9 @@ module dnb_lsm_link_err (
   end
 
   // -------------------------------------------------------------------------------------------
-  // Error report: the link-down cause or the phase's error, else a stale message; the others of
-  // the cycle count in its further errors
+  // Error report: the errors of the cycle (the link-down cause, a phase's own link-down error
+  // that the LINKERROR row replaced, a phase's error that keeps the link up, a stale message)
+  // as one report, that of the lowest code, with the others counted in its further errors
   // -------------------------------------------------------------------------------------------
 
   logic [ERR_CONTEXT_W-1:0] state_ctx;
@@ -268,34 +270,45 @@ module dnb_lsm_link_err (
     endcase
   endfunction
 
-  logic        [ERR_CONTEXT_W-1:0] le_ctx;
-  logic        [ERR_CONTEXT_W-1:0] perr_ctx;
-  logic        [              1:0] err_count;
-  err_report_t                     err_d;
-
-  assign le_ctx   = ctx_value(st.act.le_ctx_kind, st.act.le_ctx_msg);
-  assign perr_ctx = ctx_value(st.act.perr_ctx_kind, st.act.perr_ctx_msg);
-
-  always_comb begin
-    err_count = 2'(st.act.le && st.act.le_report) + 2'(st.act.perr) + 2'(st.stale_pop);
-    err_d = '0;
-    if (st.act.le && st.act.le_report) begin
-      err_d.valid       = 1'b1;
-      err_d.code        = st.act.le_code;
-      err_d.err_context = le_ctx;
-    end else if (st.act.perr) begin
-      err_d.valid       = 1'b1;
-      err_d.code        = st.act.perr_code;
-      err_d.err_context = perr_ctx;
-    end else if (st.stale_pop) begin
-      err_d.valid       = 1'b1;
-      err_d.code        = ERR_SB_STALE;
-      err_d.err_context = {8'h0, st.head_code, phy_attempt, st.head_attempt};
+  // One error as a report of its own (all zero when there is none).
+  function automatic err_report_t one_err(logic valid, err_code_e code,
+                                          logic [ERR_CONTEXT_W-1:0] err_context);
+    err_report_t r;
+    r = '0;
+    if (valid) begin
+      r.valid       = 1'b1;
+      r.code        = code;
+      r.err_context = err_context;
     end
-    if (err_d.valid) begin
-      err_d.more = ERR_MORE_W'(err_count - 1'b1);
-    end
-  end
+    return r;
+  endfunction
+
+  logic        le_err;
+  logic        repl_err;
+  err_report_t rep_le;
+  err_report_t rep_repl;
+  err_report_t rep_perr;
+  err_report_t rep_stale;
+  err_report_t err_d;
+
+  // The LINKERROR row sets le_report from its own cause; a phase that entered LINKERROR by itself
+  // in the same cycle (a timeout, no common format) is in the proposals.
+  assign le_err = st.act.le && st.act.le_report;
+  assign repl_err = st.down && st.prop.le && st.prop.le_report;
+
+  assign rep_le = one_err(le_err, st.act.le_code, ctx_value(st.act.le_ctx_kind, st.act.le_ctx_msg));
+  assign rep_repl = one_err(
+      repl_err, st.prop.le_code, ctx_value(st.prop.le_ctx_kind, st.prop.le_ctx_msg)
+  );
+  assign rep_perr = one_err(
+      st.act.perr, st.act.perr_code, ctx_value(st.act.perr_ctx_kind, st.act.perr_ctx_msg)
+  );
+  assign rep_stale = one_err(
+      st.stale_pop, ERR_SB_STALE, {8'h0, st.head_code, phy_attempt, st.head_attempt}
+  );
+
+  // Each report carries no further errors yet, so the merges give 1 less than the errors.
+  assign err_d = err_merge_low(err_merge_low(rep_le, rep_repl), err_merge_low(rep_perr, rep_stale));
 
   // -------------------------------------------------------------------------------------------
   // Registers

@@ -60,10 +60,11 @@ module dnb_lsm_phase (
 
   assign raw = px_act.act | pm_act.act | err_act.act;
 
+  // The LINKERROR row comes first. It replaces a phase's own entry into LINKERROR of the same
+  // cycle, whose error the link-error unit still reports from the proposals (st.prop).
   always_comb begin
     act     = raw;
     le_send = 1'b1;
-    // The LINKERROR row comes first.
     if (st.down) begin
       act.le          = 1'b1;
       act.le_report   = st.down_report;
@@ -192,6 +193,7 @@ module dnb_lsm_phase (
   assign st.phase_d      = phase_d;
   assign st.enter        = enter;
   assign st.act          = act;
+  assign st.prop         = raw;
   assign st.le_send      = le_send;
   assign st.active_phase = active_phase;
   assign st.link_reset   = link_reset;

@@ -4,8 +4,8 @@
 //   PM_REMOTE (the responder drains, then LM_PM_ACK), PM_ENTER (the RDI request of L1 or L2;
 //   LM_PM_ACK sent again at each resend timeout while the PHY has not entered the state),
 //   the aborts on traffic at the FDI, L1 and L2 IDLE and WAKE (LM_WAKE_REQ/RSP with resends).
-//   The link-error unit's ACTIVE.any row (retrain) takes precedence in the ACTIVE phases. Holds
-//   the PM flags and registers the PM events.
+//   The link-error unit's ACTIVE.any row (retrain) takes precedence in the ACTIVE phases; a PM
+//   timeout of its cycle is still reported. Holds the PM flags and registers the PM events.
 // Latency: proposals are combinational; flags and events are registered (t+1).
 // Handshakes: none of its own (messages through the LINKMGMT unit).
 module dnb_lsm_pm (
@@ -406,7 +406,22 @@ module dnb_lsm_pm (
     end
   end
 
-  assign pm_act.act = act_run | act_wait | act_remote | act_enter | act_idle | act_wake;
+  // A PM handshake timeout in the cycle the ACTIVE.any row abandons the entry: the retrain
+  // applies (the proposals above are held off), and the timeout is still reported.
+  lsm_act_t act_abandon;
+
+  always_comb begin
+    act_abandon = '0;
+    if (st.retrain_go && st.lsm_expired &&
+        (st.ph[PH_PM_DRAIN] || st.ph[PH_PM_WAIT] || st.ph[PH_PM_REMOTE])) begin
+      act_abandon.perr         = 1'b1;
+      act_abandon.perr_code    = ERR_PM_TIMEOUT;
+      act_abandon.perr_ctx_msg = st.ph[PH_PM_REMOTE] ? lm_idx(LM_PM_ACK) : lm_idx(LM_PM_REQ);
+    end
+  end
+
+  assign
+      pm_act.act = act_run | act_wait | act_remote | act_enter | act_idle | act_wake | act_abandon;
 
   // -------------------------------------------------------------------------------------------
   // Flags

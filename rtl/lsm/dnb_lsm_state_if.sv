@@ -1,11 +1,11 @@
 // dnb_lsm_state_if: state shared by the units of the adapter link state manager (lclk).
-// The phase unit publishes the phase register, its one-hot decode, the next phase, the final
-// actions of the cycle (the units' proposals with the LINKERROR row applied), the timer expiries
-// and the controls decoded from the phase; the LINKMGMT unit publishes the head of the receive
-// queue and the transmit register's state; the parameter-exchange, PM and link-error units
-// publish the registers the others read. Modports: one per unit (phase_unit, msg_unit, px_unit,
-// pm_unit, err_unit), each
-// driving its own signals; every signal has exactly one driving modport.
+// The phase unit publishes the phase register, its one-hot decode, the next phase, the units'
+// proposals and the final actions of the cycle (the proposals with the LINKERROR row applied),
+// the timer expiries and the controls decoded from the phase; the LINKMGMT unit publishes the
+// head of the receive queue and the transmit register's state; the parameter-exchange, PM and
+// link-error units publish the registers the others read. Modports: one per unit (phase_unit,
+// msg_unit, px_unit, pm_unit, err_unit), each driving its own signals; every signal has exactly
+// one driving modport.
 interface dnb_lsm_state_if;
   import dnb_lsm_pkg::*;
 
@@ -14,9 +14,11 @@ interface dnb_lsm_state_if;
   logic [NUM_PHASES-1:0] ph;  // one-hot decode (illegal: LINKERROR)
   lsm_phase_e phase_d;  // next phase
   logic enter;  // phase_d differs from phase
-  // go, nxt and resend of the final actions are used inside the phase unit only.
+  // go, nxt and resend of the final actions are used inside the phase unit only; of the
+  // proposals, only the link-down report is read (the one the LINKERROR row replaces).
   /* verilator lint_off UNUSEDSIGNAL */
   lsm_act_t act;  // final actions of the cycle
+  lsm_act_t prop;  // the units' proposals, before the LINKERROR row
   /* verilator lint_on UNUSEDSIGNAL */
   logic le_send;  // LM_LINKERROR to be sent (act.le)
   logic active_phase;  // RUN and the PM_* phases
@@ -84,6 +86,7 @@ interface dnb_lsm_state_if;
       output phase_d,
       output enter,
       output act,
+      output prop,
       output le_send,
       output active_phase,
       output link_reset,
@@ -210,6 +213,7 @@ interface dnb_lsm_state_if;
       input phase_d,
       input enter,
       input act,
+      input prop,
       input le_send,
       input active_phase,
       input lsm_elapsed,
