@@ -233,7 +233,7 @@ class dnb_lsm_env;
   endtask
 
   function int unsigned tx_pending();
-    return txlog.size() - tx_rd;
+    return unsigned'(txlog.size() - tx_rd);
   endfunction
 
   // Messages with this code sent since the given index of the log.
@@ -279,7 +279,7 @@ class dnb_lsm_env;
     int unsigned loads;
     int unsigned errs;
     loads = n_credits_load;
-    errs = err.obs_q.size();
+    errs = unsigned'(err.obs_q.size());
     vif.link_ctrl.link_en = 1'b1;
     wait_req(RDI_REQ_ACTIVE, 10);
     if (vif.link_up) fail("link_up before the exchange");
@@ -311,7 +311,7 @@ class dnb_lsm_env;
       if (vif.partner_pools[8*i+:8] != PARTNER_POOLS[i]) fail($sformatf("partner pool %0d", i));
     end
     if (vif.link_flit_fmt != ((sel == 3'b010) ? FMT_F68 : FMT_RAW)) fail("link format");
-    if (err.obs_q.size() != errs) fail("an error was reported during the bring-up");
+    if (unsigned'(err.obs_q.size()) != errs) fail("an error was reported during the bring-up");
   endtask
 
   // ACTIVE.RUN to L1 with this die the initiator: PM_REQ = L1 and an idle FDI, LM_PM_REQ (L1),

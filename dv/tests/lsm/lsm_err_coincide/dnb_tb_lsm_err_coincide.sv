@@ -55,6 +55,7 @@ module dnb_tb_lsm_err_coincide;
     case (c)
       CTX_PARAM: return LSM_RESET;
       CTX_PM_WAIT: return LSM_ACTIVE;
+      CTX_WAKE: return LSM_L1;
       default: return LSM_L1;
     endcase
   endfunction
@@ -68,6 +69,7 @@ module dnb_tb_lsm_err_coincide;
     case (k)
       K_PARTNER_LE: return ERR_PARTNER_LINKERROR;
       K_SW_LE: return ERR_SW_LINKERROR;
+      K_NONE, K_PHY_LE, K_RETRAIN: return ERR_NONE;
       default: return ERR_NONE;
     endcase
   endfunction
@@ -88,12 +90,13 @@ module dnb_tb_lsm_err_coincide;
         env.wait_tx_code(LM_PM_REQ, 200);
         tb.link_ctrl.pm_req = PM_REQ_NONE;
       end
-      default: begin
+      CTX_WAKE: begin
         env.bring_up();
         env.enter_l1();
         tb.link_ctrl.pm_req = PM_REQ_NONE;
         env.wait_tx_code(LM_WAKE_REQ, 20);
       end
+      default: env.fail("unknown phase");
     endcase
   endtask
 
@@ -105,6 +108,7 @@ module dnb_tb_lsm_err_coincide;
       K_PARTNER_LE: env.send(LM_LINKERROR, 64'(ERR_NONE));
       K_SW_LE: tb.link_ctrl.link_error_req = 1'b1;
       K_RETRAIN: env.send(LM_RETRAIN_REQ, 64'(ERR_NONE));
+      K_NONE: ;
       default: ;
     endcase
   endtask
@@ -154,7 +158,7 @@ module dnb_tb_lsm_err_coincide;
     lat = (left - 1) - (ready + EARLY);
     for (int d = -MAX_OFS; d <= MAX_OFS; d++) begin
       err_code_e both[$];
-      at   = decision - lat + d;
+      at   = decision - lat + longint'(d);
       what = $sformatf("%s, %s acting %0d cycles from the timeout", c.name(), k.name(), d);
       run(c, k, at, ((at > decision) ? at : decision) + TAIL, r, left, rep, tx_from);
       // The expected reports, in order.
@@ -175,7 +179,7 @@ module dnb_tb_lsm_err_coincide;
       // LM_LINKERROR is sent when the link goes down for any cause but a received one.
       if (k == K_PARTNER_LE) want_le = (c != CTX_PM_WAIT) && (d > 0);
       else want_le = (k != K_RETRAIN);
-      le_sent = env.tx_count(LM_LINKERROR, tx_from);
+      le_sent = int'(env.tx_count(LM_LINKERROR, tx_from));
       if (le_sent != int'(want_le)) begin
         env.fail($sformatf("%s: LM_LINKERROR sent %0d times, expected %0d", what, le_sent, want_le
                  ));
