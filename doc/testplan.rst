@@ -921,6 +921,20 @@ taken from their file headers.
        the next state (rule H2: a record of REPAIRMB in SPEEDCHANGE, LINKINIT_REQ in ACTIVE), with
        an older attempt's request and an earlier state's still stale (``ltsm_early_msg``),
        timeouts.
+   * - ``lsm/lsm_err_coincide``
+     - Adapter LSM alone (RF-control): the PHY's LINKERROR, a received ``LM_LINKERROR``,
+       ``LINK_CMD.LINK_ERROR`` and (PM_WAIT) a received ``LM_RETRAIN_REQ`` acting from 2 cycles
+       before to 2 cycles after the expiry of the handshake timer of RESET.PARAM, ACTIVE.PM_WAIT
+       and L1.WAKE; every error reported once, the lowest code of a cycle captured with the others
+       in its ``more``, the LSM state in the context, ``LM_LINKERROR`` sent unless received;
+       against a model of the error reports written from "First-error capture". Seed 1.
+   * - ``lsm/lsm_phases``
+     - Adapter LSM alone (RF-control): 22 scenarios through the transition table (bring-up, the
+       four kinds of retrain, L1 and L2 entries and exits, a lost ``LM_PM_ACK`` sent again, PM
+       timeouts and aborts, the parameter exchange's resends, timeout and no common format, the
+       implied ``LM_ACTIVE_RSP``, a width mismatch, a stale message, LINKERROR by four causes
+       with the hold and flush); messages and their data against a parameter-exchange model
+       (PX1, PX2), state, RDI request, ``link_up``, epoch, events, reports. Seed 1.
    * - ``regs/regs_apb``, ``regs/regs_apb_rfctl``
      - Register block against its model over APB and the remote host, both configurations: reset
        values, access types, refusals, effective control values, status, counters, first-error

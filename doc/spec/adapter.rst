@@ -459,9 +459,13 @@ States
 Transition table
 ~~~~~~~~~~~~~~~~
 
-Conditions are checked in the order listed; the first that holds applies. "Send X" puts a LINKMGMT
-message into the sideband transmit queue; "receive X" means X is at the head of the receive queue
-and expected in the current phase (it is then popped and acted on).
+Conditions are checked in the order listed; the first that holds applies. When the LINKERROR row
+or the ACTIVE.any row applies in a cycle in which the phase's own error row also holds (a
+``TMR_LSM_TIMEOUT`` expiry, resends exhausted, no common format), that error is still reported
+with the row's (chapter "Register map", "First-error capture"); only its transition and actions
+are not taken. "Send X" puts a LINKMGMT message into the sideband transmit queue; "receive X"
+means X is at the head of the receive queue and expected in the current phase (it is then popped
+and acted on).
 
 .. list-table::
    :header-rows: 1

@@ -144,8 +144,8 @@ lclk.
      - ``adapter_status`` (``status_adapter_t``); ``adapter_events`` (``ev_adapter_t``, one cycle
        each; ``flit_tx`` adds the gearbox's PDS flits to the retry engine's count);
        ``err_report`` (``err_report_t``: the retry engine's and the LSM's report, the lower code
-       wins when both report in one cycle and the other counts in its ``more``; within the LSM a
-       link-down report, a phase's error and a stale message of one cycle likewise)
+       wins when both report in one cycle and the other counts in its ``more``; within the LSM
+       every error of one cycle likewise, section "Error report")
 
 The retry engine's sequence-gap, framing and unsupported-type events have no ``ev_adapter_t``
 field (framing errors are counted by the logical PHY, the others go through the error report) and
@@ -229,14 +229,16 @@ LINKERROR, LE_FLUSH). In each cycle every unit proposes the actions of the phase
 data, error report by code and context kind, and the one-cycle actions other units read:
 resend, PM entry, exit and abort, retrain requests acted on, late ``LM_ACTIVE_RSP`` arrived) and
 zero otherwise; in the ACTIVE phases the PM unit proposes nothing while the link-error unit's
-``retrain_go`` holds. ``dnb_lsm_phase`` ORs the three proposals (the phase is one-hot, so at most
-one is non-zero), applies the LINKERROR row over them (LINKERROR, pop of a received
-``LM_LINKERROR``, no message, no PM entry or exit event) and publishes the result as the final
-actions in ``dnb_lsm_state_if``; the units' flags read the final actions where the LINKERROR row
-overrides them, and their own proposal elsewhere. ``dnb_lsm_msg`` turns the final message code
-and data code into the 64-bit message; ``dnb_lsm_link_err`` turns the final error code and
-context kind into the error report. Each unit's next-state logic is a few blocks by function,
-its registers in one block apart.
+``retrain_go`` holds, except the report of a PM handshake timeout of that cycle (its fields are
+zero in the link-error unit's proposal). ``dnb_lsm_phase`` ORs the three proposals (the phase is
+one-hot, so at most one is non-zero but for that report),
+applies the LINKERROR row over them (LINKERROR, pop of a received ``LM_LINKERROR``, no message,
+no PM entry or exit event, the row's own link-down report) and publishes the result as the final
+actions in ``dnb_lsm_state_if``, and the proposals before the row beside them; the units' flags
+read the final actions where the LINKERROR row overrides them, and their own proposal
+elsewhere. ``dnb_lsm_msg`` turns the final message code and data code into the 64-bit message;
+``dnb_lsm_link_err`` turns the error codes and context kinds into the error report. Each unit's
+next-state logic is a few blocks by function, its registers in one block apart.
 
 The split from one module into these units kept the behaviour cycle for cycle: the LSM before
 the split and after it (both shipped configurations, through a wrapper that brings the
@@ -425,6 +427,20 @@ While ``pl_state_sts`` = RETRAIN in PARAM and ACTIVATE nothing is sent (the time
 requests (``LINK_CMD.RETRAIN``, ``LINK_CMD.LINK_ERROR``, the retry engine's two escalations) are
 held in registers until a phase acts on them; a retrain request is dropped outside the ACTIVE
 phases, PM_ENTER, L1_IDLE and L2_IDLE, a link-error request in IDLE and LINKERROR.
+
+Error report
+~~~~~~~~~~~~
+
+``dnb_lsm_link_err`` makes one ``err_report_t`` of every error of a cycle: the cause of the
+LINKERROR row where it has a code (``ERR_SW_LINKERROR``, ``ERR_PARTNER_LINKERROR``; the PHY's
+LINKERROR or RESET, the link-error escalation, ``proto_down_req`` and ``LINK_EN`` = 0 report
+nothing here); a phase's own entry into LINKERROR (a handshake timeout, no common format), also
+when the LINKERROR row replaces it in the same cycle (read from the proposals before the row); a
+phase's error that keeps the link up (``ERR_PM_TIMEOUT`` of PM_DRAIN, PM_WAIT or PM_REMOTE, also
+in the cycle the ACTIVE.any row abandons the entry; ``ERR_WIDTH_MISMATCH``); and a stale message.
+``err_merge_low`` merges them: the report has the lowest code and its context, and every other
+error adds one to ``more`` (up to three). The report is registered (t+1). The reason of
+``LM_LINKERROR``, and whether it is sent, follow the LINKERROR row's cause when the row applies.
 
 Sideband client
 ~~~~~~~~~~~~~~~
@@ -723,8 +739,6 @@ configurations and the test configurations pass (``make lint``).
 Not built in this release
 -------------------------
 
-* The LSM has no unit test of its own; it runs in every top-level test.
-
 Differences from the specification
 ----------------------------------
 
@@ -741,7 +755,24 @@ Differences from the specification
 Verification
 ------------
 
-There is no unit test of the LSM; it runs inside every top-level test. Its bound checker
+Two unit benches run the LSM alone (``dv/tests/lsm/``, RF-control, ``dnb_adapter_lsm`` with an
+environment that plays the partner's LINKMGMT side, the PHY's RDI state and the register block's
+controls; expected values from a model of the parameter exchange, PX1 and PX2, and a model of the
+error reports written from the chapter "Register map", section "First-error capture"):
+``lsm_err_coincide`` presents the PHY's LINKERROR, a received ``LM_LINKERROR``,
+``LINK_CMD.LINK_ERROR`` and (PM_WAIT) a received ``LM_RETRAIN_REQ`` from 2 cycles before to 2
+cycles after the expiry of the handshake timer of RESET.PARAM, ACTIVE.PM_WAIT and L1.WAKE (63
+runs) and checks every report (code, ``more``, the state in the context) and whether
+``LM_LINKERROR`` is sent; ``lsm_phases`` runs 22 scenarios through the transition table (bring-up,
+four kinds of retrain, L1 asked by this die with both exits, L2 asked by the partner with a wake
+by traffic, a lost ``LM_PM_ACK`` sent again, the PM timeouts of PM_DRAIN, PM_WAIT, PM_REMOTE and
+PM entry, PM aborts in PM_DRAIN and PM_WAIT, the parameter exchange's resends and timeout with
+the LINKERROR hold and flush, no common format, the implied ``LM_ACTIVE_RSP`` with a late and a
+stale one, a width mismatch, and LINKERROR by four causes), checking the messages sent with their
+data, the state, the RDI request, ``link_up``, the epoch, the events and the reports. Not run by
+them: RESET.ACTIVATE's resends, crossed PM requests, L2 asked by this die, PM_ENTER left for
+RETRAIN, the partner's restart in L2 (``LM_PARAM_REQ`` in L2.WAKE), FEC negotiation and the
+Baseband-DFE configuration. The LSM also runs inside every top-level test. Its bound checker
 ``dnb_lsm_pm_sva`` (``dv/assertions``, bound to ``dnb_lsm_pm``) asserts that ``LM_PM_REQ`` and ``LM_PM_ACK`` leave only
 with the retry buffer empty and every received flit acknowledged, that the RDI state request is
 L1 or L2 only with the retry buffer empty and that PM_DRAIN and PM_REMOTE hold the FDI transmit

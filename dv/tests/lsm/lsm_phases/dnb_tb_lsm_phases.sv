@@ -494,6 +494,7 @@ module dnb_tb_lsm_phases;
     sc_no_common();
     sc_implied_rsp();
     for (int c = 0; c < 4; c++) sc_linkerror(c);
+    env.name = "dnb_tb_lsm_phases";
     env.finish($sformatf("%0d scenarios", scenarios));
   end
 
