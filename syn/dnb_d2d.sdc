@@ -25,7 +25,12 @@
 # every end of the net, gives the sending unit an output delay of (1 - x) periods and each
 # receiving unit an input delay of x periods, so the two sides of every unit boundary sum to one
 # period exactly and a path that crosses several units (or the top's own logic) is allowed one
-# period in all. A port that no group of the table names stops the flow.
+# period in all. A port that no group of the table names stops the flow. The delays of a port
+# that faces another unit are taken from the clock's arrival at one register of the unit (the
+# reference register, below), not from the clock port: the neighbouring unit's register sits on
+# the same clock tree of the block, so it is clocked at the unit's insertion delay, not at 0.
+# With ideal clocks (synthesis) the reference adds nothing; with the propagated clocks of layout
+# it adds the tree's delay to the reference register to both sides of the check.
 #
 # DNB_UNIT=alone: a module synthesized alone, outside a configuration (syn/config_fec.mk); every
 # port takes the pin delays. DNB_SDC_QUERY=1: the definitions only, no constraint (the budget check
@@ -60,7 +65,8 @@ set dnb_io_fraction 0.2
 # to 160 ps), so an output may not change earlier than that. Inputs between units: the sending
 # unit (or the top's own logic) is checked against that 35 ps at its output, so the receiving
 # unit may take 35 ps as the earliest arrival; the two hold checks of a unit boundary then add
-# up to the receiver's own hold, as the two setup budgets add up to one period.
+# up to the receiver's own hold, as the two setup budgets add up to one period. Both are taken
+# after the clock's arrival at the unit's reference register (unit mode, above).
 set dnb_pin_in_min_delay 0.0
 set dnb_out_hold 35.0
 set dnb_unit_in_min_delay $dnb_out_hold
@@ -402,12 +408,41 @@ foreach direction {in out} {
     dict lappend dnb_${direction}_sorts [list $clk {*}[dnb_design_port_budget $name]] $port
   }
 }
+# Reference register of each clock for the ports that face another unit: of the unit's
+# rising-edge flip-flops on that clock, the one whose clock pin has the first name in sorted
+# order (the same register before and after clock-tree synthesis, which keeps instance names).
+# Pins of the block keep the clock port as reference: the logic outside the block may be clocked
+# as early as the clock pin, so the hold check from a pin keeps the whole insertion delay of the
+# tree. A clock with no flip-flop in the unit keeps the clock port for every port.
+set dnb_ref_pins [dict create]
+if {$dnb_unit_mode} {
+  foreach clk $dnb_clock_names {
+    set ref_names {}
+    foreach pin [all_registers -rise_clock [get_clocks $clk] -edge_triggered -clock_pins] {
+      set cell [get_cells -of_objects $pin]
+      if {[string match "DFFH*" [get_property $cell ref_name]]} {
+        lappend ref_names [get_full_name $pin]
+      }
+    }
+    if {[llength $ref_names] > 0} {
+      dict set dnb_ref_pins $clk [get_pins [lindex [lsort $ref_names] 0]]
+    }
+  }
+}
+proc dnb_reference_args {clk kind} {
+  if {$kind eq "pin" || ![dict exists $::dnb_ref_pins $clk]} {
+    return {}
+  }
+  return [list -reference_pin [dict get $::dnb_ref_pins $clk]]
+}
+
 dict for {sort ports} $dnb_in_sorts {
   lassign $sort clk kind fraction
   set period [dict get $dnb_clock_periods $clk]
   set min_delay [expr {$kind eq "pin" ? $dnb_pin_in_min_delay : $dnb_unit_in_min_delay}]
-  set_input_delay -max [expr {$period * $fraction}] -clock [get_clocks $clk] $ports
-  set_input_delay -min $min_delay -clock [get_clocks $clk] $ports
+  set ref [dnb_reference_args $clk $kind]
+  set_input_delay -max [expr {$period * $fraction}] -clock [get_clocks $clk] {*}$ref $ports
+  set_input_delay -min $min_delay -clock [get_clocks $clk] {*}$ref $ports
 }
 dict for {sort ports} $dnb_out_sorts {
   lassign $sort clk kind fraction
@@ -415,8 +450,9 @@ dict for {sort ports} $dnb_out_sorts {
   # A pin keeps its fraction for the outside; a unit output leaves (1 - x) periods to the
   # receivers.
   set max_delay [expr {$kind eq "pin" ? $period * $fraction : $period * (1.0 - $fraction)}]
-  set_output_delay -max $max_delay -clock [get_clocks $clk] $ports
-  set_output_delay -min [expr {-$dnb_out_hold}] -clock [get_clocks $clk] $ports
+  set ref [dnb_reference_args $clk $kind]
+  set_output_delay -max $max_delay -clock [get_clocks $clk] {*}$ref $ports
+  set_output_delay -min [expr {-$dnb_out_hold}] -clock [get_clocks $clk] {*}$ref $ports
 }
 
 # Ports are driven and loaded like logic inside the block: a BUFx2 buffer drives each input, and
