@@ -49,8 +49,8 @@ Make targets
 ``make mutants``
   The planted one-line RTL faults of ``dv/mutants/mutants.tsv``, each in a copy of the tree and
   run against its test (``scripts/mutants.py``, section "Mutants"); ``scripts/mutants.py ID...``
-  runs some of them; ``scripts/mutants.py --locate`` only checks that every row's old text is
-  still found in the RTL.
+  runs some of them; ``scripts/mutants.py --locate`` only checks that every row's anchor is
+  still found in the RTL, once.
 
 ``make synth CONFIG=rfctl`` (or ``CONFIG=bbdfe``)
   Synthesis of one shipped configuration with the OpenROAD flow scripts on ASAP7 and its
@@ -673,9 +673,13 @@ bugs planted in a copy under the build folder, never in the product.
 
 For each row ``scripts/mutants.py``:
 
-- finds the old text: the line whose text, without leading and trailing blanks, equals the old
-  text, nearest the recorded line within 60 lines; none, or two at the same distance, is an error
-  (the table no longer matches the RTL), and so is a row whose new text equals its old text;
+- finds the row's anchor within 60 lines of the recorded line: the line whose text, without
+  leading and trailing blanks, equals the old text and, where the row's ``context`` column is not
+  empty, whose next line's text equals the context (for an old text such as ``if (!rst_n) begin``
+  that a file holds more than once). An anchor found there more than once is an error, since the
+  mutant may not sit on the drawn line, and so is one not found (the table no longer matches the
+  RTL) and a row whose new text equals its old text; the fault replaces the old text in that
+  one line;
 - copies ``rtl/``, ``dv/`` and ``sw/`` to ``BUILD/mutants/<id>/tree`` by hard links and writes
   the mutated file anew there (the tree itself is never written);
 - builds the test's bench as ``scripts/run_tests.py`` does (same Verilator and compiler options,
@@ -710,11 +714,11 @@ For each row ``scripts/mutants.py``:
 A mutant is killed when the seed fails as ``make test`` judges a seed: a non-zero exit code, a
 line with ``TEST FAILED``, ``%Error`` or ``%Fatal`` (the testbench's cycle watchdog and every bound
 checker end that way), or no ``TEST PASSED`` line. A build failure, a wall-clock time-out or an
-old text not found is an error, never a kill. A survivor fails the run unless its row says
-``waived: <reason>``; more than two waivers fail it too. The run prints one line per mutant
-(``KILLED``, ``SURVIVED``, ``WAIVED`` or ``ERROR``, the line, test, seed, wall time and the
-failure the test reported) and closes with ``mutants: PASS (...)`` or ``mutants: FAIL (...)``
-with the wall and CPU time of the run.
+anchor not found, or found more than once, is an error, never a kill. A survivor fails the run
+unless its row says ``waived: <reason>``; more than two waivers fail it too. The run prints one
+line per mutant (``KILLED``, ``SURVIVED``, ``WAIVED`` or ``ERROR``, the line, test, seed, wall
+time and the failure the test reported) and closes with ``mutants: PASS (...)`` or
+``mutants: FAIL (...)`` with the wall and CPU time of the run.
 
 Gate-level checks
 -----------------

@@ -2,18 +2,19 @@
 """Run the planted one-line RTL faults of dv/mutants/mutants.tsv against their tests (make mutants).
 
 Each mutant is applied to a copy of rtl/, dv/ and sw/ under BUILD/mutants/<id>/ (hard links, the
-mutated file written anew), never to the tree itself. Its line is found by its old text within
-WINDOW lines of the recorded line. The test's bench is built with the options of
-scripts/run_tests.py and one seed is run. A mutant is killed when the seed fails (exit code,
-"TEST FAILED", "%Error" or "%Fatal", or no "TEST PASSED"; the testbench's cycle watchdog is such
-a failure). A build error, a wall-clock time-out or an old text not found is an error, never a
-kill. Two-die benches are built once unmutated (BUILD/mutants/base/), each mutant's seed is
-first run there (an unmutated failure is an error) unless make test passed it on a tree of the
-same digest (its BUILD/tests/<test>/seed<N>.pass record), and each mutant recompiles only the
-generated files that differ. The run fails on any survivor not waived, any error or
-more than two waivers. See doc/flow.rst, "Mutants".
+mutated file written anew), never to the tree itself. Its line is found by its anchor (the old
+text, with the text of the next line where the row gives a context) within WINDOW lines of the
+recorded line; an anchor found there more than once is an error. The test's bench is built with
+the options of scripts/run_tests.py and one seed is run. A mutant is killed when the seed fails
+(exit code, "TEST FAILED", "%Error" or "%Fatal", or no "TEST PASSED"; the testbench's cycle
+watchdog is such a failure). A build error, a wall-clock time-out or an anchor not found, or
+found more than once, is an error, never a kill. Two-die benches are built once unmutated
+(BUILD/mutants/base/), each mutant's seed is first run there (an unmutated failure is an error)
+unless make test passed it on a tree of the same digest (its BUILD/tests/<test>/seed<N>.pass
+record), and each mutant recompiles only the generated files that differ. The run fails on any
+survivor not waived, any error or more than two waivers. See doc/flow.rst, "Mutants".
   scripts/mutants.py [--build B] [--jobs N] [ids...]
-  scripts/mutants.py --locate      (only find every row's old text)
+  scripts/mutants.py --locate      (only find every row's anchor)
   scripts/mutants.py --candidates CONTROL ASSIGNMENT  (the candidate lines of the draw)
 """
 
@@ -37,7 +38,9 @@ import run_tests  # noqa: E402  (the runner's build options and test.cfg parser)
 WINDOW = 60  # lines around the recorded line searched for the old text
 MAX_WAIVED = 2
 TREE_FOLDERS = run_tests.TREE_FOLDERS  # what a bench is built from
-COLUMNS = ["id", "class", "file", "line", "old", "new", "test", "seed", "verdict"]
+# context: empty, or the text of the line right after the old text; the row's anchor is then the
+# two lines, for an old text that is not unique within WINDOW lines of the recorded line.
+COLUMNS = ["id", "class", "file", "line", "old", "new", "context", "test", "seed", "verdict"]
 
 
 # ---- candidate lines ---------------------------------------------------------------------------
@@ -107,20 +110,27 @@ def read_table(path):
 
 
 def locate(root, row):
-    """Return (line index, detail) of the old text nearest the recorded line, or (None, reason)."""
+    """Return (line index, detail) of the row's anchor within WINDOW lines of the recorded line,
+    or (None, reason) when it is not there or is there more than once: the old text (the whole
+    line, without leading and trailing blanks) and, where the row gives a context, the text of
+    the next line. An anchor found twice may not sit on the drawn line, so it is refused."""
     path = root / row["file"]
     if not path.exists():
         return None, f"{row['file']} does not exist"
     lines = path.read_text().splitlines()
     want = row["old"].strip()
+    after = row["context"].strip()
     recorded = row["line"] - 1
     hits = [i for i in range(max(0, recorded - WINDOW), min(len(lines), recorded + WINDOW + 1))
-            if lines[i].strip() == want]
+            if lines[i].strip() == want
+            and (not after or (i + 1 < len(lines) and lines[i + 1].strip() == after))]
+    anchor = "old text" + (" and context" if after else "")
     if not hits:
-        return None, f"old text not found within {WINDOW} lines of {row['file']}:{row['line']}"
-    hits.sort(key=lambda i: abs(i - recorded))
-    if len(hits) > 1 and abs(hits[0] - recorded) == abs(hits[1] - recorded):
-        return None, f"old text found twice at the same distance from line {row['line']}"
+        return None, f"{anchor} not found within {WINDOW} lines of {row['file']}:{row['line']}"
+    if len(hits) > 1:
+        return None, (f"{anchor} found {len(hits)} times within {WINDOW} lines of "
+                      f"{row['file']}:{row['line']} (lines {', '.join(str(i + 1) for i in hits)});"
+                      " the anchor must be unique (give or change the row's context)")
     moved = "" if hits[0] == recorded else f" (found at line {hits[0] + 1})"
     return hits[0], moved
 
@@ -427,7 +437,7 @@ def main():
     parser.add_argument("--base-jobs", type=int, default=0,
                         help="compile jobs of an unmutated two-die build (default: --jobs)")
     parser.add_argument("--locate", action="store_true",
-                        help="only find every row's old text in the RTL; build nothing")
+                        help="only find every row's anchor in the RTL; build nothing")
     parser.add_argument("--candidates", nargs=2, metavar=("CONTROL", "ASSIGNMENT"))
     args = parser.parse_args()
     if args.candidates:
@@ -455,7 +465,7 @@ def main():
             print(f"{'FOUND' if index is not None else 'MISSING':<8} {row['id']}  {where:<42} "
                   f"{detail if index is None else (detail.strip() or 'at the recorded line')}")
         print(f"mutants: {'FAIL' if bad or errors else 'PASS'} ({len(rows) - bad} of {len(rows)} "
-              "old texts found)")
+              "anchors found, each once)")
         return 1 if bad or errors else 0
     waived = [row for row in rows if row["verdict"] != "kill"]
     if len(waived) > MAX_WAIVED:

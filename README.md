@@ -508,8 +508,12 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   (`rtl/rx_bridge/dnb_rx_evt_cdc.sv`) were not found, since the first-error changes had
   rewritten their lines (m14 realigned, m28's increment one bit wider); both rows now sit on the
   rewritten lines with the same fault, and `scripts/mutants.py --locate` finds all 30. Run alone
-  after it: m14 killed. Three other rows (m01, m07, m09) have their old text more than once
-  within the script's 60-line window, so they may not sit on their drawn lines (killed in that
-  run); `scripts/mutants.py` and `scripts/coverage_report.py` should refuse such an anchor.
+  after it: m14 killed. `scripts/mutants.py` now refuses an anchor found more than once within
+  its 60-line window; the four rows whose old text was there more than once (m01, m07, m09, m25)
+  name the next line as well (the table's context column), which puts each on its drawn line,
+  and all four were run alone and killed (m07 and m09 had been running on other lines of their
+  files). `scripts/coverage_report.py` still places an exclusion at the nearest match of its
+  text: two exclusions have theirs twice within the window (`default: k = 1'b0;` in
+  `rtl/pkg/dnb_phy_pkg.sv`, `default: ;` in `rtl/ltsm/dnb_ltsm_fsm_link.sv`).
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
