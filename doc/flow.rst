@@ -398,17 +398,134 @@ unmutated seed is then checked by every CI run); every row of ``dv/mutants/mutan
 CPU budget
 ~~~~~~~~~~
 
-What each target of the CI command costs, in CPU-seconds (user and system time of all its
-processes, as ``scripts/ci.sh`` prints them). The reference is the last run of ``.ci/run`` on a
-fresh clone with 8 idle cores (8 jobs): 53 min 43 s of wall time and 19,826 CPU-seconds (330
-CPU-minutes). On two cores that is about 165 minutes, over CI's stop at 120 and the 100-minute
-limit; the figure to reach is about 170 CPU-minutes, which leaves room for about eight more
-top-level tests of one CI seed each.
+CI must finish in 100 minutes on two cores (``taskset -c 0,1 bash .ci/run``) and stops at 120:
+with both cores busy the whole time that is 200 CPU-minutes, and the figure to reach is about 170
+CPU-minutes (10,200 CPU-seconds), which leaves a margin for the cores' idle moments and for new
+tests. CPU time is the user and system time of all processes of a target, as ``scripts/ci.sh``
+prints it.
 
-The changes below were measured on the shared 8-core machine at a load of 25 to 35 (other
-work running beside each run, so every process got a fraction of a core): CPU time is inflated
-there, so each change is judged from two runs side by side or from the reference run's own
-figures, and the new totals are the reference minus what each change removes.
+What the CI command costs now. The last ``.ci/run`` with its figures (README, "Measured results":
+commit 5819497, 8 jobs, the shared machine running a layout and a synthesis beside it) took 408
+CPU-minutes: ``make test`` 19,010 CPU-seconds (56 builds 8,284, of which the six two-die builds
+are about 6,500 on the reference run's shares below; 258 seeds 10,723, of which the top-level
+seeds about 10,100), ``make mutants`` 2,932, and ``make lint``, ``make elab``, ``make coverage``
+and ``make formal`` 2,538 together (measured alone on the earlier tree below at a load of 25 to
+38: lint 350, elab 773, formal 219; coverage 11). At two busy cores that is about 204 minutes:
+**over** the 100-minute limit and CI's 120-minute stop. ``taskset -c 0,1 bash .ci/run`` was not
+run (the shared machine cannot give it two idle cores).
+
+Levers measured for the two-core figure (shared 8-core machine, load 17 to 24 throughout, each
+pair of runs side by side at the same moment with 2 jobs each, but where a row says otherwise;
+six of seven RF-control seeds took 0 to 13 % less CPU time there than their wall time in the
+reference run on idle cores, so the seed figures are not inflated much):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 64 18
+
+   * - Lever
+     - Measured
+     - Verdict
+   * - Coverage kinds of the test builds
+     - the builds use ``--coverage-line --coverage-user`` (not ``--coverage``, which adds toggle
+       and expression coverage); the coverage file of ``bringup_rfctl`` seed 1 holds line (2,251),
+       branch (2,780), covergroup (569) and user (27) points and nothing else: no toggle counter
+       to remove
+     - nothing to take
+   * - clang 14 instead of gcc 12 (Debian's ``clang`` here; Verilator's makefile with ``CXX``
+       and ``LINK`` set to it, C++20 coroutines, clang's precompiled headers)
+     - RF-control two-die instrumented build (the build of ``make test COVERAGE=1``): 520 against
+       509 CPU-seconds; its seven seeds (``bringup_rfctl``, ``pm_l2``, ``pm_l2_param``,
+       ``train_sb_stale_rfctl``, ``rra_mailbox``, ``mixed_both_rfctl``, ``err_linkerror_f68``)
+       246 against 243 CPU-seconds, every log and the coverage file the same; the unit benches
+       ``regs_apb`` and ``regs_apb_rfctl``: builds 159 against 93 CPU-seconds, four seeds 6
+       against 11
+     - not taken: no gain on the two-die builds and seeds, and the unit builds lose more than
+       their seeds gain
+   * - C++ optimization
+     - ``-O2`` measured before (section "Tests": 9 % faster seeds, 60 % more per-cycle compile);
+       ``-O0`` for a unit bench: ``regs_apb`` 40.1 against 46.1 CPU-seconds of compile with the
+       runtime (13 %), while two-die seeds at ``-O0`` run 3.3 to 4.5 times longer
+       (``bringup_rfctl`` 41.5, ``mixed_both_rfctl`` 69.6, ``rra_mailbox`` 337.1 CPU-seconds
+       unmutated on the mutants' ``-O0`` base against 12.8, 20.7 and 75.3 in ``make test``);
+       ``gcc -ftime-report`` on the largest per-cycle group of the RF-control build (155.5 s):
+       no pass over 6 % (combiner, register allocation, inlining 5 to 6 % each), parsing 8 %
+     - no change
+   * - Builds shared through plusargs
+     - no two builds differ only by defines: the ``VFLAGS`` that differ are ``-G`` parameters
+       that choose a configuration at elaboration (packer, F68 ring, margin, PHY pair and width
+       converter benches), and the two-die file lists each define their configuration
+     - nothing to share
+   * - One class for both dies of a pair (``no_inline -module dnb_d2d_rfctl``)
+     - on the RF-control instrumented build: compile 604 against 509 CPU-seconds (the two
+       builds one after the other, load about 20 each); seeds side by side (load 17 to 19):
+       ``bringup_rfctl``, ``mixed_both_rfctl``, ``err_linkerror_f68`` and ``pm_l2_param`` 91.2
+       against 90.3 CPU-seconds, ``pm_l2`` 59.6 against 63.9, every log the same
+     - not taken: the compile is not smaller and the seeds are not faster
+   * - Two-die mutants in a unit bench
+     - ``m28`` (``rtl/rx_bridge/dnb_rx_evt_cdc.sv``) has its line in the ``rx_evt_reports``
+       bench, which lets it survive (``scripts/mutants.py m28`` with the row pointed at
+       ``events/rx_evt_reports``); ``m20`` likewise in the LTSM benches (below)
+     - stay on the two-die tests
+   * - Two-die mutants compiled at ``-O1``
+     - a killed mutant's seed stops at the first failure: of the eleven two-die mutants run
+       here, five stopped within 22 s of wall time at ``-O0`` and six took 66 to 290 s
+       (``m02`` 290, ``m18`` 181, ``m28`` 143); ``m20`` and ``m28`` change the model's header and
+       so recompile all 48 groups, the others 1 to 5 groups. The ten run together
+       (``scripts/mutants.py m02 m03 m04 m10 m12 m15 m18 m20 m27 m28``, 2 jobs) took 2,799
+       CPU-seconds, of which 760 the unmutated baselines at ``-O0`` that ``make ci`` takes from
+       ``make test``'s pass records; the unmutated base build took about 425 CPU-seconds
+       (``scripts/mutants.py m07`` on a fresh build folder, 590 in all). At ``-O1`` the late
+       seeds would take about a quarter of their time (about 500 s of wall time less), and the
+       base build and every recompile, the two full ones included, longer
+     - not taken; the ``-O1`` variant was not measured
+   * - Shorter Baseband-DFE error tests
+     - ``err_ack_f256`` runs 10,000 writes and ``err_directed_f256`` and ``err_random_f256``
+       5,000 so that the traffic outlasts their cases (each test fails when it does not:
+       5,000 writes were too few for ``err_ack_f256``); no run shows a shorter stimulus
+       reaching every case
+     - not shortened
+   * - Where a two-die seed's time goes
+     - ``perf record`` on ``err_linkerror_f68`` seed 1 (instrumented RF-control build, 15,464
+       samples): 29 % in the evaluation of triggers, nearly all of it the value-change compare,
+       after every evaluation step, of the 124 members of the AFE and clock interfaces that
+       the test classes write through their virtual interfaces (Verilator 5.052 keeps a copy
+       of each such member and compares it), the per-lane knob arrays holding
+       ``MAX_LANES`` entries (20 on the RF-control pair, 140 on a pair with a Baseband-DFE
+       die); 43 % the design and its checkers, 10 % the runtime, 7 % the test classes, the
+       agents and the scoreboard, 7 % the evaluation loop, 4 % sampling for the assertions.
+       On ``bringup_bbdfe`` seed 1 (instrumented Baseband-DFE build, 21,365 samples) the
+       triggers take 17.8 % (the design is larger there, the knob arrays longer), the design
+       and its checkers 65 %, sampling for the assertions 3.7 %, the test classes 2.5 %.
+     - the largest lever left (below); not taken in this change
+
+Projection for two cores, from the last run's figures with none of the levers above taken: about
+400 CPU-minutes, about 200 minutes of wall time, twice the limit. The two-jobs build of the
+RF-control testbench took 509 CPU-seconds in this change against 527 in the reference run on 8
+idle cores (4 compile groups per kind instead of 16), so the two-die builds may cost somewhat
+less on two cores than the last run's 8-job figure; that does not close the gap.
+
+What remains, largest first:
+
+- The knobs of the AFE channel model: moving the knobs that the test classes write out of the
+  interface (into an object or a package variable that the model reads each cycle, so that no
+  value-change trigger compares them) would remove most of the 18 to 29 % above from every
+  top-level seed, about 30 to 35 CPU-minutes of the last run's 170 of top-level seeds. It
+  changes the channel model, the interface and every test that writes a knob (46 files), so
+  every top-level test must be run again with it.
+- The six instrumented two-die builds (about 110 CPU-minutes) and the coverage counters' share
+  of every seed (about a quarter of the seeds' time, section "Coverage"): both are what the
+  coverage target needs; the one build lever left is the shared class above.
+- The mutants (49 CPU-minutes): the eleven two-die mutants each verilate the RF-control
+  testbench (about 60 CPU-seconds) and recompile their groups; the nineteen unit-bench mutants
+  each rebuild their bench (eight of them ``regs_apb``, three ``phy_pair_skew``).
+
+Earlier cuts. The reference for the cuts in place is an earlier run of ``.ci/run`` on a fresh
+clone with 8 idle cores (8 jobs): 53 min 43 s of wall time and 19,826 CPU-seconds (330
+CPU-minutes) on a tree with 45 builds. The changes below were measured on the shared 8-core
+machine at a load of 25 to 35: CPU time is inflated there, so each change was judged from two
+runs side by side or from the reference run's own figures, and the totals are the reference
+minus what each change removes.
 
 .. list-table::
    :header-rows: 1
@@ -467,40 +584,19 @@ figures, and the new totals are the reference minus what each change removes.
      -
      - 17,238
 
-That is 287 CPU-minutes (about 145 minutes on two cores), short of the 170-CPU-minute figure.
-The next ``.ci/run``, on the tree that added the module failover, FEC and margin tests (12 more
-top-level tests, one more two-die build), took 380 CPU-minutes on 8 cores with other test runs
-beside it part of the time (README, "Measured results"): about 210 minutes on two cores.
-``taskset -c 0,1 bash .ci/run`` was not run (the shared machine cannot give it two idle cores).
+That was 287 CPU-minutes on the reference run's tree; the tests added since (module failover,
+FEC, margin, one more two-die build) brought the last run to 408.
 
-What remains, largest first, with what each needs before it can be taken:
-
-- The six instrumented two-die builds (4,773 CPU-seconds in the reference run) and the seeds of
-  the Baseband-DFE build (4,425; about 3,700 in the new tier) are more than half of the total;
-  the one build lever tried on them, one class for both dies, is below (not taken).
-- The long error tests on Baseband-DFE (``err_ack_f256`` 468 s with ``NUM_WRITES=10000``,
-  ``err_directed_f256`` 276 s and ``err_random_f256`` 261 s with 5,000, ``err_cost_f256`` 428 s):
-  half the writes would save about 700 CPU-seconds, but a shorter stimulus must be shown by runs
-  to keep traffic during every error case; not done.
-- The two-die mutants (about 2,000 CPU-seconds without their baselines): each verilates the whole
-  RF-control testbench (about 60 CPU-seconds) and recompiles the groups it changes at ``-O0``
-  (3 to 136 units, 136 when a mutant changes the model's header); the unmutated ``-O0`` build of
-  48 groups is built once. Fewer groups, or the instrumented test build as the base (section
-  "Mutants"), trade the base build against larger recompiles; not measured.
-- The builds' compile units: on 2 jobs each two-die build is compiled in 4 groups per kind
-  against 16 on 8 jobs, so the same builds should take less CPU time on two cores than in the
-  reference run (each group parses the model's headers once); not measured.
-
-The cuts, each with its reason:
+The cuts in place, each with its reason:
 
 - seeds: the CI tier (section "Seed tiers"), about 68 CPU-minutes of simulation with coverage
-  that CI no longer runs on the full tier's figures, and 21.0 more in this change (the seeds 2 of
-  the target tests, seed 3 of ``err_directed_f68``, seeds 2 and 3 of two packer benches);
+  that CI does not run on the full tier's figures, and 21.0 more with the seeds 2 of the target
+  tests, seed 3 of ``err_directed_f68`` and seeds 2 and 3 of two packer benches;
 - nothing else is cut: no test, no mutant, no proof, no lint or elaboration check is dropped, and
   no test is shortened. The mutants' baselines are the unmutated runs of ``make test`` on the
   same tree, and each target is checked by both elaboration modes as before.
 
-Levers considered and not taken, with the reason:
+Earlier levers considered and not taken, with the reason:
 
 - The die top as one class shared by both dies of a same-configuration pair: Verilator inlines
   both dies into the testbench's top class, so the generated C++ holds the design twice; a
@@ -510,8 +606,8 @@ Levers considered and not taken, with the reason:
   40.6 MB; verilation 60.0 and 56.3 CPU-seconds), but the compile did not shrink with it: the
   last per-cycle group took 150.5 CPU-seconds for 11.0 MB inlined and 146.9 for 8.6 MB with the
   shared class (the two compiled side by side, load about 35), about 730 against 690
-  CPU-seconds for the whole per-cycle part, 5 %, before the seeds' speed with the shared class
-  is known. Not worth a change to every two-die build.
+  CPU-seconds for the whole per-cycle part, 5 %; measured again with the seeds in the table
+  above (no gain). Not worth a change to every two-die build.
 
 - One build for the three test configurations of the parameter range (about 38 CPU-minutes with
   coverage in the reference run, for 16 CI seeds of 9 minutes): their ``FILES`` differ
@@ -519,10 +615,10 @@ Levers considered and not taken, with the reason:
   selects at compile time), and one build of the three would hold the three designs, about the
   code of three builds, since the design is most of the generated C++ (in the RF-control
   testbench's, the classes of the tests, agents, model and scoreboard are 4 %).
-- A unit bench for a two-die mutant: only ``m20`` (``rtl/ltsm/dnb_ltsm_results.sv``) has its line
-  in a unit bench, and ``ltsm_bringup``, ``ltsm_early_msg`` and ``ltsm_timeout`` seed 1 each let
-  it survive (``scripts/mutants.py m20`` with the row pointed at each, then restored); it stays
-  on ``train_speed_degrade_rfctl``.
+- A unit bench for a two-die mutant: ``m20`` (``rtl/ltsm/dnb_ltsm_results.sv``) has its line in
+  the LTSM unit benches (``m28`` in ``rx_evt_reports``, table above), and ``ltsm_bringup``,
+  ``ltsm_early_msg`` and ``ltsm_timeout`` seed 1 each let it survive (``scripts/mutants.py m20``
+  with the row pointed at each, then restored); it stays on ``train_speed_degrade_rfctl``.
 - Lint and elaboration duplicates: the slang check of a design and that of its testbench read the
   same RTL, but a slang check takes about 8 s; the one duplicate that cost more, the two reads of
   each design by ``make elab``, is removed above.
