@@ -417,7 +417,8 @@ run (the shared machine cannot give it two idle cores).
 Levers measured for the two-core figure (shared 8-core machine, load 17 to 24 throughout, each
 pair of runs side by side at the same moment with 2 jobs each, but where a row says otherwise;
 six of seven RF-control seeds took 0 to 13 % less CPU time there than their wall time in the
-reference run on idle cores, so the seed figures are not inflated much):
+reference run on idle cores, but one seed took 47.0 and 63.9 CPU-seconds at two moments of the
+same load, so only runs side by side compare):
 
 .. list-table::
    :header-rows: 1
@@ -458,10 +459,11 @@ reference run on idle cores, so the seed figures are not inflated much):
      - nothing to share
    * - One class for both dies of a pair (``no_inline -module dnb_d2d_rfctl``)
      - on the RF-control instrumented build: compile 604 against 509 CPU-seconds (the two
-       builds one after the other, load about 20 each); seeds side by side (load 17 to 19):
-       ``bringup_rfctl``, ``mixed_both_rfctl``, ``err_linkerror_f68`` and ``pm_l2_param`` 91.2
-       against 90.3 CPU-seconds, ``pm_l2`` 59.6 against 63.9, every log the same
-     - not taken: the compile is not smaller and the seeds are not faster
+       builds one after the other, load about 20 each); the seven seeds above side by side (load
+       15 to 19) 291.6 against 301.3 CPU-seconds, 3 %, within the spread of a single seed there
+       (``train_sb_stale_rfctl`` 45.9 against 53.9, ``mixed_both_rfctl`` 18.9 against 17.7),
+       every log the same
+     - not taken: the compile is not smaller, and the seeds gain 3 % at most
    * - Two-die mutants in a unit bench
      - ``m28`` (``rtl/rx_bridge/dnb_rx_evt_cdc.sv``) has its line in the ``rx_evt_reports``
        bench, which lets it survive (``scripts/mutants.py m28`` with the row pointed at
@@ -607,7 +609,7 @@ Earlier levers considered and not taken, with the reason:
   last per-cycle group took 150.5 CPU-seconds for 11.0 MB inlined and 146.9 for 8.6 MB with the
   shared class (the two compiled side by side, load about 35), about 730 against 690
   CPU-seconds for the whole per-cycle part, 5 %; measured again with the seeds in the table
-  above (no gain). Not worth a change to every two-die build.
+  above. Not worth a change to every two-die build.
 
 - One build for the three test configurations of the parameter range (about 38 CPU-minutes with
   coverage in the reference run, for 16 CI seeds of 9 minutes): their ``FILES`` differ

@@ -494,15 +494,21 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   checks are right). The register unit bench's model gives `FAILOVER_STATUS` a reset value of 0;
   the bench drives that status itself, so it does not check the block's reset value
   (`regs_reset` does).
-- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the last
-  `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim 30) and
-  408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop
-  (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow", "CPU budget" (one
-  seed of the target tests in CI, one Yosys read per elaboration target, the unmutated two-die runs
-  of the mutants taken from the test run's pass records, ccache for the mutant builds) took about 43
-  CPU-minutes off the tree they were measured on (287 by measured parts), and the tests of the three
-  next-release features added more than that back. The two-die builds (about 80 CPU-minutes) and the
-  Baseband-DFE seeds (about 60) are the rest; the levers left are in that chapter.
+- **CI time over both aims after three attempts; a 2-core machine would not finish CI:** the
+  last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim
+  30) and 408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's
+  120-minute stop (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow",
+  "CPU budget" (one seed of the target tests in CI, one Yosys read per elaboration target, the
+  unmutated two-die runs of the mutants taken from the test run's pass records, ccache for the
+  mutant builds) took about 43 CPU-minutes off the tree they were measured on, and the tests of
+  the three next-release features added more than that back. Measured since, side by side: clang
+  instead of gcc, one class for both dies of a pair and other optimization levels gain nothing,
+  no coverage kind is left to drop and no two builds differ by defines alone; none is taken. The
+  largest lever left: 18 to 29 % of a top-level seed's time goes to Verilator's value-change
+  triggers on the AFE interface knobs that the test classes write through the virtual interface
+  (perf profiles of an RF-control and a Baseband-DFE seed), about 30 to 35 CPU-minutes; taking
+  it needs the knobs moved out of the interface and every top-level test run again. The
+  instrumented two-die builds (about 110 CPU-minutes) are the rest; that chapter has the figures.
 - **Last CI run: mutants failed on two moved lines, and the tree changed after it:** in the
   `.ci/run` above the old texts of m14 (`rtl/regs/dnb_regs_ferr.sv`) and m28
   (`rtl/rx_bridge/dnb_rx_evt_cdc.sv`) were not found, since the first-error changes had
