@@ -504,10 +504,11 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   the three next-release features added more than that back. Measured since, side by side: clang
   instead of gcc, one class for both dies of a pair and other optimization levels gain nothing,
   no coverage kind is left to drop and no two builds differ by defines alone; none is taken. The
-  largest lever left: 18 to 29 % of a top-level seed's time goes to Verilator's value-change
-  triggers on the AFE interface knobs that the test classes write through the virtual interface
-  (perf profiles of an RF-control and a Baseband-DFE seed), about 30 to 35 CPU-minutes; taking
-  it needs the knobs moved out of the interface and every top-level test run again. The
+  largest lever left: Verilator's value-change triggers on the AFE interface knobs that the test
+  classes write through the virtual interface (18 to 29 % of a seed in perf profiles; cut by
+  hand from the generated C++, 13 to 19 % less CPU time for four RF-control seeds), about 20 to
+  30 CPU-minutes; taking it needs the knobs moved out of the interface and every top-level test
+  run again. The
   instrumented two-die builds (about 110 CPU-minutes) are the rest; that chapter has the figures.
 - **Last CI run: mutants failed on two moved lines, and the tree changed after it:** in the
   `.ci/run` above the old texts of m14 (`rtl/regs/dnb_regs_ferr.sv`) and m28
