@@ -501,10 +501,10 @@ same load, so only runs side by side compare):
        and its checkers 65 %, sampling for the assertions 3.7 %, the test classes 2.5 %. With
        the compares of the 112 AFE members cut by hand out of the generated C++ of the
        RF-control build (an experiment, not a fix: a knob changed during a run would no longer
-       wake the logic that reads it), four seeds ran side by side with identical logs in 13 to
-       19 % less CPU time: ``bringup_rfctl`` 12.5 against 14.3, ``err_linkerror_f68`` 23.7
+       wake the logic that reads it), five seeds ran side by side with identical logs in 13 to
+       23 % less CPU time: ``bringup_rfctl`` 12.5 against 14.3, ``err_linkerror_f68`` 23.7
        against 29.0, ``mixed_both_rfctl`` 18.1 against 21.6, ``train_sb_stale_rfctl`` 35.4
-       against 43.4 CPU-seconds.
+       against 43.4, ``pm_l2`` 52.0 against 67.9 CPU-seconds.
      - the largest lever left (below); not taken in this change
 
 Projection for two cores, from the last run's figures with none of the levers above taken: about
@@ -517,7 +517,7 @@ What remains, largest first:
 
 - The knobs of the AFE channel model: moving the knobs that the test classes write out of the
   interface (into an object or a package variable that the model reads each cycle, so that no
-  value-change trigger compares them) would save what the experiment above shows, 13 to 19 % of
+  value-change trigger compares them) would save what the experiment above shows, 13 to 23 % of
   an RF-control seed and probably less of a Baseband-DFE one, about 20 to 30 CPU-minutes of the
   last run's 170 of top-level seeds. It
   changes the channel model, the interface and every test that writes a knob (46 files), so

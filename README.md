@@ -506,7 +506,7 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   no coverage kind is left to drop and no two builds differ by defines alone; none is taken. The
   largest lever left: Verilator's value-change triggers on the AFE interface knobs that the test
   classes write through the virtual interface (18 to 29 % of a seed in perf profiles; cut by
-  hand from the generated C++, 13 to 19 % less CPU time for four RF-control seeds), about 20 to
+  hand from the generated C++, 13 to 23 % less CPU time for five RF-control seeds), about 20 to
   30 CPU-minutes; taking it needs the knobs moved out of the interface and every top-level test
   run again. The
   instrumented two-die builds (about 110 CPU-minutes) are the rest; that chapter has the figures.
