@@ -494,22 +494,33 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   checks are right). The register unit bench's model gives `FAILOVER_STATUS` a reset value of 0;
   the bench drives that status itself, so it does not check the block's reset value
   (`regs_reset` does).
-- **CI time over both aims after two attempts; a 2-core machine would not finish CI:** the last
-  `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim 30) and
-  408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's 120-minute stop
-  (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow", "CPU budget" (one
-  seed of the target tests in CI, one Yosys read per elaboration target, the unmutated two-die runs
-  of the mutants taken from the test run's pass records, ccache for the mutant builds) took about 43
-  CPU-minutes off the tree they were measured on (287 by measured parts), and the tests of the three
-  next-release features added more than that back. The two-die builds (about 80 CPU-minutes) and the
-  Baseband-DFE seeds (about 60) are the rest; the levers left are in that chapter.
+- **CI time over both aims after three attempts; a 2-core machine would not finish CI:** the
+  last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim
+  30) and 408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's
+  120-minute stop (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow",
+  "CPU budget" (one seed of the target tests in CI, one Yosys read per elaboration target, the
+  unmutated two-die runs of the mutants taken from the test run's pass records, ccache for the
+  mutant builds) took about 43 CPU-minutes off the tree they were measured on, and the tests of
+  the three next-release features added more than that back. Measured since, side by side: clang
+  instead of gcc, one class for both dies of a pair and other optimization levels gain nothing,
+  no coverage kind is left to drop and no two builds differ by defines alone; none is taken. The
+  largest lever left: Verilator's value-change triggers on the AFE interface knobs that the test
+  classes write through the virtual interface (18 to 29 % of a seed in perf profiles; cut by
+  hand from the generated C++, 13 to 23 % less CPU time for five RF-control seeds), about 20 to
+  30 CPU-minutes; taking it needs the knobs moved out of the interface and every top-level test
+  run again. The
+  instrumented two-die builds (about 110 CPU-minutes) are the rest; that chapter has the figures.
 - **Last CI run: mutants failed on two moved lines, and the tree changed after it:** in the
   `.ci/run` above the old texts of m14 (`rtl/regs/dnb_regs_ferr.sv`) and m28
   (`rtl/rx_bridge/dnb_rx_evt_cdc.sv`) were not found, since the first-error changes had
   rewritten their lines (m14 realigned, m28's increment one bit wider); both rows now sit on the
   rewritten lines with the same fault, and `scripts/mutants.py --locate` finds all 30. Run alone
-  after it: m14 killed. Three other rows (m01, m07, m09) have their old text more than once
-  within the script's 60-line window, so they may not sit on their drawn lines (killed in that
-  run); `scripts/mutants.py` and `scripts/coverage_report.py` should refuse such an anchor.
+  after it: m14 killed. `scripts/mutants.py` now refuses an anchor found more than once within
+  its 60-line window; the four rows whose old text was there more than once (m01, m07, m09, m25)
+  name the next line as well (the table's context column), which puts each on its drawn line,
+  and all four were run alone and killed (m07 and m09 had been running on other lines of their
+  files). `scripts/coverage_report.py` still places an exclusion at the nearest match of its
+  text: two exclusions have theirs twice within the window (`default: k = 1'b0;` in
+  `rtl/pkg/dnb_phy_pkg.sv`, `default: ;` in `rtl/ltsm/dnb_ltsm_fsm_link.sv`).
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
