@@ -32,14 +32,18 @@ SYNTH_DESIGN = dnb_d2d_$(CONFIG)
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_DESIGN)/base
 
 # Units of the unit-by-unit flow: name=instance path below the configuration's top. Every unit
-# of dnb_d2d_top is listed once, and top=u_top is the top's own logic (reset synchronizers,
-# crossing-reset gates, event merges, status and error-report assembly), cut out by
-# syn/top_extract.tcl. DNB_ALL_UNITS tells the flow every unit, whichever of them a run takes.
-SYNTH_UNITS = tx_bridge=u_top.u_tx_bridge rx_bridge=u_top.u_rx_bridge packer=u_top.u_packer \
-  unpacker=u_top.u_unpacker adapter=u_top.u_adapter phy_tx=u_top.u_phy_tx \
-  phy_rx=u_top.u_phy_rx ltsm=u_top.u_ltsm sideband=u_top.u_sideband regs=u_top.u_regs \
-  top=u_top
-export DNB_ALL_UNITS = $(SYNTH_UNITS)
+# of dnb_d2d_top is listed once in SYNTH_ALL_UNITS, and top=u_top is the top's own logic (reset
+# synchronizers, crossing-reset gates, event merges, status and error-report assembly), cut out
+# by syn/top_extract.tcl. SYNTH_UNITS, the units a run takes, may be set to some of them on the
+# command line; DNB_ALL_UNITS tells the flow every unit whichever of them a run takes, so that
+# the top's own logic and the budget check never take in a unit left out of the run. It must
+# not follow SYNTH_UNITS: a command-line value of SYNTH_UNITS overrides every assignment of it.
+SYNTH_ALL_UNITS := tx_bridge=u_top.u_tx_bridge rx_bridge=u_top.u_rx_bridge \
+  packer=u_top.u_packer unpacker=u_top.u_unpacker adapter=u_top.u_adapter \
+  phy_tx=u_top.u_phy_tx phy_rx=u_top.u_phy_rx ltsm=u_top.u_ltsm sideband=u_top.u_sideband \
+  regs=u_top.u_regs top=u_top
+SYNTH_UNITS = $(SYNTH_ALL_UNITS)
+export DNB_ALL_UNITS = $(SYNTH_ALL_UNITS)
 SYNTH_FLOW_rfctl = whole
 SYNTH_FLOW_bbdfe = units
 SYNTH_FLOW ?= $(SYNTH_FLOW_$(CONFIG))

@@ -32,6 +32,16 @@ shift 3
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the ORFS flow folder}"
 
+# Each unit run must be one of DNB_ALL_UNITS with the same instance: the top's own logic is cut
+# out around the instances of DNB_ALL_UNITS, so a unit missing there would be synthesized twice,
+# once inside the top's logic, and its ports would escape the budget check.
+: "${DNB_ALL_UNITS:?DNB_ALL_UNITS must list every unit of the configuration (syn/synth.mk)}"
+for spec in "$@"; do
+  [[ " $DNB_ALL_UNITS " == *" $spec "* ]] \
+    || { echo "FAIL synth: $spec is not one of the units of the configuration ($DNB_ALL_UNITS)"
+      exit 1; }
+done
+
 work="$build/synth/${config}_units"
 elab_work="$work/elab"
 elab_rtlil="$elab_work/results/asap7/dnb_d2d_${config}/base/1_1_yosys_canonicalize.rtlil"
@@ -47,7 +57,6 @@ make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config_${config}.mk" WORK_HOME="$e
   || { echo "FAIL synth: elaboration of $config"; exit 1; }
 
 # The top's own logic and the budget check (every unit instance but the top's own logic).
-: "${DNB_ALL_UNITS:?DNB_ALL_UNITS must list every unit of the configuration (syn/synth.mk)}"
 extract="$work/extract"
 mkdir -p "$extract"
 unit_insts=()
