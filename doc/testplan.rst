@@ -268,7 +268,11 @@ Top level
        reports ``LINK_DOWN``, answers each of its outstanding requests once (SLVERR or the real
        response, per-ID order; at least one SLVERR) and its ``CNT_LINKDOWN_SLVERR`` rises by
        exactly the writes and read bursts it answered SLVERR (the memories answer none); both dies
-       train again; the traffic after it as the model predicts.
+       train again; the reset die's transmit PLL model took the reset (chapter "Integration",
+       "Front end and channel": back to 2 GT/s, unlocked until locked there), both PLLs are
+       locked at the pair's best rate after the training, the reset die's reached through a
+       relock; the traffic after it as the model predicts. Every top-level test ends by checking
+       that no PLL model was locked at a rate other than ``afe_rate`` outside a relock.
    * - ``die_reset_bbdfe``
      - As ``die_reset`` on a Baseband-DFE pair (two modules of 64 + 4 lanes, 8 GT/s, F256), 1,200
        requests per direction before the reset and 60 after it. Seeds 1 2.

@@ -181,6 +181,15 @@ virtual class dnb_test_base;
              die[i].afe_tx.last_protocol_error
              ));
       end
+      // The front-end model kept its lock tied to the rate the die selects (chapter "Analog
+      // front-end ports", afe_pll_lock), also across a link reset of the die.
+      if (die[i].afe_tx.pll_rate_mismatch_cycles != 0) begin
+        fail($sformatf(
+             "die %s: transmit PLL locked at a rate other than afe_rate for %0d cycles",
+             die[i].name,
+             die[i].afe_tx.pll_rate_mismatch_cycles
+             ));
+      end
     end
   endtask
 

@@ -121,7 +121,8 @@ interface dnb_tb_afe_if (
   // Transmit PLL of the transmitting die
   // ---------------------------------------------------------------------------------------------
   // Power-up: the PLL locks at 2 GT/s this many cycles after time zero, unless pll_start_unlocked
-  // is 1 (then it stays unlocked until the first relock request).
+  // is 1 (then it stays unlocked until the first relock request). A link reset after power-on
+  // resets the PLL: unlocked at 2 GT/s, then the same power-up, counted from the release.
   int pll_powerup_cycles = 64;
   bit pll_start_unlocked = 1'b0;
   // After afe_pll_relock_req: afe_pll_lock falls pll_drop_cycles later (the specification allows
@@ -244,6 +245,10 @@ interface dnb_tb_afe_if (
   bit sb_param_req_seen[MAX_MODULES] = '{default: 1'b0};
   int sb_injected = 0;
   int relock_requests = 0;
+  int pll_resets = 0;  // link resets after power-on taken by the PLL (back to 2 GT/s)
+  // Cycles outside the link reset with the PLL locked at a rate other than afe_rate, not counting
+  // those between a relock request and the fall of the lock.
+  longint pll_rate_mismatch_cycles = 0;
   longint last_relock_req_cycle = 0;
   longint last_lock_rise_cycle = 0;
   logic pll_locked = 1'b0;

@@ -16,7 +16,11 @@
 // bursts with SLVERR beats (the memories answer no SLVERR here, so every one is the link's);
 // R reads its registers' reset values (LINK_CTRL 0, link down) and is programmed again (VERSION,
 // interrupts, LINK_EN); both dies train again; then NUM_AFTER requests and transfers per direction
-// complete exactly as the model predicts.
+// complete exactly as the model predicts. Front end (chapter "Integration", "Front end and
+// channel"): R's transmit PLL model was reset once and so restarted at 2 GT/s; after the training
+// both dies' PLLs are locked at the pair's best common rate, R's reached through a relock
+// requested after the reset when that rate is above 2 GT/s (the end checks of every test add
+// that no PLL was locked at a rate other than afe_rate).
 class dnb_die_reset_test extends dnb_traffic_test_base;
 
   localparam int RESET_HOLD_NS = 400;  // at least 4 cycles of the slowest clock (pclk, 10 ns)
@@ -76,6 +80,39 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
     for (int dom = 0; dom < die[r].clk.NUM_DOMAINS; dom++) die[r].clk.set_reset(dom, 1'b1);
   endtask
 
+  // The transmit PLL models after the retraining that follows the reset of die r.
+  function void check_pll_after_reset(int r, int pll_resets0, int relocks0);
+    if (die[r].afe_tx.pll_resets - pll_resets0 != 1) begin
+      fail($sformatf(
+           "die %s: the transmit PLL took %0d link resets, expected 1",
+           die[r].name,
+           die[r].afe_tx.pll_resets - pll_resets0
+           ));
+    end
+    foreach (die[i]) begin
+      if (int'(die[i].afe_tx.pll_rate) != expect_rate() || !die[i].afe_tx.pll_locked) begin
+        fail($sformatf(
+             "die %s: transmit PLL at rate %0d, locked %0d after the retraining; expected rate %0d",
+             die[i].name,
+             die[i].afe_tx.pll_rate,
+             die[i].afe_tx.pll_locked,
+             expect_rate()
+             ));
+      end
+    end
+    if (expect_rate() != RATE_GT2 && die[r].afe_tx.relock_requests == relocks0) begin
+      fail($sformatf(
+           "die %s: rate %0d reached after the reset without a relock", die[r].name, expect_rate()
+           ));
+    end
+    info($sformatf(
+         "die %s: transmit PLL reset, %0d relock requests since, locked at rate %0d",
+         die[r].name,
+         die[r].afe_tx.relock_requests - relocks0,
+         die[r].afe_tx.pll_rate
+         ), 0);
+  endfunction
+
   virtual task body();
     int r;
     int p;
@@ -90,6 +127,8 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
     longint rd_failed0;
     longint answered;
     longint deadline;
+    int pll_resets0;
+    int relocks0;
     foreach (die[d]) queue_traffic(d, num_txns, num_txns);
     info($sformatf("%0d AXI4 requests and stream transfers queued per direction", num_txns), 0);
     die[DIE_A].wait_lclk(int'($urandom_range(3000, 1000)));
@@ -105,6 +144,8 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
       fail($sformatf("die %s: interrupt pending before the reset", die[p].name));
     wr_slverr0 = sb.slverr[p];
     rd_failed0 = sb.reads.slverr_reads[p];
+    pll_resets0 = die[r].afe_tx.pll_resets;
+    relocks0 = die[r].afe_tx.relock_requests;
     model.set_link_view(dnb_ref_model::LINK_CHANGING);
     // At a falling aclk edge of die r, so that no handshake of that die is in progress.
     @(negedge die[r].clk.aclk);
@@ -177,6 +218,7 @@ class dnb_die_reset_test extends dnb_traffic_test_base;
     wait_masters_idle(longint'(num_txns) * 300 + 40_000);
     wait_streams_idle(longint'(num_txns) * 50 + 40_000);
     foreach (die[i]) wait_link_status(die[i], 1'b1, cfg.link_up_timeout);
+    check_pll_after_reset(r, pll_resets0, relocks0);
     die[DIE_A].wait_lclk(settle_cycles);
     model.set_link_view(dnb_ref_model::LINK_USABLE);
     read_counter(die[p], CNT_LINKDOWN_SLVERR_INDEX, slverr1);
