@@ -927,7 +927,10 @@ taken from their file headers.
        timeouts.
    * - ``regs/regs_apb``, ``regs/regs_apb_rfctl``
      - Register block against its model over APB and the remote host, both configurations: reset
-       values, access types, refusals, effective control values, status, counters, first-error
+       values (the status registers, ``FAILOVER_STATUS`` included, read against the register
+       map's reset values with the status input at the units' reset values: ``ACTIVE_MASK`` every
+       module, ``NEG_MASK`` module 0), access types, refusals, effective control values, status
+       (the failover registers among them), counters, first-error
        capture (reports with random further errors, ``more``), interrupts, mailbox, resets of each
        domain.
    * - ``events/rx_evt_reports``

@@ -1,6 +1,7 @@
 // dnb_regs_apb_test: unit test of the register block over APB (and the remote host), every
 // expected value from the reference model dnb_regs_model. Sections, in order:
-//   reset values of every mapped register, ctrl and irq after reset;
+//   reset values of every mapped register, ctrl and irq after reset (the status registers read
+//   against the register map's reset values, with the units' reset status on the input);
 //   RW registers: all-ones and all-zeros, then random writes with random strobes, read back;
 //   RO registers refuse writes with PSLVERR and keep their value; W1S and W1C writes without
 //   strobes do nothing; PSLVERR (PRDATA 0) on unmapped holes, misaligned addresses and
@@ -275,9 +276,36 @@ class dnb_regs_apb_test;
   // Sections
   // ----------------------------------------------------------------------------------------------
 
+  // Reads one register by APB and compares it with its reset value of the register map (not the
+  // value the model derives from the status input).
+  task automatic check_reset_value(bit [15:0] a);
+    bit [31:0] v;
+    bit e;
+    bit ok;
+    longint unsigned t0;
+    longint unsigned t1;
+    string reg_name;
+    reg_name = model.name(a);
+    apb.access(0, a, 0, 0, v, e, t0, t1, ok);
+    dnb_regs_log::check(ok && !e && v == model.map[a].rst, $sformatf(
+                        "%s: %s read 0x%08h (PSLVERR %0d), reset value 0x%08h",
+                        phase,
+                        reg_name,
+                        v,
+                        e,
+                        model.map[a].rst
+                        ));
+  endtask
+
   task automatic t_reset_values();
     phase = "reset values";
     dnb_regs_log::info("=== reset values ===");
+    // The status registers, before the bench drives any status but the units' reset values
+    for (int unsigned a = 'h300; a <= 'h32C; a += 4) begin
+      if (model.is_mapped(16'(a))) check_reset_value(16'(a));
+    end
+    check_reset_value(16'h0A00);
+    check_reset_value(16'h0A04);
     check_all();
     check_ctrl();
     check_irq_pin();
@@ -503,6 +531,8 @@ class dnb_regs_apb_test;
     for (int unsigned a = 'h300; a <= 'h32C; a += 4) begin
       if (model.is_mapped(16'(a))) rd(16'(a));
     end
+    rd(16'h0A00);
+    rd(16'h0A04);
     rd(16'h0600);
     rd(16'h060C);
   endtask

@@ -61,8 +61,7 @@ class dnb_regs_model;
     spares = rf ? 2 : 4;
     cap_formats = rf ? 3'h3 : 3'h7;
     cap_rate = rf ? 2'd1 : 2'd2;
-    st = '0;
-    st.adapter.format = dnb_pkg::FMT_NONE;
+    st = reset_status();
     build_map();
     reset();
   endfunction
@@ -204,7 +203,8 @@ class dnb_regs_model;
     add("FEC_STATUS", 'h804, ACC_RO, 0, 0);
     add("FEC_THRESHOLD", 'h808, ACC_RW, 0, rf ? 32'h0 : 32'hFFFF_FFFF);
     // Module failover region
-    add("FAILOVER_STATUS", 'hA00, ACC_RO, 0, 0);
+    // FAILOVER_STATUS: ACTIVE_MASK all modules, FAILED_MASK 0, NEG_MASK module 0
+    add("FAILOVER_STATUS", 'hA00, ACC_RO, put((1 << nm) - 1, 0) | put(1, 8), 0);
     add("FAILOVER_REASON", 'hA04, ACC_RO, 0, 0);
     add("FAILOVER_CMD", 'hA08, ACC_W1S, 0, 32'h0000_0001);
   endfunction
@@ -275,6 +275,19 @@ class dnb_regs_model;
   // ----------------------------------------------------------------------------------------------
   // Reset
   // ----------------------------------------------------------------------------------------------
+
+  // Status record of the units in reset, so that every status register reads its reset value of
+  // the chapter "Register map": every field 0 but the flit format (none, LINK_PARAMS.FORMAT 3),
+  // the modules in use (every module, FAILOVER_STATUS.ACTIVE_MASK) and the negotiated modules
+  // (module 0 alone, FAILOVER_STATUS.NEG_MASK).
+  function dnb_reg_pkg::status_t reset_status();
+    dnb_reg_pkg::status_t s;
+    s = '0;
+    s.adapter.format = dnb_pkg::FMT_NONE;
+    for (int m = 0; m < nm; m++) s.phy.fo_active[m] = 1'b1;
+    s.phy.fo_neg[0] = 1'b1;
+    return s;
+  endfunction
 
   function void reset();
     rw.delete();
