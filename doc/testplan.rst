@@ -30,7 +30,8 @@ Top-level environment
 
 Two dies (``dnb_tb_top``: two instances of the configuration wrapper) are connected back to back
 through the front-end and channel models (``dv/models``, one per direction: lane skew, bit errors,
-stuck, crossed and reversed lanes, PLL relock delay, sideband delay). Each die has its own clocks
+stuck, crossed and reversed lanes, PLL relock delay and the PLL's return to 2 GT/s on a die's link
+reset, sideband delay, sideband packet errors and injected packets). Each die has its own clocks
 (link clock 500 MHz, frequency locked between the dies with a phase offset; aclk about 500 MHz, a
 different period per die; APB and sideband clocks about 100 MHz) and resets released at random
 times. The class-based environment (``dv/env``) holds per die the APB4 driver and the agents of
@@ -375,6 +376,31 @@ Top level
        header; die A captured no error; ``CNT_SB_STALE`` unchanged on both; the entry took at
        least that many ``TMR_RESEND_TIMEOUT`` (1,000); exit, every write once (scoreboard),
        ``dnb_lsm_pm_sva``, no ``LINK_DOWN``.
+   * - ``pm_lost_ack_all``
+     - RF-control pair: writes both ways, 3,000 quiet cycles, then die A asks for L1 with the
+       sideband model dropping (bad CRC) die A's ``LM_PM_ACK`` and each of its resends; after the
+       link error ``PM_REQ`` = 0, training again and traffic. Seeds 1 2 (CI: 1).
+     - Die A's entry completes (PM_ENTER), ``CNT_PM_RESEND`` of die A +4 (``TMR_RESEND_LIMIT``),
+       of die B +0; five ``LM_PM_ACK`` sent, all corrupted and counted in die B's
+       ``CNT_SB_CRC_DROP``, die B's first error ``ERR_SB_CRC`` with the ``LM_PM_ACK`` header;
+       die B never in PM_ENTER and back from PM_WAIT to ACTIVE.RUN before die A's link error;
+       die A in LINKERROR ``TMR_LSM_TIMEOUT`` (5,000) after its PM_ENTER, within 4 cycles, first
+       error ``ERR_PM_TIMEOUT``; ``LINK_DOWN`` on both, one ``LM_LINKERROR`` from die A (die B may
+       send one when die A's TRAINERROR notice reaches its PHY first), no ``PM_ENTRY``; both dies
+       train again, every write once (scoreboard).
+   * - ``pm_lost_nak``
+     - RF-control pair over the longest channel latency (48 cycles each way): writes both ways,
+       3,000 quiet cycles, then die A asks for L1 and a write is queued on die A when its LSM
+       enters PM_WAIT, so that it answers ``LM_PM_NAK`` at once; the sideband model drops that
+       ``LM_PM_NAK`` (bad CRC); ``PM_REQ`` = 0 once die A is back in ACTIVE.RUN; then an L1 entry
+       without loss and its exit. Seeds 1 2 (CI: 1).
+     - One ``LM_PM_REQ`` and one ``LM_PM_NAK`` from die A, one ``LM_PM_ACK`` from die B; die A's
+       ``CNT_PM_ABORT`` +1, die B's +0, no resend; die B's ``CNT_SB_CRC_DROP`` +1 and first error
+       ``ERR_SB_CRC`` with the ``LM_PM_NAK`` header; die B leaves PM_WAIT for ACTIVE.RUN
+       ``TMR_LSM_TIMEOUT`` after its PM_REMOTE entry (or after its PM_WAIT entry) with
+       ``ERR_PM_TIMEOUT``, context ACTIVE; die A captures no error; neither die in PM_ENTER or
+       ``PM_ENTRY``; the later entry settles in L1 on both; every write once (scoreboard), no
+       ``LINK_DOWN``.
    * - ``pm_lost_rsp``
      - RF-control pair: writes both ways, 3,000 quiet cycles, then die B asks for L1 with the
        sideband model dropping (bad CRC) die A's ``PM_RSP``, the LTSM's answer to die B's
@@ -515,6 +541,22 @@ Top level
        ``TMR_REMOTE_TIMEOUT`` (``ERR_REMOTE_TIMEOUT`` with the address), then a remote write and
        read of ``SCRATCH`` succeed; ``CNT_SB_CRC_DROP`` of each die equals the bad-CRC packets
        sent to it; no ``LINK_DOWN``; writes between the steps (scoreboard).
+   * - ``sb_overflow``, ``sb_overflow_regreq``
+     - RF-control pair; packets built by the test (header and CRC-16 of chapter "Sideband
+       controller") inserted back to back into die B's sideband bytes toward die A.
+       ``sb_overflow``: 12 ``LM_WAKE_REQ`` while die A's adapter is in RETRAIN after
+       ``LINK_CMD.RETRAIN`` (RETRAIN leaves them at the head of the LINKMGMT queue), with
+       ``TMR_RESEND_TIMEOUT`` 3,000. ``sb_overflow_regreq``: 100 ``REG_RD_REQ`` in ACTIVE, faster
+       than die A's ``REG_RD_CPL`` can leave. Seeds 1 2 (CI: 1).
+     - LINKMGMT: the retrain completes (``CNT_RETRAIN`` +1 on both, no ``TRAIN_ERROR``); die A's
+       first error ``ERR_SB_OVERFLOW`` (source sideband, context class 1), no
+       ``CNT_SB_CRC_DROP``; no ``LM_WAKE_RSP`` while die A is in RETRAIN, then one per queued
+       request in ACTIVE.RUN, each counted stale by die B (``CNT_SB_STALE``); answered plus
+       overflow reports (1 + ``FERR_MORE_COUNT``) equal 12; 8 held (``SB_RXQ_DEPTH``). REGREQ:
+       die A's completions plus its overflow reports (first error ``ERR_SB_OVERFLOW``, context
+       class 2, plus ``FERR_MORE_COUNT``) equal the 100 requests, at least 8 answered; die B
+       captures no error for the completions of tags it never sent; remote reads of ``VERSION``
+       from both dies then succeed. Writes before and after (scoreboard), no ``LINK_DOWN``.
 
 Training at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -679,6 +721,13 @@ RF-control tests run seeds 1 and 2, Baseband-DFE and mixed-pair tests seed 1.
      - as ``train_sb_delay_rfctl``, and lane 9 toward A sticks at 0 in ACTIVE under traffic
      - RETRAIN and MBTRAIN.REPAIR with the delayed sideband; CNT_SB_STALE of A grows across the
        retrain; back to ACTIVE with lane 9 on a spare; nothing lost or duplicated
+   * - ``train_sb_stale_retrain_rfctl``
+     - as ``train_sb_stale_rfctl``, then LINK_CMD.RETRAIN written on B with the sideband still
+       late
+     - as ``train_sb_stale_rfctl``; CNT_SB_STALE of A grows in the commanded retrain too, which
+       both dies count (CNT_RETRAIN +1); CNT_PARTNER_RESET 0 on both dies before, between and
+       after the retrains (chapter "Link training state machine", "Partner reset", PR3); no
+       LINK_DOWN
    * - ``train_cmd_retrain_rfctl``
      - LINK_CMD.RETRAIN written on B under traffic
      - one retrain (CNT_RETRAIN 1 on both dies), same rate, width and map; nothing lost or

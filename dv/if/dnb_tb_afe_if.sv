@@ -203,6 +203,12 @@ interface dnb_tb_afe_if (
   int sb_inject_len = 0;
   int sb_inject_module = 0;
   bit sb_inject_req = 1'b0;
+  // Burst injection: the same with up to MAX_SB_BURST bytes (several packets back to back), set by
+  // inject_sb_burst(); sb_injected counts the burst once.
+  localparam int MAX_SB_BURST = 2048;
+  logic [7:0] sb_inject_burst[MAX_SB_BURST] = '{default: 8'h00};
+  int sb_inject_burst_len = 0;
+  bit sb_inject_burst_req = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Checks of the transmitting die's AFE control outputs
@@ -349,6 +355,15 @@ interface dnb_tb_afe_if (
     sb_inject_len    = n;
     sb_inject_module = module_idx;
     sb_inject_req    = 1'b1;
+  endfunction
+
+  function automatic bit inject_sb_burst(int module_idx, logic [7:0] bytes[$]);
+    if (bytes.size() > MAX_SB_BURST) return 1'b0;
+    foreach (bytes[i]) sb_inject_burst[i] = bytes[i];
+    sb_inject_burst_len = bytes.size();
+    sb_inject_module = module_idx;
+    sb_inject_burst_req = 1'b1;
+    return 1'b1;
   endfunction
 
   // Record a violation of the AFE port rules by the transmitting die.

@@ -8,8 +8,8 @@
 // replaces the transmitted bits by idle (0). Before the bit buffer the model follows the packets
 // of each module's transmitted bytes: it counts them, applies packet errors (a bad CRC or an
 // unknown code with a good CRC, add_sb_pkt_error, sb_class_err_kind; a bad CRC by code,
-// add_sb_code_error), counts the TRAIN packets per code, records the last
-// LM_PARAM_REQ, and inserts injected bytes between packets (inject_sb_bytes). The two sideband
+// add_sb_code_error), counts the TRAIN packets per code, records the last LM_PARAM_REQ, and
+// inserts injected bytes between packets (inject_sb_bytes, inject_sb_burst). The two sideband
 // clocks should have equal periods; an elastic buffer under- or overflow (unequal periods)
 // re-centres the buffer and is counted in sb_slips. Knobs: dnb_tb_afe_if.
 module dnb_afe_sb_channel #(
@@ -63,7 +63,7 @@ module dnb_afe_sb_channel #(
   // Injection per module: bytes of the die held back while injected bytes go out.
   logic [7:0] held[RX_NM][$];
   bit inj_active[RX_NM];
-  int inj_pos[RX_NM];
+  logic [7:0] inj_q[RX_NM][$];  // injected bytes still to send
   int idle_out_run[RX_NM];
 
   // CRC-16 of the chapter: polynomial 0x1021, initial value 0xFFFF, bytes most significant bit
@@ -192,17 +192,25 @@ module dnb_afe_sb_channel #(
   function automatic logic [7:0] inject(int m, logic [7:0] b);
     logic [7:0] out;
     bit all_idle;
-    if (!inj_active[m] && knobs.sb_inject_req && knobs.sb_inject_module == m &&
-        held[m].size() == 0 && pk_state[m] == PK_HUNT && b == 8'h00 && idle_out_run[m] >= 2) begin
-      inj_active[m] = 1'b1;
-      inj_pos[m] = 0;
-      knobs.sb_inject_req = 1'b0;
+    if (!inj_active[m] && (knobs.sb_inject_req || knobs.sb_inject_burst_req) &&
+        knobs.sb_inject_module == m && held[m].size() == 0 && pk_state[m] == PK_HUNT &&
+        b == 8'h00 && idle_out_run[m] >= 2) begin
+      inj_q[m].delete();
+      if (knobs.sb_inject_req) begin
+        for (int i = 0; i < knobs.sb_inject_len; i++) inj_q[m].push_back(knobs.sb_inject_bytes[i]);
+        knobs.sb_inject_req = 1'b0;
+      end else begin
+        for (int i = 0; i < knobs.sb_inject_burst_len; i++) begin
+          inj_q[m].push_back(knobs.sb_inject_burst[i]);
+        end
+        knobs.sb_inject_burst_req = 1'b0;
+      end
+      inj_active[m] = inj_q[m].size() != 0;
     end
     if (inj_active[m]) begin
       held[m].push_back(b);
-      out = knobs.sb_inject_bytes[inj_pos[m]];
-      inj_pos[m]++;
-      if (inj_pos[m] >= knobs.sb_inject_len) begin
+      out = inj_q[m].pop_front();
+      if (inj_q[m].size() == 0) begin
         inj_active[m] = 1'b0;
         knobs.sb_injected++;
       end
@@ -233,7 +241,6 @@ module dnb_afe_sb_channel #(
       pkt_class[m] = 0;
       pkt_crc[m] = 16'hFFFF;
       inj_active[m] = 1'b0;
-      inj_pos[m] = 0;
       idle_out_run[m] = 0;
     end
     afe_sb_rx_data = '0;

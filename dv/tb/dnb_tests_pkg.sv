@@ -140,6 +140,11 @@ package dnb_tests_pkg;
   `include "dv/tests/top/failover_train_bbdfe/dnb_failover_train_bbdfe_test.svh"
   `include "dv/tests/top/failover_m4x16/dnb_failover_m4x16_test.svh"
   `include "dv/tests/top/perf_failover_bbdfe/dnb_perf_failover_bbdfe_test.svh"
+  // Sideband queue overflow, stale messages through retrains, lost PM answers
+  `include "dv/tests/top/sb_overflow/dnb_sb_overflow_test.svh"
+  `include "dv/tests/top/train_sb_stale_retrain_rfctl/dnb_train_sb_stale_retrain_rfctl_test.svh"
+  `include "dv/tests/top/pm_lost_ack_all/dnb_pm_lost_ack_all_test.svh"
+  `include "dv/tests/top/pm_lost_nak/dnb_pm_lost_nak_test.svh"
   // <<< end of test classes
 
   // A new test object for the name, or null for an unknown name.
@@ -631,6 +636,22 @@ package dnb_tests_pkg;
         dnb_perf_failover_bbdfe_test t = new();
         test = t;
       end
+      "sb_overflow": begin
+        dnb_sb_overflow_test t = new();
+        test = t;
+      end
+      "train_sb_stale_retrain_rfctl": begin
+        dnb_train_sb_stale_retrain_rfctl_test t = new();
+        test = t;
+      end
+      "pm_lost_ack_all": begin
+        dnb_pm_lost_ack_all_test t = new();
+        test = t;
+      end
+      "pm_lost_nak": begin
+        dnb_pm_lost_nak_test t = new();
+        test = t;
+      end
       default: test = null;
     endcase
     return test;
@@ -671,7 +692,8 @@ package dnb_tests_pkg;
       " err_nop_idle_f68 err_nop_idle_f256",
       " margin_active_rfctl margin_active_bbdfe link_health_rfctl sw_margin",
       " fec_bringup_bbdfe fec_errors_bbdfe fec_wr_4k_bbdfe fec_perf_stream_bbdfe",
-      " failover_bbdfe failover_train_bbdfe failover_m4x16 perf_failover_bbdfe"
+      " failover_bbdfe failover_train_bbdfe failover_m4x16 perf_failover_bbdfe",
+      " sb_overflow train_sb_stale_retrain_rfctl pm_lost_ack_all pm_lost_nak"
     };
   endfunction
 
