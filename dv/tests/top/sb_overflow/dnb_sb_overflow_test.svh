@@ -68,7 +68,12 @@ class dnb_sb_overflow_test extends dnb_case_test_base;
   // Header fields (chapter "Sideband controller", "Header"): class, has_data 0, code, attempt,
   // module 0, and the message fields above bit 23.
   function logic [63:0] header(int cls, int code, logic [7:0] attempt, logic [63:0] fields);
-    return fields | (64'(code) << 4) | (64'(attempt) << 12) | 64'(cls);
+    logic [63:0] h;
+    h = fields;
+    h[11:4] = 8'(unsigned'(code));
+    h[19:12] = attempt;
+    h[1:0] = 2'(unsigned'(cls));
+    return h;
   endfunction
 
   // Send a burst toward die A and wait until the channel model has sent it.
@@ -259,8 +264,11 @@ class dnb_sb_overflow_test extends dnb_case_test_base;
     foreach (die[d]) clear_ferr(d);
     cpl0 = die[DIE_A].afe_tx.sb_class_pkts[0][SB_REGCPL];
     for (int i = 0; i < NUM_RD; i++) begin
-      add_packet(q, header(
-                 SB_REGREQ, REG_RD_REQ, 8'h00, (64'(REG_VERSION) << 40) | (64'(i % 256) << 24)));
+      logic [63:0] fields;
+      fields = '0;
+      fields[55:40] = REG_VERSION;  // byte address
+      fields[31:24] = 8'(unsigned'(i));  // tag
+      add_packet(q, header(SB_REGREQ, REG_RD_REQ, 8'h00, fields));
     end
     inject_to_a(q, what);
     // Wait until die A has sent no completion for a while.
