@@ -121,7 +121,8 @@ interface dnb_tb_afe_if (
   // Transmit PLL of the transmitting die
   // ---------------------------------------------------------------------------------------------
   // Power-up: the PLL locks at 2 GT/s this many cycles after time zero, unless pll_start_unlocked
-  // is 1 (then it stays unlocked until the first relock request).
+  // is 1 (then it stays unlocked until the first relock request). A link reset after power-on
+  // resets the PLL: unlocked at 2 GT/s, then the same power-up, counted from the release.
   int pll_powerup_cycles = 64;
   bit pll_start_unlocked = 1'b0;
   // After afe_pll_relock_req: afe_pll_lock falls pll_drop_cycles later (the specification allows
@@ -202,6 +203,12 @@ interface dnb_tb_afe_if (
   int sb_inject_len = 0;
   int sb_inject_module = 0;
   bit sb_inject_req = 1'b0;
+  // Burst injection: the same with up to MAX_SB_BURST bytes (several packets back to back), set by
+  // inject_sb_burst(); sb_injected counts the burst once.
+  localparam int MAX_SB_BURST = 2048;
+  logic [7:0] sb_inject_burst[MAX_SB_BURST] = '{default: 8'h00};
+  int sb_inject_burst_len = 0;
+  bit sb_inject_burst_req = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Checks of the transmitting die's AFE control outputs
@@ -244,6 +251,10 @@ interface dnb_tb_afe_if (
   bit sb_param_req_seen[MAX_MODULES] = '{default: 1'b0};
   int sb_injected = 0;
   int relock_requests = 0;
+  int pll_resets = 0;  // link resets after power-on taken by the PLL (back to 2 GT/s)
+  // Cycles outside the link reset with the PLL locked at a rate other than afe_rate, not counting
+  // those between a relock request and the fall of the lock.
+  longint pll_rate_mismatch_cycles = 0;
   longint last_relock_req_cycle = 0;
   longint last_lock_rise_cycle = 0;
   logic pll_locked = 1'b0;
@@ -344,6 +355,15 @@ interface dnb_tb_afe_if (
     sb_inject_len    = n;
     sb_inject_module = module_idx;
     sb_inject_req    = 1'b1;
+  endfunction
+
+  function automatic bit inject_sb_burst(int module_idx, logic [7:0] bytes[$]);
+    if (bytes.size() > MAX_SB_BURST) return 1'b0;
+    foreach (bytes[i]) sb_inject_burst[i] = bytes[i];
+    sb_inject_burst_len = bytes.size();
+    sb_inject_module = module_idx;
+    sb_inject_burst_req = 1'b1;
+    return 1'b1;
   endfunction
 
   // Record a violation of the AFE port rules by the transmitting die.
