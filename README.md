@@ -122,7 +122,8 @@ Each item names the tests (`dv/tests/top/` unless a path is given) that show it 
   sideband ends in `ERR_PM_TIMEOUT` and the entry is asked again; a lost final `LM_PM_ACK` is
   sent again on the resend timer (`CNT_PM_RESEND`) and the entry completes, only repeated loss
   up to `TMR_LSM_TIMEOUT` ending in LINKERROR; front-end power controls (`pm_l1`, `pm_l2`,
-  `pm_unacked`, `pm_late_rsp`, `pm_timeout`, `pm_abort`, `pm_lost_ack`, `pm_lost_ack_bbdfe`).
+  `pm_unacked`, `pm_late_rsp`, `pm_timeout`, `pm_abort`, `pm_lost_ack`, `pm_lost_ack_bbdfe`,
+  `pm_lost_ack_all`, `pm_lost_nak`).
 - **Registers** over APB4: capabilities, control, status, per-lane and per-flit counters,
   first-error capture with a sticky further-errors count that counts every report a crossing or
   a merge combines (`ferr_rule_burst_rfctl`, `dv/tests/events/*`), interrupts on `irq`, every
@@ -253,7 +254,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,055 cycles; RF-control 3,143 and 3,172 (after the sideband receive-head slices); four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
 | NAK_SENT ended on an idle link after a corrupted NOP or last payload flit (bound 96 cycles, enforced) | RF-control, F68: 62 to 64 cycles; Baseband-DFE, F256: 52 to 53 cycles | `make test TESTS="err_nop_idle_f68 err_nop_idle_f256" SEEDS=all` |
-| Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 158 to 163 cycles; Baseband-DFE 163 (was about 6,000) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
+| Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 163 to 164 cycles; Baseband-DFE 164 (seed 1) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
 | 4 KB writes both ways on the Baseband-DFE and RF-control pair, data bytes per link-clock cycle (target within 5 % of an RF-control pair, enforced) | 5.78 (A to B) and 6.08 (B to A) against 8.46, the RF-control pair moving 8.87: **missed** (known issues) | `make test TESTS="wconv_perf wconv_perf_rfctl"` |
 | F256 with FEC on, Baseband-DFE, 4 KB writes both ways (target 0.9 W beats per cycle, enforced) | A to B 0.959 to 0.960, B to A 0.995 to 0.996 (seeds 1, 2) | `make test TESTS=fec_wr_4k_bbdfe SEEDS=all` |
 | F256 with FEC on, 4 KB writes and saturated stream, payload of raw lane bandwidth (target 85 %, enforced) | 87.4 to 87.5 %; W 0.908 to 0.910 beats per cycle; FDI to FDI 21 cycles and AXI to AXI 32.02 to 32.20 (printed beside 14 and 32, the targets of the link without FEC) | `make test TESTS=fec_perf_stream_bbdfe SEEDS=all` |
@@ -377,8 +378,11 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   no longer aborts the entry: the link enters the power state and wakes at once. The resend of a
   lost `LM_PM_ACK` also fires when the PHY takes longer than `TMR_RESEND_TIMEOUT` to enter L1 or
   L2 with nothing lost (counted in `CNT_PM_RESEND`; a duplicate that reaches the partner in WAKE
-  or RUN is counted stale); no test loses every resend (the LINKERROR at `TMR_LSM_TIMEOUT`) or a
-  `LM_PM_NAK`.
+  or RUN is counted stale). Every resend lost ends in LINKERROR with `ERR_PM_TIMEOUT` at
+  `TMR_LSM_TIMEOUT` (`pm_lost_ack_all`), a lost answer of the responder likewise (`pm_lost_nak`).
+  The context of `ERR_PM_TIMEOUT` carries the awaited message's code in bits 15:8, which the error
+  table does not document (it gives bits 2:0, the LSM state); the adapter chapter's state table
+  names no state for the phase after `LM_PM_ACK` (the RTL reports ACTIVE).
 - **Error-cost method:** `err_cost_f256` measures the cycles lost per corruption at one in 400
   strobes with non-overlapping replays and scales them to one in 10,000, beside a direct run at
   one in 10,000 (test plan, "Error cost"); the direct run meets about one corruption per
@@ -395,9 +399,14 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   (its units alone are about 1.7 million cells). Timing is before placement.
 - **Retrain margin on four modules:** the `m4x16` retrain that repairs a lane takes 3,667 cycles
   against the 4,000 target (Baseband-DFE 3,055); the cause of the difference is not known.
-- **Not exercised by any test:** the sideband receive-queue overflow; a check that
-  `CNT_PARTNER_RESET` stays 0 through stale sideband messages (`retrain_traffic` checks it
-  through retrains).
+- **Sideband receive queues hold 10 messages in the TRAIN and LINKMGMT classes, not 8**
+  (`sb_overflow`, known-failing; `make test TESTS=sb_overflow`): chapter "Sideband controller",
+  "Receive checks, queues and acceptance", gives each class queue `SB_RXQ_DEPTH` = 8 messages and
+  `ERR_SB_OVERFLOW` for a packet that finds it full; the two-entry register slice behind the TRAIN
+  and LINKMGMT queues (the receive-head timing fix) holds two more, so 12 `LM_WAKE_REQ` held in
+  RETRAIN give 10 answered and 2 dropped. Nothing is lost that the specification would keep; the
+  specification or the queue depth has to change (not decided). The register-request class holds
+  its 8 (`sb_overflow_regreq` checks that every request is answered or reported, not the count).
 - **F68 nak during the partner's resynchronization:** a nak flit that arrives while the partner's
   receive gearbox is in RESYNC after its own flit error lies between the positions RESYNC tests
   and is not seen; the partner's replay timer or this die's nak timer recovers (no flit is lost;
@@ -476,9 +485,15 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   adds in series on the adapter's error path before the register block's input register (not
   synthesized). The merges in the retry engine, the adapter, the LSM's link-error unit, the LTSM's
   drive unit, both bridges' lclk halves and the top's group merge were mended by reading; no test
-  makes their sources coincide. Found by reading and left: the LINKERROR row of the LSM phase
-  unit replaces a phase's own link-error proposal of the same cycle, whose error is then not
-  reported. The 7- and 8-bit report counts saturate (the capture and the counter then fall short
+  makes their sources coincide, except in the LSM: the LINKERROR and retrain rows no longer hide
+  a phase's own error of the same cycle (the report of the lowest code, the others counted),
+  shown by the unit bench `lsm/lsm_err_coincide`, which moves four link-down sources around the
+  expiry of three handshake timers; the LSM's added merge (two 8-bit compare-and-select levels
+  before its report register) is in the adapter runs of synthesis only where the table says so.
+  Found by reading and left: when a LINKERROR row and a phase's own error coincide, the reason
+  field of `LM_LINKERROR` follows the row's cause; a PM abort event of a LINKERROR cycle is
+  dropped (an event, not an error); `ERR_WIDTH_MISMATCH` is reported in the link-up cycle even
+  when a LINKERROR row stops the link-up. The 7- and 8-bit report counts saturate (the capture and the counter then fall short
   alike).
 - **F68 receive ring, sizing:** the backlog bound (chapter "Die-to-die adapter", TG6; unit chapter
   "Die-to-die adapter and link state manager", "Ring sizing") assumes a word every cycle, so 128-
@@ -487,13 +502,9 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   widths the argument that the lag does not grow relies on TG2 (at most one flit per cycle from the
   partner), shown by the bench, not proved. A replay that lands in bytes skipped by the RESYNC lag
   limit is recovered only by the nak timer (two errors close together; no test).
-- **Testbench front-end model:** the PLL model stays locked at the old rate across a die's lclk
-  reset, while chapter "Integration" asks the front end to return to 2 GT/s on that reset, so a
-  die reset at 4 or 8 GT/s trains on a PLL still at the old rate in the testbench. In near-end
-  loopback the scoreboard's summary lines keep their "A->B" and "B->A" labels (the counts and
-  checks are right). The register unit bench's model gives `FAILOVER_STATUS` a reset value of 0;
-  the bench drives that status itself, so it does not check the block's reset value
-  (`regs_reset` does).
+- **Testbench front-end model:** in near-end loopback the scoreboard's summary lines keep their
+  "A->B" and "B->A" labels (the counts and checks are right). The PLL model treats a link reset
+  asserted again before the power-on reset is released as no PLL reset.
 - **CI time over both aims after three attempts; a 2-core machine would not finish CI:** the
   last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim
   30) and 408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's
