@@ -11,6 +11,7 @@ dv/assertions/dnb_tb_bind.sv
 dv/assertions/dnb_perf_trace_pkg.sv
 dv/assertions/dnb_perf_trace.sv
 dv/assertions/dnb_rx_bridge_sva.sv
+dv/assertions/dnb_rx_deq_sva.sv
 dv/assertions/dnb_rx_axis_pack_sva.sv
 dv/assertions/dnb_regs_sva.sv
 dv/assertions/dnb_sideband_sva.sv

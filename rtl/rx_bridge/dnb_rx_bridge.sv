@@ -219,6 +219,9 @@ module dnb_rx_bridge #(
   logic                   [       CFG.rd_tags-1:0]                             rob_reserved;
   logic                                                                        rob_deq_valid;
   logic                   [          RD_TAG_W-1:0]                             rob_deq_tag;
+  logic                   [       CFG.rd_tags-1:0]                             rob_deq_onehot;
+  logic                                                                        rob_deq_load;
+  logic                   [       CFG.rd_tags-1:0]                             rob_deq_load_onehot;
   logic                                                                        rob_rsv_release;
   logic                   [           SLOT_DW-1:0]                             rob_rdata;
   logic                                                                        rob_byp_valid;
@@ -572,6 +575,9 @@ module dnb_rx_bridge #(
       .reserved         (rob_reserved),
       .deq_valid        (rob_deq_valid),
       .deq_tag          (rob_deq_tag),
+      .deq_onehot       (rob_deq_onehot),
+      .deq_load         (rob_deq_load),
+      .deq_load_onehot  (rob_deq_load_onehot),
       .rsv_release      (rob_rsv_release),
       .rdata            (rob_rdata),
       .byp_valid        (rob_byp_valid),
@@ -600,6 +606,9 @@ module dnb_rx_bridge #(
       .reserved        (rob_reserved),
       .deq_valid       (rob_deq_valid),
       .deq_tag         (rob_deq_tag),
+      .deq_onehot      (rob_deq_onehot),
+      .deq_load        (rob_deq_load),
+      .deq_load_onehot (rob_deq_load_onehot),
       .rsv_release     (rob_rsv_release),
       .rdata           (rob_rdata),
       .byp_valid       (rob_byp_valid),

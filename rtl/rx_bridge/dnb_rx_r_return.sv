@@ -41,6 +41,9 @@ module dnb_rx_r_return #(
     input logic [CFG.rd_tags-1:0] reserved,
     output logic deq_valid,
     output logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0] deq_tag,
+    output logic [CFG.rd_tags-1:0] deq_onehot,
+    output logic deq_load,
+    output logic [CFG.rd_tags-1:0] deq_load_onehot,
     output logic rsv_release,
     input logic [CFG.axi_data_w+2+CFG.axi_user_w-1:0] rdata,
     // Reorder buffer bypass: the R queue head beat, taken with bypass
@@ -142,6 +145,10 @@ module dnb_rx_r_return #(
   // Active burst
   logic                                              act_valid_q;
   logic                [                     TW-1:0] act_tag_q;
+  logic                [                   TAGS-1:0] act_oh_q;
+  logic                [                   TAGS-1:0] act_oh_d;
+  logic                                              act_load;
+  logic                                              act_failed;
   logic                [                    IDW-1:0] act_id_q;
   logic                [                 LEFT_W-1:0] act_left_q;
   logic                                              act_rsv_q;
@@ -155,6 +162,7 @@ module dnb_rx_r_return #(
   logic                                              last;
   logic                                              first_ok;
   logic                                              direct;
+  logic                [                   TAGS-1:0] byp_onehot;
   logic                [                   TAGS-1:0] direct_onehot;
   logic                                              direct_last;
   logic                                              direct_rsv;
@@ -164,6 +172,7 @@ module dnb_rx_r_return #(
   logic                                              stg_start;
   logic                                              stg_valid_q;
   logic                [                     TW-1:0] stg_tag_q;
+  logic                [                   TAGS-1:0] stg_oh_q;
   logic                                              stg_last_q;
   logic                                              stg_rsv_q;
   logic                [                SLOT_DW-1:0] stg_data_q;
@@ -250,9 +259,13 @@ module dnb_rx_r_return #(
   // ---------------------------------------------------------------------------------------------
   // Active burst: one beat per cycle while the output queue has room
   // ---------------------------------------------------------------------------------------------
+  // The active tag's status bits are read through its one-hot register (an AND-OR per vector):
+  // the binary tag would drive the selects of every 64:1 multiplexer here and in the reorder
+  // buffer, a fanout that does not fit the cycle.
   always_comb begin
-    have = has_beat[act_tag_q];
-    gen_ok = rd_local[act_tag_q] || rd_failed[act_tag_q];
+    have = |(act_oh_q & has_beat);
+    gen_ok = |(act_oh_q & (rd_local | rd_failed));
+    act_failed = |(act_oh_q & rd_failed);
     room = ((3'(out_count) + 3'(s1_valid_q) - 3'(out_pop)) <= 3'd1);
     // Beats of one tag arrive in order, so with nothing buffered for the active tag its next
     // beat is the queue head when the head names that tag.
@@ -264,10 +277,11 @@ module dnb_rx_r_return #(
     take = pick_valid && pick_allowed && !stg_valid_q && (!act_valid_q || (issue && last));
     deq_valid = issue && have;
     deq_tag = act_tag_q;
+    deq_onehot = act_oh_q;
     rsv_release = (issue && act_rsv_q && (act_left_q <= ROB_BEATS)) || (direct && direct_rsv) ||
         (stg_start && stg_rsv_q);
     // One count per original read (a split read counts at its last piece).
-    slverr_rd = issue && last && rd_failed[act_tag_q] && (act_gen_q || gen) &&
+    slverr_rd = issue && last && act_failed && (act_gen_q || gen) &&
         ((act_bc_q.ratio == '0) || act_bc_q.rec.piece_last);
   end
 
@@ -295,8 +309,26 @@ module dnb_rx_r_return #(
   // The queue head taken without a buffer slot, and the tag a direct start or staging picks.
   always_comb begin
     bypass = (issue && byp_ok) || direct || stage;
-    direct_onehot = '0;
-    direct_onehot[byp_tag] = direct || stage;
+    byp_onehot = '0;
+    byp_onehot[byp_tag] = 1'b1;
+    direct_onehot = (direct || stage) ? byp_onehot : '0;
+  end
+
+  // The next active tag, one-hot, and its load (take, direct and stg_start exclude each other).
+  // The one-hot is selected by registers only (a staged beat first, then a pick, else the queue
+  // head), so that the reorder buffer's lookup of the tag's head slot starts early in the cycle;
+  // only the load itself waits for the issue decision.
+  always_comb begin
+    act_load = take || direct || stg_start;
+    if (stg_valid_q) begin
+      act_oh_d = stg_oh_q;
+    end else if (pick_valid) begin
+      act_oh_d = pick_onehot;
+    end else begin
+      act_oh_d = byp_onehot;
+    end
+    deq_load = act_load;
+    deq_load_onehot = act_oh_d;
   end
 
   always_ff @(posedge clk) begin
@@ -366,6 +398,9 @@ module dnb_rx_r_return #(
   end
 
   always_ff @(posedge clk) begin
+    if (act_load) begin
+      act_oh_q <= act_oh_d;
+    end
     if (take) begin
       act_tag_q  <= pick_tag;
       act_id_q   <= rd_id[pick_tag];
@@ -409,6 +444,7 @@ module dnb_rx_r_return #(
     end
     if (stage) begin
       stg_tag_q  <= byp_tag;
+      stg_oh_q   <= byp_onehot;
       stg_last_q <= direct_last;
       stg_rsv_q  <= direct_rsv;
     end

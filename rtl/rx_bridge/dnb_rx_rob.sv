@@ -49,6 +49,10 @@ module dnb_rx_rob #(
     output logic [CFG.rd_tags-1:0] reserved,
     input logic deq_valid,
     input logic [dnb_pkg::clog2_min1(CFG.rd_tags)-1:0] deq_tag,
+    input logic [CFG.rd_tags-1:0] deq_onehot,
+    // The dequeue tag of the next cycle: deq_load_onehot becomes deq_onehot when deq_load
+    input logic deq_load,
+    input logic [CFG.rd_tags-1:0] deq_load_onehot,
     input logic rsv_release,
     output logic [CFG.axi_data_w+2+CFG.axi_user_w-1:0] rdata,
     // Bypass: the head beat, acceptable in this cycle, taken by the return engine when bypass
@@ -115,6 +119,12 @@ module dnb_rx_rob #(
   logic                [           TAGS-1:0][    SLW-1:0] tslot_q;
   logic                [          SLOTS-1:0][    SLW-1:0] next_q;
   logic                [            SLW-1:0]              deq_slot;
+  logic                [            SLW-1:0]              deq_slot_q;
+  logic                [            SLW-1:0]              load_hslot;
+  logic                                                   load_head_write;
+  logic                                                   cur_head_write;
+  logic                [           TAGS-1:0]              cnt_one;
+  logic                [           TAGS-1:0]              head_write;
   logic                [            SLW-1:0]              deq_next;
   logic                                                   deq_single;
   logic                                                   append_link;
@@ -205,18 +215,48 @@ module dnb_rx_rob #(
 
   // ---------------------------------------------------------------------------------------------
   // Lists. A dequeue of the only beat of a tag meeting an arrival for the same tag makes the
-  // arrival the new head (its successor pointer is not written yet).
+  // arrival the new head (its successor pointer is not written yet). The dequeue tag comes as a
+  // one-hot register (deq_onehot), so the per-tag logic reads one bit and its count one AND-OR.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    deq_slot = hslot_q[deq_tag];
+    deq_slot = deq_slot_q;
     deq_next = next_q[deq_slot];
-    deq_single = (cnt_q[deq_tag] == RC_W'(1'b1));
+    for (int unsigned t = 0; t < TAGS; t++) begin
+      cnt_one[t] = (cnt_q[t] == RC_W'(1'b1));
+    end
+    deq_single  = |(deq_onehot & cnt_one);
     append_link = (cnt_q[q_tag] != '0) && !(deq_valid && (deq_tag == q_tag) && deq_single);
     for (int unsigned t = 0; t < TAGS; t++) begin
-      acc_hit[t]   = accept && (q_tag == TW'(t));
-      store_hit[t] = store && (q_tag == TW'(t));
-      deq_hit[t]   = deq_valid && (deq_tag == TW'(t));
-      rel_hit[t]   = release_valid && (release_tag == TW'(t));
+      acc_hit[t]    = accept && (q_tag == TW'(t));
+      store_hit[t]  = store && (q_tag == TW'(t));
+      deq_hit[t]    = deq_valid && deq_onehot[t];
+      rel_hit[t]    = release_valid && (release_tag == TW'(t));
+      head_write[t] = store_hit[t] && ((cnt_q[t] == '0) || (deq_hit[t] && deq_single));
+    end
+  end
+
+  // Head slot of the dequeue tag in a register of its own, equal to hslot_q[deq_tag] (bound
+  // checker): the slot RAM's read address, the free FIFO's write data and the successor lookup
+  // start from it instead of a 64:1 selection behind the tag register. It follows the table's
+  // update of that tag, and a new dequeue tag loads its entry as the table is written in the same
+  // cycle (the return engine never loads the tag it dequeues in that cycle, so only an arrival
+  // into an empty list can change the entry). Used only while the tag has beats.
+  always_comb begin
+    load_hslot = '0;
+    for (int unsigned t = 0; t < TAGS; t++) begin
+      load_hslot = load_hslot | (deq_load_onehot[t] ? hslot_q[t] : '0);
+    end
+    load_head_write = |(deq_load_onehot & head_write);
+    cur_head_write  = |(deq_onehot & head_write);
+  end
+
+  always_ff @(posedge clk) begin
+    if (deq_load) begin
+      deq_slot_q <= load_head_write ? wslot : load_hslot;
+    end else if (cur_head_write) begin
+      deq_slot_q <= wslot;
+    end else if (deq_valid) begin
+      deq_slot_q <= deq_next;
     end
   end
 
@@ -247,7 +287,7 @@ module dnb_rx_rob #(
       if (store_hit[t]) begin
         tslot_q[t] <= wslot;
       end
-      if (store_hit[t] && ((cnt_q[t] == '0) || (deq_hit[t] && deq_single))) begin
+      if (head_write[t]) begin
         hslot_q[t] <= wslot;
       end else if (deq_hit[t]) begin
         hslot_q[t] <= deq_next;
