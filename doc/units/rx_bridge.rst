@@ -16,8 +16,8 @@ section "Tracker interface").
 
 Files: ``rtl/rx_bridge/*.sv`` and the file list ``rtl/rx_bridge/rx_bridge.f`` (after
 ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and ``rtl/tx_bridge/tx_bridge.f``, whose package
-``dnb_tx_pkg`` and interface ``dnb_tracker_if`` it uses). Bound checker:
-``dv/assertions/dnb_rx_bridge_sva.sv``.
+``dnb_tx_pkg`` and interface ``dnb_tracker_if`` it uses). Bound checkers:
+``dv/assertions/dnb_rx_bridge_sva.sv`` and ``dv/assertions/dnb_rx_deq_sva.sv``.
 
 Structure
 ---------
@@ -373,6 +373,22 @@ failed read thus returns the beats it has, then SLVERR beats (rule E3); a local 
 1 SLVERR beats (E4, and the AXI rule errors of the TX bridge). The R handshake with RLAST is
 ``trk.rd_release``. A failed read with at least one SLVERR beat counts one ``slverr_rd``.
 
+Dequeue interface. Beside the binary active tag (``act_tag_q``) the return engine keeps its
+one-hot copy (``act_oh_q``, loaded with the same enable; the staged tag has one too), and reads
+the active tag's ``has_beat``, ``rd_local`` and ``rd_failed`` through it, one AND-OR per vector.
+The reorder buffer receives it as ``deq_onehot``: the dequeue decode of the per-tag lists is one
+bit per tag and the check for the tag's last buffered beat one AND-OR over the tags whose count
+is 1. The head slot of the dequeue tag is a register of the reorder buffer (``deq_slot_q``), a
+copy of the table entry ``hslot_q[deq_tag]``: the return engine announces the next active tag
+in the cycle it loads it (``deq_load``, with ``deq_load_onehot`` selected by registers only: the
+staged tag, else the pick, else the R queue head), the reorder buffer then loads the copy from
+the table, or takes the slot written in that cycle when the tag's list is empty and a beat of it
+is stored; afterwards it follows every update of that tag's entry (a store into an empty list, a
+dequeue). The return engine never names the tag it dequeues in the same cycle. The slot RAM's
+read address, the free FIFO's write data and the successor lookup of a dequeue thus start from a
+register, and no binary tag register drives the selects of the 64:1 multiplexers of the lists.
+The copies add no cycle: beat issue, bypass, direct start and staging are as described above.
+
 Stream output
 ~~~~~~~~~~~~~
 
@@ -591,7 +607,12 @@ handshake, WLAST exactly on beat AWLEN, and no AW or AR with an ID still issued 
 completion report); on ``s_axi`` a B handshake equals a write release and names a busy head tag that
 has not had its B since its allocation (one B per write), R beats only for a busy head tag, RLAST
 exactly on beat ARLEN, no interleaving of bursts, the release at RLAST with the beat's tag; both tag
-picks one-hot or zero; ``rob_free`` at most ``rob_beats``. Data-width conversion: every write
+picks one-hot or zero; ``rob_free`` at most ``rob_beats``. ``dnb_rx_deq_sva`` (bound to
+``dnb_rx_bridge``): the one-hot copies of the active and staged tags equal the decode of their
+binary tags while in use, ``deq_onehot`` equals the decode of ``deq_tag`` at every dequeue and
+after every load, a load names exactly one tag and never the tag dequeued in that cycle, and
+``deq_slot_q`` equals ``hslot_q[deq_tag]`` at every dequeue and, after the first load, whenever
+the dequeue tag has beats buffered. Data-width conversion: every write
 release is of a busy head tag not released since its allocation, and a B handshake happens exactly
 at the release of a tag with ``wr_piece_last`` (so each original write has exactly one B: the TX
 bridge marks exactly one piece of each original as last); the R checks above apply to beats as
@@ -720,9 +741,11 @@ Known limitations
 * Same-ID read bursts: the next burst of an ID can start only after the previous one's RLAST
   handshake (its tag becomes head then), a gap of a few cycles between same-ID bursts.
 * The B table, the per-tag list state of the reorder buffer and the issue tables (``wr_tags`` and
-  ``rd_tags`` entries) are flops; the pick's binary tag indexes 64-entry vectors through
-  multiplexers. Not timed.
-* ``dnb_rx_bridge.sv`` is about 660 lines, nearly all port, signal and instance lists; its logic
+  ``rd_tags`` entries) are flops; the binary tags of the two picks, of the B and R queue heads and
+  of the staged read index 64-entry vectors through multiplexers. The active read tag and the
+  head slot of the dequeue are read through registers of their own (section "Requester side:
+  reorder buffer and R return", "Dequeue interface").
+* ``dnb_rx_bridge.sv`` is about 750 lines, nearly all port, signal and instance lists; its logic
   is two assignments.
 * At most 16 writes may wait on ``m_axi`` for their W beats after their AW handshake (the W issue
   queue); further AWs wait in their queue.

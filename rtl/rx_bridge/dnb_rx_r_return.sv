@@ -1,22 +1,22 @@
 // dnb_rx_r_return: AXI4 subordinate R return in per-ID order, one burst at a time (aclk).
-// Function: a read tag is ready when it is the head of its ID (tracker rd_head) and its first
-//   beat is in the reorder buffer, or it is answered by the bridge (rd_local or rd_failed).
-//   dnb_rx_tag_pick picks one ready tag (round robin, no search); the pick becomes the active
-//   burst when the previous one has issued its last beat, so bursts never interleave. For the
-//   active burst, each cycle with room in the output queue issues one beat: the tag's next beat
-//   from the reorder buffer, else the R queue head when it is the tag's next beat (bypass: no RAM
-//   write and read), else, for a local or failed read, a beat with RRESP = SLVERR, RDATA = 0,
-//   RUSER = 0. A queue head that is the first beat of a head tag, with no tag picked, starts its
-//   burst at once when no burst is active (direct start), or is staged in a register behind the
-//   active burst and starts it right after that burst, before the pick (one staged beat at a
-//   time). RID = the original ARID; RLAST on beat ARLEN (counted). A failed read returns the beats
-//   it has, then SLVERR beats (one slverr_rd). Each issued beat of a reserved read frees one
-//   reserved slot while at most rob_beats of its beats remain. The R handshake with RLAST
-//   releases the tag; a picked tag stays masked until then. Each beat carries its conversion
-//   record (rd_ratio, rd_conv, address by the burst rules) to dnb_rx_r_pack (split reads).
+// Function: a read tag is ready when it is the head of its ID (tracker rd_head) and its first beat
+//   is in the reorder buffer, or it is answered by the bridge (rd_local or rd_failed).
+//   dnb_rx_tag_pick picks one ready tag (round robin, no search); the pick becomes the active burst
+//   when the previous one has issued its last beat, so bursts never interleave. For the active
+//   burst, each cycle with room in the output queue issues one beat: the tag's next beat from the
+//   reorder buffer, else the R queue head when it is the tag's next beat (bypass), else, for a
+//   local or failed read, a beat with RRESP = SLVERR, RDATA = 0, RUSER = 0. A queue head that is
+//   the first beat of a head tag, with no tag picked, starts its burst at once when no burst is
+//   active (direct start), or is staged in a register behind the active burst and starts it right
+//   after that burst, before the pick (one staged beat at a time). RID = the original ARID; RLAST
+//   on beat ARLEN (counted). A failed read returns the beats it has, then SLVERR beats (one
+//   slverr_rd). Each issued beat of a reserved read frees one reserved slot while at most rob_beats
+//   of its beats remain. The R handshake with RLAST releases the tag; a picked tag stays masked
+//   until then. Each beat carries its conversion record (burst rules) to dnb_rx_r_pack.
 // Latency: a beat issued in t (RAM read or bypass) is in the output queue at t + 1, RVALID t + 2.
-// Handshakes: AXI4 R valid/ready from a two-entry output queue (dnb_fifo_sync); a beat is issued
-//   only when the queue will have room for it, so one beat per cycle is sustained.
+// Handshakes: AXI4 R valid/ready from a two-entry output queue (dnb_fifo_sync), a beat issued
+//   only when the queue will have room (one beat per cycle); deq_* to the reorder buffer, the
+//   active tag also one-hot, and deq_load with deq_load_onehot when a new active tag loads.
 // Reset: synchronous; no active or staged burst, output queue empty. Data registers not reset.
 module dnb_rx_r_return #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE

@@ -14,7 +14,8 @@
 //   adds one.
 // Latency: a beat accepted in t is counted from t + 1; a dequeue in t has its data in t + 1.
 // Handshakes: q_ready high in cycles in which the head is accepted or dropped; deq_valid only
-//   for a tag whose count is not 0.
+//   for a tag whose count is not 0. deq_onehot is deq_tag one-hot; deq_load names the next
+//   dequeue tag (deq_load_onehot), whose head slot is then held in a register.
 // Reset: synchronous; every slot free, every list empty, rob_free = rob_beats. RAM, pointers and
 //   data registers are not reset.
 module dnb_rx_rob #(
