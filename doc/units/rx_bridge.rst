@@ -715,6 +715,17 @@ Data-width conversion runs (this change):
   937 pieces, SLVERR and DECERR responses among them). So the conversion's own bound checkers
   (this unit's and the unpacker's) have not yet run on a converted pair.
 
+Runs of the dequeue interface (one-hot active tag, head-slot register), ``make test SEEDS=all``
+with ``dnb_rx_deq_sva`` bound, seeds 1 and 2 each, all passed: ``rd_random_both``,
+``mixed_both``, ``linkdrop_rd``, ``wr_4k_throughput``, ``perf_stream``,
+``fec_perf_stream_bbdfe``, ``wconv_wr_rd``, ``rd_random_both_rfctl``, ``mixed_both_rfctl``,
+``linkdrop_rd_rfctl`` and ``mixed_both_m4x16``, ``_m1x64``, ``_m2x16``. ``perf_stream`` and
+``wr_4k_throughput`` print the same figures as the tree without the change, run the same way
+(AXI to AXI 25.48 and 25.26 cycles for seeds 1 and 2, FDI to FDI 14, payload 89.6 to 89.7 %; W
+0.958 A to B and 0.994 to 0.995 B to A beats per cycle). A planted fault (the head-slot register
+not following a store into the empty list of its tag) stopped ``rd_random_both_rfctl`` seeds 1
+and 2 at ``a_slot_copy``. ``make lint``: all 70 checks passed.
+
 Known limitations
 -----------------
 
