@@ -44,7 +44,9 @@ module dnb_event_merge #(
     end
   end
 
-  assign evt_out = (pending != '0);
+  // The same as pending != 0 (the sum cannot wrap), without the adder on the path from the
+  // units' pulses to the register block.
+  assign evt_out = (|backlog_q) || (|evt_in);
 
   // One event leaves per cycle; the rest stays, saturating
   always_comb begin
