@@ -7,7 +7,7 @@
 //   change only while no compare runs. Handshakes: cmp_start, done and res_valid one-cycle
 //   pulses; cmp_start only while busy and never while a compare is outstanding; the compare
 //   select stable from cmp_start to cmp_done; done only at the end of a sweep (busy before,
-//   not after); res_valid 2 cycles after res_rd.
+//   not after); res_valid 3 cycles after res_rd.
 // Bound by the margin_sweep unit bench to every dnb_phy_rx_margin instance.
 module dnb_phy_rx_margin_sva #(
     parameter dnb_pkg::cfg_t CFG = dnb_pkg::CFG_BASEBAND_DFE,
@@ -124,6 +124,6 @@ module dnb_phy_rx_margin_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(busy) && !busy);
 
   a_res_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid == $past(res_rd, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid == $past(res_rd, 3));
 
 endmodule

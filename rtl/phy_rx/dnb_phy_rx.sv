@@ -436,6 +436,7 @@ module dnb_phy_rx #(
   logic                                            res_valid;
   logic                                            res_out_q;  // selected lane outside the module
   logic                                            res_out_d2_q;
+  logic                                            res_out_d3_q;
   logic                                            health_degraded;
   logic [ dnb_margin_pkg::MARGIN_MOD_W-1:0]        health_mod;
   logic [dnb_margin_pkg::MARGIN_LANE_W-1:0]        health_lane;
@@ -529,16 +530,29 @@ module dnb_phy_rx #(
   // data (idle_lanes); a start outside mission mode, a retrain or MARGIN_CMD.ABORT ends the sweep.
   // MARGIN_TRAIN sweeps need the training substate MBTRAIN.MARGIN, which the LTSM does not have
   // yet: such a start sweeps nothing (every lane of the mask SKIPPED, REFUSED).
+  //
+  // The margin controls are registered at the unit's input (mctl_q): the register block's
+  // fields and pulses reach the engine, the monitor and this glue one cycle later, all alike, so
+  // their order is kept. The results read request (res_rd, res_lane, res_dir, res_step) bypasses
+  // this register: the engine registers it per results bank, so that MARGIN_RES keeps to the 4
+  // cycles of chapter "Register map" (dnb_phy_rx_margin, 3 cycles from res_rd).
+  dnb_margin_pkg::margin_ctrl_t mctl_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) mctl_q <= '0;
+    else mctl_q <= margin_ctrl;
+  end
+
   assign mission = ctrl.rx_frame_en;
-  assign mgn_abort = margin_ctrl.sweep_abort || (mgn_busy && !mission);
-  assign monitor_idle = mgn_busy || margin_ctrl.health_en;
+  assign mgn_abort = mctl_q.sweep_abort || (mgn_busy && !mission);
+  assign monitor_idle = mgn_busy || mctl_q.health_en;
 
   always_comb begin
     for (int m = 0; m < NM; m++) begin
       for (int x = 0; x < P; x++) begin
         idle_lanes[m][x] = ctrl.module_active[m] && !map_used[m][x];
         sweep_lanes[m][x] = idle_lanes[m][x] && mission &&
-            (margin_ctrl.mode == dnb_margin_pkg::MARGIN_ACTIVE);
+            (mctl_q.mode == dnb_margin_pkg::MARGIN_ACTIVE);
       end
     end
   end
@@ -548,16 +562,16 @@ module dnb_phy_rx #(
   ) u_margin (
       .clk             (clk),
       .rst_n           (rst_n),
-      .start           (margin_ctrl.start),
+      .start           (mctl_q.start),
       .sweep_abort     (mgn_abort),
       .mode            (dnb_margin_pkg::MARGIN_ACTIVE),
-      .module_sel      (PHY_MODULE_IDX_W'(margin_ctrl.module_sel)),
-      .lane_mask       (margin_ctrl.lane_mask[P-1:0]),
-      .phase_steps     (margin_ctrl.phase_steps),
-      .vref_steps      (margin_ctrl.vref_steps),
-      .err_limit       (margin_ctrl.err_limit),
-      .words           (margin_ctrl.words),
-      .settle          (margin_ctrl.settle),
+      .module_sel      (PHY_MODULE_IDX_W'(mctl_q.module_sel)),
+      .lane_mask       (mctl_q.lane_mask[P-1:0]),
+      .phase_steps     (mctl_q.phase_steps),
+      .vref_steps      (mctl_q.vref_steps),
+      .err_limit       (mctl_q.err_limit),
+      .words           (mctl_q.words),
+      .settle          (mctl_q.settle),
       .idle_lanes      (sweep_lanes),
       .busy            (mgn_busy),
       .done            (mgn_done_evt),
@@ -588,11 +602,11 @@ module dnb_phy_rx #(
   ) u_health (
       .clk           (clk),
       .rst_n         (rst_n),
-      .en            (margin_ctrl.health_en && mission),
-      .window        (margin_ctrl.health_window),
-      .threshold     (margin_ctrl.health_threshold),
-      .min_margin    (margin_ctrl.min_margin),
-      .clear         (margin_ctrl.health_clear),
+      .en            (mctl_q.health_en && mission),
+      .window        (mctl_q.health_window),
+      .threshold     (mctl_q.health_threshold),
+      .min_margin    (mctl_q.min_margin),
+      .clear         (mctl_q.health_clear),
       .chk_valid     (chk_valid),
       .prbs_err      (prbs_err),
       .idle          (idle_lanes),
@@ -613,24 +627,28 @@ module dnb_phy_rx #(
     if (!rst_n) begin
       res_out_q     <= 1'b0;
       res_out_d2_q  <= 1'b0;
+      res_out_d3_q  <= 1'b0;
       mgn_aborted_q <= 1'b0;
       mgn_ended_q   <= 1'b0;
     end else begin
       if (mgn_done_evt) begin
         mgn_ended_q <= 1'b1;
-      end else if ((margin_ctrl.start && !mgn_busy) || mgn_aborted) begin
+      end else if ((mctl_q.start && !mgn_busy) || mgn_aborted) begin
         mgn_ended_q <= 1'b0;
       end
       if (margin_ctrl.res_rd) res_out_q <= (int'(margin_ctrl.res_lane) >= P);
       res_out_d2_q  <= res_out_q;
+      res_out_d3_q  <= res_out_d2_q;
       mgn_aborted_q <= mgn_aborted;
     end
   end
 
   // The results RAM word is taken from the engine's held output register; the transmit-side
-  // control and the mask bits above the module's lanes are not used here.
+  // control, the mask bits above the module's lanes and the registered copy of the read request
+  // are not used here.
   (* maybe_unused *) logic unused_margin;
-  assign unused_margin = res_valid || margin_ctrl.tx_prbs || (|margin_ctrl.lane_mask);
+  assign unused_margin = res_valid || mctl_q.tx_prbs || (|mctl_q.lane_mask) || mctl_q.res_rd ||
+      (|mctl_q.res_lane) || (|mctl_q.res_dir) || (|mctl_q.res_step);
 
   always_comb begin
     margin_status               = '0;
@@ -640,7 +658,7 @@ module dnb_phy_rx #(
     margin_status.aborted       = mgn_aborted;
     margin_status.refused       = mgn_refused;
     margin_status.lane          = dnb_margin_pkg::MARGIN_LANE_W'(mgn_cur_lane);
-    margin_status.res_data      = res_out_d2_q ? '0 : res_data;
+    margin_status.res_data      = res_out_d3_q ? '0 : res_data;
     margin_status.degraded      = health_degraded;
     margin_status.deg_module    = health_mod;
     margin_status.deg_lane      = health_lane;

@@ -6,12 +6,13 @@
 //   (afe_rx_phase_ofs or afe_rx_vref_ofs, the other axis 0), wait settle cycles, run one PRBS
 //   compare of cmp_length cycles, read the lane's error counter. A step passes with at most
 //   err_limit error words; a direction ends at its first failing step or its last step. The
-//   results RAM (dnb_ram_1r1w) keeps per {lane, direction, step} the error count and at step 0
-//   the direction's summary (dnb_margin_pkg). In MARGIN_ACTIVE a lane not in idle_lanes is
-//   skipped (summaries SKIPPED, refused). sweep_abort or reset returns every offset to 0 at once.
+//   results RAM (dnb_ram_1r1w, one per bank of 8 lanes) keeps per {lane, direction, step} the
+//   error count and at step 0 the direction's summary (dnb_margin_pkg). In MARGIN_ACTIVE a lane
+//   not in idle_lanes is skipped (summaries SKIPPED, refused). sweep_abort or reset returns every
+//   offset to 0 at once.
 //   under_margin marks the lane under margin; sum_valid pulses with each measured summary.
 // Latency: per step settle + compare window + cmp_done + 6 cycles; per direction one settle more;
-//   res_data 2 cycles after res_rd.
+//   res_data and res_valid 3 cycles after res_rd (per-bank read register, RAM, output register).
 // Handshakes: start (ignored while busy, which includes a compare still running after an
 //   abort), sweep_abort, done, cmp_start, cmp_done and res_rd are one-cycle pulses; cmp_done
 //   answers cmp_start; the counter on cmp_err_count (selected by cmp_sel_*) is read 2 cycles
@@ -87,7 +88,19 @@ module dnb_phy_rx_margin #(
     $error("dnb_phy_rx_margin: offset too narrow for the signed step range");
   end
 
-  localparam int DEPTH = 1 << ADDR_W;
+  // Results RAM banks: RES_BANK_LANES lanes each, as many as cover the P lanes.
+  localparam int RES_BANK_LANES = 8;
+  localparam int BANK_LANE_W = $clog2(RES_BANK_LANES);
+  localparam int BANK_W = LANE_W - BANK_LANE_W;
+  localparam int BADDR_W = ADDR_W - BANK_W;
+  localparam int BANK_DEPTH = 1 << BADDR_W;
+  localparam int NB = (P + RES_BANK_LANES - 1) / RES_BANK_LANES;
+
+  // The bank index needs at least one lane bit above the lane within the bank.
+  if (P <= RES_BANK_LANES) begin : g_bad_bank
+    $error("dnb_phy_rx_margin: lane count must exceed the lanes of one results bank");
+  end
+
   localparam int READ_WAIT = 2;  // cycles from cmp_done to the counter read
   localparam logic [1:0] READ_LAST = 2'(unsigned'(READ_WAIT - 1));
   localparam logic [SET_W-1:0] TIMER_ONE = SET_W'(1'b1);
@@ -321,15 +334,18 @@ module dnb_phy_rx_margin #(
   assign sum_valid        = (state_q == MS_SUM) && !sweep_abort;
   assign sum_margin       = margin_q;
 
-  // Results RAM: step counts at MS_JUDGE, summaries at MS_SUM and MS_SKIP
+  // Results RAM: step counts at MS_JUDGE, summaries at MS_SUM and MS_SKIP. It is split into
+  // banks of RES_BANK_LANES lanes, each its own dnb_ram_1r1w; banks past the module's last lane
+  // are not built. A read is registered per bank first (enable and address), so the register
+  // side's inputs reach no macro pin, and each bank's read register drives the pins of its own
+  // bank only (four macros of 128 words in ASAP7) and that bank's write-register compare.
   logic              ram_we;
   logic [ADDR_W-1:0] ram_waddr;
   logic [ CNT_W-1:0] ram_wdata;
   logic [ CNT_W-1:0] summary;
-  logic [ CNT_W-1:0] rd_data;
-  logic              rd_q;
-  logic              rd_d2_q;
-  logic [ CNT_W-1:0] res_data_q;
+  logic [BANK_W-1:0] wr_bank;
+  logic [BANK_W-1:0] rd_bank;
+  logic [ADDR_W-1:0] rd_addr;
 
   always_comb begin
     summary = '0;
@@ -345,37 +361,85 @@ module dnb_phy_rx_margin #(
   assign ram_we = !sweep_abort && (state_q == MS_JUDGE || state_q == MS_SUM || state_q == MS_SKIP);
   assign ram_waddr = {lane_q, dir_q, (state_q == MS_JUDGE) ? step_q : STEP_W'(0)};
   assign ram_wdata = (state_q == MS_JUDGE) ? cnt_q : summary;
+  assign wr_bank = ram_waddr[ADDR_W-1-:BANK_W];
+  assign rd_addr = {res_lane, res_dir, res_step};
+  assign rd_bank = rd_addr[ADDR_W-1-:BANK_W];
 
-  dnb_ram_1r1w #(
-      .WIDTH(CNT_W),
-      .DEPTH(DEPTH)
-  ) u_results (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re   (res_rd),
-      .raddr({res_lane, res_dir, res_step}),
-      .rdata(rd_data)
-  );
+  // Read pipeline: request registered per bank (cycle 1), RAM read (cycle 2), bank select into
+  // the output register (cycle 3). The bank index follows each read down the pipeline, so reads
+  // on consecutive cycles each select their own bank's word.
+  logic [    NB-1:0]              bank_re_q;
+  logic [    NB-1:0][BADDR_W-1:0] bank_raddr_q;
+  logic [    NB-1:0][  CNT_W-1:0] bank_rdata;
+  logic                           req_q;
+  logic                           rd_q;
+  logic                           val_q;
+  logic [BANK_W-1:0]              req_bank_q;
+  logic [BANK_W-1:0]              rd_bank_q;
+  logic [ CNT_W-1:0]              rd_word;
+  logic [ CNT_W-1:0]              res_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_q    <= 1'b0;
-      rd_d2_q <= 1'b0;
+      bank_re_q <= '0;
+      req_q     <= 1'b0;
+      rd_q      <= 1'b0;
+      val_q     <= 1'b0;
     end else begin
-      rd_q    <= res_rd;
-      rd_d2_q <= rd_q;
+      for (int b = 0; b < NB; b++) begin
+        bank_re_q[b] <= res_rd && (int'(rd_bank) == b);
+      end
+      req_q <= res_rd;
+      rd_q  <= req_q;
+      val_q <= rd_q;
+    end
+  end
+
+  // Datapath: each bank's address register loads only on a read of that bank, so the copies
+  // differ and synthesis keeps one per bank.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NB; b++) begin
+      if (res_rd && int'(rd_bank) == b) bank_raddr_q[b] <= rd_addr[BADDR_W-1:0];
+    end
+    if (res_rd) req_bank_q <= rd_bank;
+    if (req_q) rd_bank_q <= req_bank_q;
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    localparam logic [BANK_W-1:0] BANK = BANK_W'(unsigned'(b));
+    logic bank_we;
+
+    assign bank_we = ram_we && (wr_bank == BANK);
+
+    dnb_ram_1r1w #(
+        .WIDTH(CNT_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_results (
+        .clk  (clk),
+        .we   (bank_we),
+        .waddr(ram_waddr[BADDR_W-1:0]),
+        .wdata(ram_wdata),
+        .re   (bank_re_q[b]),
+        .raddr(bank_raddr_q[b]),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // Bank select (AND-OR); a lane past the last bank selects none and reads 0.
+  always_comb begin
+    rd_word = '0;
+    for (int b = 0; b < NB; b++) begin
+      if (int'(rd_bank_q) == b) rd_word = bank_rdata[b];
     end
   end
 
   // MARGIN_RES reads 0 after reset, until the first results read (the RAM content is undefined).
   always_ff @(posedge clk) begin
     if (!rst_n) res_data_q <= '0;
-    else if (rd_q) res_data_q <= rd_data;
+    else if (rd_q) res_data_q <= rd_word;
   end
 
-  assign res_valid = rd_d2_q;
+  assign res_valid = val_q;
   assign res_data  = res_data_q;
 
   // Status
