@@ -374,6 +374,18 @@ mission mode and only when ``MARGIN_CTRL.MODE`` is ``MARGIN_ACTIVE`` (a ``MARGIN
 therefore skips every lane); it aborts a sweep when receive framing goes off, reads results of a
 lane outside the module as 0, and keeps ``MARGIN_STATUS.DONE`` until the next start.
 
+**Input register.** ``dnb_phy_rx`` registers the unit's input ``margin_ctrl`` once (``mctl_q``)
+before the engine, the link-health monitor and this glue use it, so no logic of the unit works on
+the register block's fields in the cycle they arrive, the part of the period that the unit
+boundary's budget leaves the port. Every field and pulse (``start``, ``sweep_abort``, ``mode``,
+``module_sel``, ``lane_mask``, the step counts, limit and timers, ``health_en``, ``min_margin``,
+``health_window``, ``health_threshold``, ``health_clear``) arrives one cycle later, all alike, so
+their order is kept: a start accepts the fields written before it. ``MARGIN_STATUS.BUSY`` rises 3
+cycles after the write of ``MARGIN_CMD.START`` executes, before the earliest read that can follow
+it samples the status (4 cycles). The results read request (``res_rd``, ``res_lane``,
+``res_dir``, ``res_step``) does not pass this register: the engine registers it per RAM bank
+(below).
+
 **Stages.** One state machine steps lane, direction and step (``MS_SCAN``, ``MS_CHECK``,
 ``MS_SET``, ``MS_SETTLE``, ``MS_CMP``, ``MS_READ``, ``MS_JUDGE``, ``MS_NEXT``, ``MS_SUM``,
 ``MS_RETURN``, ``MS_SKIP``, ``MS_END``). Every decision reads registers only:
@@ -387,13 +399,26 @@ lane outside the module as 0, and keeps ``MARGIN_STATUS.DONE`` until the next st
 * the counter is read ``READ_WAIT`` (2) cycles after ``cmp_done`` into a register, compared with the
   limit in ``MS_JUDGE`` (16-bit compare, registered), and the decision taken in ``MS_NEXT``.
 
-**RAM.** ``dnb_ram_1r1w`` of 16-bit words, address ``{lane, direction, step}``: ``2^(LANE_W + 6)``
-words, RF-control ``32 x 64`` = 2,048 words (32,768 bits), Baseband-DFE ``128 x 64`` = 8,192 words
-(131,072 bits; one module's results, the module of the last sweep). Both are above the wrapper's
-flop limit, so they map to register-file macros in synthesis. The engine writes one word per step
-(``MS_JUDGE``) and one summary per direction (``MS_SUM``, ``MS_SKIP``); the register side reads
-with ``res_rd`` (data 2 cycles later: RAM read, output register). The output register is reset,
-so ``MARGIN_RES`` reads 0 until the first read; the RAM content is undefined until written.
+**RAM.** 16-bit words, address ``{lane, direction, step}``, in banks of 8 lanes
+(``RES_BANK_LANES``), each bank its own ``dnb_ram_1r1w`` of ``8 x 64`` = 512 words (8,192 bits),
+above the wrapper's flop limit, so each maps to register-file macros in synthesis (four
+``fakeregfile_128x64`` in ASAP7). Only the banks that hold lanes of the module are built:
+RF-control 3 banks for its 18 lanes (1,536 words, 24,576 bits), Baseband-DFE 9 banks for its 68
+lanes (4,608 words, 73,728 bits; one module's results, the module of the last sweep). The engine
+writes one word per step (``MS_JUDGE``) and one summary per direction (``MS_SUM``, ``MS_SKIP``)
+into the bank of ``lane_q``. The register side's read is taken into a per-bank register first:
+each bank's read enable (``res_rd`` and the bank's index) and address (loaded only on a read of
+that bank, so synthesis keeps one copy per bank); in the next cycle the bank reads its RAM, and
+a cycle later the bank's word (the bank index registered along the read) goes into the output
+register: data and ``res_valid`` 3 cycles after ``res_rd``, one read per cycle possible. Each
+read register drives the pins of its own bank's macros and that bank's write-register compare
+only, and the unit's input port drives no macro pin. With the register block's cycle from the
+write of ``MARGIN_RES_SEL`` to ``res_rd``, ``MARGIN_RES`` is valid 4 cycles after the write,
+the bound of chapter "Register map"; the register block's earliest following read (accepted 4
+cycles after the write's, chapter "Register block") samples its read words 4 cycles after the
+write executes, so it reads the new word. The glue's 0 for a lane outside the module is delayed
+to match. A lane past the last bank reads 0 from the engine. The output register is reset, so
+``MARGIN_RES`` reads 0 until the first read; the RAM content is undefined until written.
 
 **Latency.** Per measured step ``settle + cmp_length + (cmp_done latency) + 6`` cycles, per
 direction one settle at the trained point more, per lane 2 cycles of lane search and check.
@@ -405,10 +430,14 @@ late ``cmp_done`` is never taken for a new sweep.
 the eye model ``dv/models/dnb_afe_eye.sv`` (per-lane edges set by the test, bits flipped beyond
 the edge and for 6 cycles after an offset change), a PRBS source per lane and a compare model
 written from the chapter; margins within one step of the eye, step counts, summaries, the
-ACTIVE-mode skip of data lanes, abort and reset mid-sweep, the bound checker
-``dnb_phy_rx_margin_sva`` and covergroups over modes, directions and outcomes (100% in every seed).
-``make test TESTS=margin_sweep``: 6 of 6 seeds pass (44 and 52 direction results checked per
-seed). A scratch copy with the engine's settle time
+ACTIVE-mode skip of data lanes, abort and reset mid-sweep, reads on consecutive cycles of a
+skipped data lane and a swept spare in different banks (each must return its own lane's exact
+summary kind), the bound checker ``dnb_phy_rx_margin_sva`` (``res_valid`` 3 cycles after
+``res_rd``) and covergroups over modes, directions and outcomes (100% in every seed).
+``make test TESTS=margin_sweep``: 6 of 6 seeds pass (48 and 56 direction results checked per
+seed). A scratch copy whose bank index was not carried along the read (the output selected by
+the latest read's bank) failed the consecutive reads in every seed. A scratch copy with the
+engine's settle time
 (2 cycles) below the eye model's (6) failed every seed (margins 0 where the eye gives 2 to 10). At the
 top level the engine runs against the PHY's own compare and counters: ``margin_active_rfctl``,
 ``margin_active_bbdfe``, ``link_health_rfctl`` and ``sw_margin`` (test plan).
@@ -452,6 +481,10 @@ Timing for 500 MHz
   register; the framing decision reads registered flags.
 * Wide reductions are pipelined: the all-locked AND is registered, the end-of-ALIGN counts take
   four stages, the unmap selects four.
+* Margin controls: the input ``margin_ctrl`` goes into the register ``mctl_q`` with no logic
+  before it, but for the results read request, which reaches the engine's per-bank read
+  registers through the bank decode (a compare of the lane's upper bits); each bank's read
+  register drives the pins of its own four macros, never those of the whole RAM.
 
 No synthesis or timing result for this unit is claimed here.
 

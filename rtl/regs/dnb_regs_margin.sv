@@ -9,7 +9,8 @@
 //   aborted), LINK_HEALTH when a lane is marked degrading; with HEALTH_CTRL.AUTO_RETRAIN a lane
 //   marked degrading asks for a retrain (retrain_ask), counted in CNT_HEALTH_RETRAIN.
 // Latency: a write reaches ctrl one cycle after it executes; res_rd one cycle after the write of
-//   MARGIN_RES_SEL, MARGIN_RES 2 cycles after res_rd (within the 4 cycles the chapter allows);
+//   MARGIN_RES_SEL, MARGIN_RES 3 cycles after res_rd (the logical PHY's read), 4 after the write
+//   as the chapter allows, in time for the earliest following read;
 //   events to causes and counter pulses one cycle.
 // Handshakes: none; start, sweep_abort, res_rd, health_clear and retrain_ask are pulses.
 module dnb_regs_margin (

@@ -8,7 +8,8 @@
 // Checks: every measured margin within one step of the margin computed from the eye (min(edge,
 //   maximum step)); step counts 0 inside the eye, at most the limit up to the margin and above it
 //   at the failing step; summary bits (MEASURED, NO_EDGE, SKIPPED); data lanes skipped in ACTIVE
-//   with refused set; one compare per measured step; after sweep_abort and reset every offset 0 and
+//   with refused set; two reads on consecutive cycles from different results banks return each
+//   its own lane's summary; one compare per measured step; after sweep_abort and reset every offset 0 and
 //   the engine idle; the checker dnb_phy_rx_margin_sva bound to the engine; covergroups over
 //   sweep modes, directions and outcomes reach 100%.
 // Parameter RF selects the RF-control configuration (default), else Baseband-DFE (sweeps of
@@ -213,6 +214,27 @@ module dnb_tb_margin_sweep #(
     data = int'(res_data);
   endtask
 
+  // Two reads on consecutive cycles (summaries of lanes a and b, direction dir); the two words
+  // must come back on consecutive cycles, in request order.
+  task automatic read_pair(input int a, input int b, input int dir, output int da, output int db);
+    int unsigned t0;
+    @(posedge clk);
+    res_rd   <= 1'b1;
+    res_lane <= LANE_W'(unsigned'(a));
+    res_dir  <= margin_dir_e'(2'(unsigned'(dir)));
+    res_step <= '0;
+    @(posedge clk);
+    res_lane <= LANE_W'(unsigned'(b));
+    @(posedge clk);
+    res_rd <= 1'b0;
+    t0 = cycle;
+    while (!res_valid && cycle - t0 < 16) @(posedge clk);
+    da = int'(res_data);
+    @(posedge clk);
+    if (!res_valid) fail($sformatf("reads of lanes %0d and %0d: no second res_valid", a, b));
+    db = int'(res_data);
+  endtask
+
   task automatic run_sweep(input margin_mode_e m, input logic [P-1:0] mask);
     int unsigned t0;
     @(posedge clk);
@@ -365,6 +387,21 @@ module dnb_tb_margin_sweep #(
     if (!refused) fail("ACTIVE sweep with a data lane: refused not set");
     check_lane(3, MARGIN_ACTIVE, 1'b1);
     for (int x = N; x < P; x++) check_lane(x, MARGIN_ACTIVE, 1'b0);
+    // Back-to-back reads of the skipped data lane 3 and the swept last spare, which sit in
+    // different results banks: each word must be its own lane's summary.
+    for (int d = 0; d < 4; d++) begin
+      int s3;
+      int sp;
+      read_pair(3, P - 1, d, s3, sp);
+      if (s3 != (1 << SUM_SKIPPED_BIT) || !sp[SUM_MEASURED_BIT] || sp[SUM_SKIPPED_BIT]) begin
+        fail($sformatf("reads of lanes 3, %0d dir %0d: %h %h", P - 1, d, s3, sp));
+      end
+      read_pair(P - 1, 3, d, sp, s3);
+      if (s3 != (1 << SUM_SKIPPED_BIT) || !sp[SUM_MEASURED_BIT] || sp[SUM_SKIPPED_BIT]) begin
+        fail($sformatf("reads of lanes %0d, 3 dir %0d: %h %h", P - 1, d, sp, s3));
+      end
+      checks++;
+    end
 
     // Abort mid-sweep
     @(posedge clk);
