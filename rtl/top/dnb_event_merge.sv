@@ -44,9 +44,11 @@ module dnb_event_merge #(
     end
   end
 
-  // The same as pending != 0 (the sum cannot wrap), without the adder on the path from the
-  // units' pulses to the register block.
-  assign evt_out = (|backlog_q) || (|evt_in);
+  // The same as pending != 0 (the sum cannot wrap), with the backlog's nonzero flag registered
+  // beside it: the units' pulses reach the register block through one OR, no adder or wide OR.
+  logic backlog_nz_q;
+
+  assign evt_out = backlog_nz_q || (|evt_in);
 
   // One event leaves per cycle; the rest stays, saturating
   always_comb begin
@@ -61,9 +63,11 @@ module dnb_event_merge #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backlog_q <= '0;
+      backlog_q    <= '0;
+      backlog_nz_q <= 1'b0;
     end else begin
-      backlog_q <= backlog_d;
+      backlog_q    <= backlog_d;
+      backlog_nz_q <= (backlog_d != '0);
     end
   end
 
