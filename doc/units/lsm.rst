@@ -356,11 +356,13 @@ transition.
        popped and ignored)
      - PARAM; send ``LM_PARAM_REQ``
    * - PARAM
-     - ``TMR_LSM_TIMEOUT``; partner's response format differs from the local choice; both
-       answered; partner's ``LM_PARAM_REQ`` (no common format: error; else answered with the
+     - no common format: the partner's response format differs from the local choice, or, while
+       the two are not both answered, the partner's ``LM_PARAM_REQ`` at the head shares no format
+       (popped); ``TMR_LSM_TIMEOUT``; both answered; partner's ``LM_PARAM_REQ`` (answered with the
        selection); own ``LM_PARAM_RSP``; ``LM_ACTIVE_REQ`` waiting at the head with the partner's
        request recorded (implied response); resend timer (resend, or error when exhausted)
-     - LINKERROR (``ERR_PARAM_TIMEOUT``, ``ERR_NO_COMMON_FORMAT``), or ACTIVATE with
+     - LINKERROR (``ERR_NO_COMMON_FORMAT``, ``ERR_PARAM_TIMEOUT``; with no common format, a
+       timeout or the end of the resends in the same cycle is reported with it), or ACTIVATE with
        ``LM_ACTIVE_REQ`` sent
    * - ACTIVATE, L2_ACTIVATE
      - timer (``ERR_PARAM_TIMEOUT``, L2: ``ERR_PM_TIMEOUT``); L2: ``LM_PARAM_REQ`` (partner lost
@@ -436,11 +438,18 @@ LINKERROR row where it has a code (``ERR_SW_LINKERROR``, ``ERR_PARTNER_LINKERROR
 LINKERROR or RESET, the link-error escalation, ``proto_down_req`` and ``LINK_EN`` = 0 report
 nothing here); a phase's own entry into LINKERROR (a handshake timeout, no common format), also
 when the LINKERROR row replaces it in the same cycle (read from the proposals before the row); a
-phase's error that keeps the link up (``ERR_PM_TIMEOUT`` of PM_DRAIN, PM_WAIT or PM_REMOTE, also
-in the cycle the ACTIVE.any row abandons the entry; ``ERR_WIDTH_MISMATCH``); and a stale message.
-``err_merge_low`` merges them: the report has the lowest code and its context, and every other
-error adds one to ``more`` (up to three). The report is registered (t+1). The reason of
-``LM_LINKERROR``, and whether it is sent, follow the LINKERROR row's cause when the row applies.
+phase's further error of the cycle (``perr`` of ``lsm_act_t``): one that keeps the link up
+(``ERR_PM_TIMEOUT`` of PM_DRAIN, PM_WAIT or PM_REMOTE, also in the cycle the ACTIVE.any row
+abandons the entry; ``ERR_WIDTH_MISMATCH``), or RESET.PARAM's ``ERR_PARAM_TIMEOUT`` (the
+handshake timer or the last resend expired) in the cycle in which no common format takes the
+phase to LINKERROR; and a stale message. ``err_merge_low`` merges them: the report has the
+lowest code and its context, and every other error adds one to ``more`` (up to three). The
+report is registered (t+1). The reason of ``LM_LINKERROR``, and whether it is sent, follow the
+LINKERROR row's cause when the row applies, else the phase's error that acts: in RESET.PARAM no
+common format, whose row the specification's transition table lists before the timeout's, so
+with both in one cycle the reason is ``ERR_NO_COMMON_FORMAT``, the ``LM_PARAM_REQ`` that shares
+no format is popped, and the report captures ``ERR_PARAM_TIMEOUT`` (the lower code, context the
+state and ``LM_PARAM_REQ``) with ``more`` = 1.
 
 Sideband client
 ~~~~~~~~~~~~~~~
@@ -760,10 +769,13 @@ environment that plays the partner's LINKMGMT side, the PHY's RDI state and the 
 controls; expected values from a model of the parameter exchange, PX1 and PX2, and a model of the
 error reports written from the chapter "Register map", section "First-error capture"):
 ``lsm_err_coincide`` presents the PHY's LINKERROR, a received ``LM_LINKERROR``,
-``LINK_CMD.LINK_ERROR`` and (PM_WAIT) a received ``LM_RETRAIN_REQ`` from 2 cycles before to 2
-cycles after the expiry of the handshake timer of RESET.PARAM, ACTIVE.PM_WAIT and L1.WAKE (63
-runs) and checks every report (code, ``more``, the state in the context) and whether
-``LM_LINKERROR`` is sent; ``lsm_phases`` runs 22 scenarios through the transition table (bring-up,
+``LINK_CMD.LINK_ERROR``, (PM_WAIT) a received ``LM_RETRAIN_REQ`` and (RESET.PARAM) a partner's
+``LM_PARAM_REQ`` that shares no format and a partner's ``LM_PARAM_RSP`` that selects another
+format from 2 cycles before to 2 cycles after the expiry of the handshake timer of RESET.PARAM
+(also with the partner's request answered, and with the resends run out first), ACTIVE.PM_WAIT
+and L1.WAKE (107 runs) and checks every report (code, ``more``, the state in the context),
+whether ``LM_LINKERROR`` is sent, and with a format error its reason and that the
+``LM_PARAM_REQ`` is popped in RESET.PARAM; ``lsm_phases`` runs 22 scenarios through the transition table (bring-up,
 four kinds of retrain, L1 asked by this die with both exits, L2 asked by the partner with a wake
 by traffic, a lost ``LM_PM_ACK`` sent again, the PM timeouts of PM_DRAIN, PM_WAIT, PM_REMOTE and
 PM entry, PM aborts in PM_DRAIN and PM_WAIT, the parameter exchange's resends and timeout with

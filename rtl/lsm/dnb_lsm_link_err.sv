@@ -251,8 +251,9 @@ module dnb_lsm_link_err (
 
   // -------------------------------------------------------------------------------------------
   // Error report: the errors of the cycle (the link-down cause, a phase's own link-down error
-  // that the LINKERROR row replaced, a phase's error that keeps the link up, a stale message)
-  // as one report, that of the lowest code, with the others counted in its further errors
+  // that the LINKERROR row replaced, a phase's further error: one that keeps the link up, or a
+  // timeout beside the phase's own error that acts; a stale message) as one report, that of the
+  // lowest code, with the others counted in its further errors
   // -------------------------------------------------------------------------------------------
 
   logic [ERR_CONTEXT_W-1:0] state_ctx;

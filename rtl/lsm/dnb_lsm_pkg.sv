@@ -324,7 +324,7 @@ package dnb_lsm_pkg;
     dnb_reg_pkg::err_code_e le_code;
     ctx_kind_e              le_ctx_kind;
     logic [LM_IDX_W-1:0]    le_ctx_msg;
-    logic                   perr;              // an error report that keeps the link up
+    logic                   perr;              // an error report beside le_code's
     dnb_reg_pkg::err_code_e perr_code;
     ctx_kind_e              perr_ctx_kind;
     logic [LM_IDX_W-1:0]    perr_ctx_msg;

@@ -172,6 +172,20 @@ module dnb_lsm_px #(
   // -------------------------------------------------------------------------------------------
 
   lsm_act_t act_param;
+  logic     fmt_head_err;
+  logic     param_timeout;
+
+  // The phase's two error rows, in the order of the transition table: no common format (the
+  // partner's LM_PARAM_RSP selects another format than this die's, PX3; or the partner's
+  // LM_PARAM_REQ at the head shares no format with this die's offer, PX2, read only while the
+  // handshake is not complete, as is the answer to it below), then the timeout (the handshake
+  // timer, or the resend timer with the resends used up). When both hold in one cycle, no common
+  // format acts (LINKERROR, the pop, the reason of LM_LINKERROR) and the timeout is reported with
+  // it as perr, so that the report of the cycle carries both. Without a format error, a REQ or
+  // RSP received in the cycle the resends run out is taken first and the timeout holds in the
+  // next cycle (the handshake timer's expiry goes before it).
+  assign fmt_head_err  = st.h_param_req && (head_sel == '0) && !(partner_valid && own_rsp);
+  assign param_timeout = st.lsm_expired || (st.resend_expired && !own_rsp && !st.resend_left);
 
   always_comb begin
     act_param     = '0;
@@ -179,16 +193,21 @@ module dnb_lsm_px #(
     a_own_rsp     = 1'b0;
     a_own_rsp_fmt = sel_mask;
     if (st.ph[PH_PARAM]) begin
-      if (st.lsm_expired) begin
+      if (rsp_mismatch || fmt_head_err) begin
+        act_param.pop           = fmt_head_err;
+        act_param.le            = 1'b1;
+        act_param.le_report     = 1'b1;
+        act_param.le_code       = ERR_NO_COMMON_FORMAT;
+        act_param.le_ctx_kind   = rsp_mismatch ? CTX_FMT_PARTNER : CTX_FMT_HEAD;
+        act_param.perr          = param_timeout;
+        act_param.perr_code     = ERR_PARAM_TIMEOUT;
+        act_param.perr_ctx_kind = CTX_STATE_MSG;
+        act_param.perr_ctx_msg  = lm_idx(LM_PARAM_REQ);
+      end else if (st.lsm_expired) begin
         act_param.le         = 1'b1;
         act_param.le_report  = 1'b1;
         act_param.le_code    = ERR_PARAM_TIMEOUT;
         act_param.le_ctx_msg = lm_idx(LM_PARAM_REQ);
-      end else if (rsp_mismatch) begin
-        act_param.le          = 1'b1;
-        act_param.le_report   = 1'b1;
-        act_param.le_code     = ERR_NO_COMMON_FORMAT;
-        act_param.le_ctx_kind = CTX_FMT_PARTNER;
       end else if (partner_valid && own_rsp) begin
         if (st.can_send && !paused) begin
           act_param.snd     = 1'b1;
@@ -197,13 +216,7 @@ module dnb_lsm_px #(
           act_param.nxt     = PH_ACTIVATE;
         end
       end else if (st.h_param_req) begin
-        if (head_sel == '0) begin
-          act_param.pop         = 1'b1;
-          act_param.le          = 1'b1;
-          act_param.le_report   = 1'b1;
-          act_param.le_code     = ERR_NO_COMMON_FORMAT;
-          act_param.le_ctx_kind = CTX_FMT_HEAD;
-        end else if (st.can_send && !paused) begin
+        if (st.can_send && !paused) begin
           act_param.pop     = 1'b1;
           a_record_req      = 1'b1;
           act_param.snd     = 1'b1;
