@@ -274,11 +274,17 @@ read the previous phase after its update, so every transition read as a phase to
 Exclusions. ``dv/coverage/exclusions.txt`` holds every exclusion, one a line with its reason
 after ``#``: ``line``, ``branch`` or ``point`` (both) ``rtl/FILE:LINE[-LINE]`` with an optional arm
 (``if``, ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else``) and the text of the first
-line in double quotes, for the points that start on those lines (the lines are taken where that
-text is now, the nearest within 60 lines of ``LINE``, so an exclusion follows its code as the
-RTL is edited; a text not found fails the report); ``bin`` with one or more names
-``covergroup.coverpoint.bin``; ``cover`` with one or
-more names ``instance.label`` of cover properties (in a name, ``*`` stands for any text). Reasons
+line in double quotes, for the points that start on those lines, and where that text is not
+unique within 60 lines of ``LINE`` a context after it: ``next "TEXT"``, the text of the line
+after it, or ``prev "TEXT"``, the text of the line before (as the ``context`` column of the
+mutants, section "Mutants"; a line before is needed where the next lines are alike, as
+``endcase`` after two ``default`` arms). The lines are taken where that text, with its context,
+is now within 60 lines of ``LINE``, so an exclusion follows its code as the RTL is edited; an
+exclusion whose text is not found there, or is found more than once (its nearest match may not
+be the line it was written for), fails the report. ``scripts/coverage_report.py --locate``
+checks only that every such exclusion is found, once, and reads no data. ``bin`` with one or
+more names ``covergroup.coverpoint.bin``; ``cover`` with one or more names ``instance.label`` of
+cover properties (in a name, ``*`` stands for any text). Reasons
 are a constant branch of the other configuration, an elaboration-time function or check, an
 assertion-only line, a default arm that no value of its selector reaches, or a bin that the
 specification makes unreachable; code or a bin that no test reaches is never excluded: it gets a
@@ -303,8 +309,8 @@ not counted and the report names it in a ``NOTE``), when a data file
 cannot be read to its last line, holds no reached RTL point (unless a ``nocode`` line of the
 exclusions names the test: a test whose RTL has no procedural code, such as the clock gate built
 as one ASAP7 cell) or is not in Verilator's format, when
-``verilator_coverage`` is missing or fails, and when an exclusion has no reason, matches nothing or
-matches a reached point. It merges with ``verilator_coverage --write BUILD/coverage/merged.dat``
+``verilator_coverage`` is missing or fails, and when an exclusion has no reason, is not found or
+found more than once, matches nothing or matches a reached point. It merges with ``verilator_coverage --write BUILD/coverage/merged.dat``
 and writes ``BUILD/coverage/report.txt`` (the tables, every unreached line and branch point and
 every unhit bin); it prints the tables, the first 40 unreached points of each kind, the unhit
 bins, the known gaps, each error and a closing line ``coverage: PASS`` or ``coverage: FAIL`` with

@@ -7,11 +7,13 @@ with verilator_coverage, and reports line and branch coverage of the RTL (the fi
 over the whole design and per unit (one row per folder of rtl/), and every bin of the
 testbench's covergroups. Exclusions come from one file, each with its reason. It fails below the
 targets, on an unhit bin that is neither excluded nor listed as a known gap, on a missing or
-unreadable data file, a data file without RTL coverage, an exclusion without a reason or one
-that matches nothing or a reached point, and on a covergroup of the testbench that no data file
-holds. A failed seed of a test listed in dv/tests/known_failing.txt writes no data and is not
-counted. Definitions, file format
-and output: chapter "Build and check flow", make coverage.
+unreadable data file, a data file without RTL coverage, an exclusion without a reason, one whose
+anchor is not found or found more than once, one that matches nothing or a reached point, and on
+a covergroup of the testbench that no data file holds. A failed seed of a test listed in
+dv/tests/known_failing.txt writes no data and is not counted. Definitions, file format and
+output: chapter "Build and check flow", make coverage.
+  scripts/coverage_report.py [--build B] [--seeds TIER] [tests...]
+  scripts/coverage_report.py --locate   (only find every exclusion's anchor in the RTL)
 """
 
 import argparse
@@ -44,12 +46,15 @@ BRANCH_KINDS = {"if", "else", "cond_then", "cond_else"}
 DECISION_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 ANON = "__vlAnonCG_"
 LISTED = 40  # unreached points printed (all of them are in the report file)
-# An exclusion of RTL lines names the text of its first line; the line is looked for within
-# ANCHOR_WINDOW lines of the recorded number (the RTL moves as it is edited), and the exclusion
-# fails when the text is not there.
+# An exclusion of RTL lines names the text of its first line, and optionally the text of the
+# line right after it (next "...") or right before it (prev "..."): its anchor. The anchor is
+# looked for within ANCHOR_WINDOW lines of the recorded number (the RTL moves as it is edited);
+# the exclusion fails when it is not there, or is there more than once (the nearest match may not
+# be the line the exclusion was written for).
 ANCHOR_WINDOW = 60
 CODE_EXCLUSION = re.compile(r'(line|branch|point)\s+(rtl/\S+):(\d+)(?:-(\d+))?'
-                            r'(?:\s+(\w+))?\s+"(.*)"\s*#\s*(\S.*)')
+                            r'(?:\s+(\w+))?\s+"([^"]*)"(?:\s+(next|prev)\s+"([^"]*)")?'
+                            r'\s*#\s*(\S.*)')
 
 
 def fields(key):
@@ -87,29 +92,48 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else "(rtl)"
 
 
-def anchor(root, file, first, last, text):
-    """(first, last) of the lines of an exclusion, moved to where the text of its first line is
-    now (the nearest match within ANCHOR_WINDOW lines), or None when it is not found."""
+def anchor(root, file, first, last, text, side=None, context=""):
+    """((first, last), detail) of the lines of an exclusion, moved to where its anchor is now:
+    the line within ANCHOR_WINDOW lines of the recorded one whose text, without leading and
+    trailing blanks, equals the exclusion's text and, where the exclusion gives a context, whose
+    next (side 'next') or previous (side 'prev') line's text equals the context. (None, reason)
+    when the anchor is not there or is there more than once; detail names a move."""
     try:
         lines = (root / file).read_text(errors="replace").splitlines()
-    except OSError:
-        return None
+    except OSError as err:
+        return None, f"{file}: {err.strerror}"
+    step = {None: 0, "next": 1, "prev": -1}[side]
+
+    def matches(i):
+        if lines[i].strip() != text.strip():
+            return False
+        j = i + step
+        return not side or (0 <= j < len(lines) and lines[j].strip() == context.strip())
+
     hits = [i + 1 for i in range(max(0, first - 1 - ANCHOR_WINDOW),
-                                 min(len(lines), first + ANCHOR_WINDOW))
-            if lines[i].strip() == text.strip()]
+                                 min(len(lines), first + ANCHOR_WINDOW)) if matches(i)]
+    what = f"the text \"{text}\"" + (f" with {side} \"{context}\"" if side else "")
     if not hits:
-        return None
-    found = min(hits, key=lambda i: abs(i - first))
-    return found, last + found - first
+        return None, (f"{what} is not within {ANCHOR_WINDOW} lines of {file}:{first} (the RTL "
+                      "changed: update the exclusion)")
+    if len(hits) > 1:
+        return None, (f"{what} is {len(hits)} times within {ANCHOR_WINDOW} lines of "
+                      f"{file}:{first} (lines {', '.join(str(i) for i in hits)}): the anchor must "
+                      "be unique (give or change the exclusion's next or prev context)")
+    found = hits[0]
+    return (found, last + found - first), ("" if found == first else f"found at line {found}")
 
 
-def parse_exclusions(path, errors, root=None):
+def parse_exclusions(path, errors, root=None, located=None):
     """Entries (kind, pattern, arm or None, first, last, reason, text) of the exclusions file:
     'line FILE:LINE[-LINE] "TEXT" # reason', 'branch FILE:LINE[-LINE] [ARM] "TEXT" # reason',
     'point FILE:LINE[-LINE] [ARM] "TEXT" # reason' (line and branch points; TEXT is the text of
-    the first line, without its indentation, which places the lines), 'bin
+    the first line, without its indentation, which places the lines; after it, 'next "TEXT"' or
+    'prev "TEXT"' gives the text of the line after or before it, where the first is not unique
+    within the window), 'bin
     COVERGROUP.COVERPOINT.BIN # reason' and 'cover INSTANCE.LABEL # reason' (a cover property of
-    a checker), the name as a pattern with '*' for any text."""
+    a checker), the name as a pattern with '*' for any text. located, when given, gets
+    (where, recorded line, placed lines or None, detail) of every exclusion of RTL lines."""
     entries = []
     if not path.exists():
         errors.append(f"{path}: not found")
@@ -121,16 +145,17 @@ def parse_exclusions(path, errors, root=None):
         code = CODE_EXCLUSION.fullmatch(text)
         if code and root is not None:
             where = f"{path.name}:{number}"
-            kind, file, first, last, arm, line_text, reason = code.groups()
+            kind, file, first, last, arm, line_text, side, context, reason = code.groups()
             first = int(first)
             last = int(last or first)
             if arm is not None and arm not in DECISION_KINDS:
                 errors.append(f"{where}: unknown arm '{arm}'")
                 continue
-            placed = anchor(root, file, first, last, line_text)
+            placed, detail = anchor(root, file, first, last, line_text, side, context or "")
+            if located is not None:
+                located.append((where, f"{file}:{first}", placed, detail))
             if placed is None:
-                errors.append(f"{where}: the text \"{line_text}\" is not within {ANCHOR_WINDOW} "
-                              f"lines of {file}:{first} (the RTL changed: update the exclusion)")
+                errors.append(f"{where}: {detail}")
                 continue
             entries.append((kind, file, arm, placed[0], placed[1], reason.strip(), where))
             continue
@@ -149,7 +174,7 @@ def parse_exclusions(path, errors, root=None):
                 entries.append((words[0], name, None, 0, 0, reason.strip(), f"{where} {name}"))
             continue
         errors.append(f"{where}: expected 'line|branch|point rtl/FILE:LINE[-LINE] [ARM] \"TEXT\" "
-                      "# reason' or 'bin|cover NAME # reason'")
+                      "[next|prev \"TEXT\"] # reason' or 'bin|cover NAME # reason'")
     return entries
 
 
@@ -192,7 +217,23 @@ def main():
                         help="build folder of make test (default: %(default)s)")
     parser.add_argument("--seeds", choices=run_tests.TIERS, default="ci",
                         help="seed tier of that make test (default: %(default)s)")
+    parser.add_argument("--locate", action="store_true",
+                        help="only find the anchor of every exclusion of RTL lines; read no data")
     args = parser.parse_args()
+    if args.locate:
+        errors, located = [], []
+        parse_exclusions(root / EXCLUSIONS, errors, root, located)
+        for where, lines, placed, detail in located:
+            shown = detail if placed is None else (detail or "at the recorded line")
+            print(f"{'FOUND' if placed else 'REFUSED':<8} {where:<16} {lines:<40} {shown}")
+        missing = {where for where, _, placed, _ in located if placed is None}
+        for item in errors:
+            if item.split(": ", 1)[0] not in missing:
+                print("ERROR " + item)
+        found = len(located) - len(missing)
+        print(f"coverage: {'FAIL' if errors else 'PASS'} ({found} of {len(located)} exclusion "
+              "anchors found, each once)")
+        return 1 if errors else 0
     build = args.build.resolve()
     out_dir = build / "coverage"
     out_dir.mkdir(parents=True, exist_ok=True)
