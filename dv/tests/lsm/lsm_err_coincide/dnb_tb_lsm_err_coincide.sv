@@ -66,8 +66,8 @@ module dnb_tb_lsm_err_coincide;
   endfunction
 
   function automatic lsm_state_e ctx_state(ctx_e c);
-    if (ctx_param(c)) return LSM_RESET;
     case (c)
+      CTX_PARAM, CTX_PARAM_ANSWERED, CTX_PARAM_RESEND: return LSM_RESET;
       CTX_PM_WAIT: return LSM_ACTIVE;
       CTX_WAKE: return LSM_L1;
       default: return LSM_L1;
@@ -295,7 +295,7 @@ module dnb_tb_lsm_err_coincide;
         env.fail($sformatf("LM_LINKERROR reason 0x%02h", le_reason(tx_from)));
       end
     end
-    if ((c == CTX_PARAM_RESEND) && (env.tx_count(LM_PARAM_REQ) != 1 + RESEND_LIMIT)) begin
+    if ((c == CTX_PARAM_RESEND) && (int'(env.tx_count(LM_PARAM_REQ)) != 1 + RESEND_LIMIT)) begin
       env.fail($sformatf("LM_PARAM_REQ sent %0d times", env.tx_count(LM_PARAM_REQ)));
     end
     if ((c == CTX_PARAM_RESEND) && (rep - ready >= TIMEOUT)) begin
