@@ -493,7 +493,13 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   Found by reading and left: when a LINKERROR row and a phase's own error coincide, the reason
   field of `LM_LINKERROR` follows the row's cause; a PM abort event of a LINKERROR cycle is
   dropped (an event, not an error); `ERR_WIDTH_MISMATCH` is reported in the link-up cycle even
-  when a LINKERROR row stops the link-up. The 7- and 8-bit report counts saturate (the capture and the counter then fall short
+  when a LINKERROR row stops the link-up. In RESET.PARAM a format error and a timeout of one
+  cycle are both reported (the format error acts, the timeout is captured; `lsm_err_coincide`),
+  but once both dies have answered and `LM_ACTIVE_REQ` waits for the transmit register or the PHY,
+  a partner's new `LM_PARAM_REQ` at the queue head is not examined (in RESET.ACTIVATE it is
+  answered with the agreed format without checking its offer), and a request that arrives in
+  LINKERROR is dropped on the way to RESET.IDLE, not kept for the next exchange (found by
+  reading, no test). The 7- and 8-bit report counts saturate (the capture and the counter then fall short
   alike).
 - **F68 receive ring, sizing:** the backlog bound (chapter "Die-to-die adapter", TG6; unit chapter
   "Die-to-die adapter and link state manager", "Ring sizing") assumes a word every cycle, so 128-
