@@ -263,51 +263,55 @@ Each figure names the command that measured it, on this repository at the state 
 | After failover to one module, 4 KB writes and saturated stream (targets 85 % payload of the remaining lanes, 32 AXI to AXI, enforced) | payload 90.5 % both ways, AXI to AXI 26.1 cycles idle; FDI to FDI 15 cycles (printed; the 14-cycle target is the full link's) | `make test TESTS=perf_failover_bbdfe` |
 | Margin sweep in ACTIVE on the spare lanes under AXI traffic (W rate within 5 %, each margin within one step of the channel's eye, enforced) | W beats per cycle before / during the sweep: RF-control 0.252 / 0.248, 0.249 / 0.249, 0.240 / 0.243; Baseband-DFE 0.806 / 0.804, 0.807 / 0.805; every margin equal to the model's eye | `make test TESTS="margin_active_rfctl margin_active_bbdfe" SEEDS=all` |
 | Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 89 to 94 link-clock cycles, with data 129 to 134 (seed 1, both dies; one cycle more than before the receive-head register slices of the sideband controller) | `make test TESTS=regs_loopback` |
-| Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 55 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
+| Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 72 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | In the CI run below: 28 of 30 killed, none survived or waived, 2 errors (the old texts of m14 and m28 were no longer found: the first-error changes had rewritten their lines); 912 s wall, 2,932 s CPU on 8 jobs. The two rows moved onto their rewritten lines (the same fault) and run alone after it: m14 killed by `regs/regs_apb`, m28 see known issues | `make mutants` |
-| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 94.6 % lines, 93.2 % branches over `rtl/` (258 data files of 184 tests, the CI seed tier of both configurations, the mixed pair and the test configurations; the known-failing `wconv_perf` writes none); per unit `lsm` 69.5 % / 72.2 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 36 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived, waived or in error, every anchor found once (`scripts/mutants.py --locate`); 919 s wall, 3,333 s CPU on 8 jobs in the CI run below | `make mutants` |
+| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.0 % lines, 93.7 % branches over `rtl/` (the CI seed tier; the known-failing tests write none); per unit `lsm` 71.6 % / 74.0 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 34 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC, with the extracted parasitics under `syn/dnb_d2d.sdc` of this tree | `phy_tx` (routed on commit 27fb22f; `rtl/phy_tx` unchanged since): 9,655 cells, 44.5 % utilization, setup +161.8 ps (WC) and +326.6 ps (BC), hold +82.4 and +30.4 ps, no DRC violation, no unrouted net: **pass**; `sideband` (routed on 27fb22f, before its receive-head slices): 25,999 cells, 50.0 %, setup **-467.5 ps** (WC) and **-19.3 ps** (BC), hold +57.8 and +16.2 ps, no DRC violation, no unrouted net: fails (the path fixed since, not laid out again); the other nine units not laid out under these constraints | `make pnr CONFIG=rfctl`, then `make pnr-report CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on commit 5819497 (this README's tree before the TX bridge output stages and the constraint work, see known issues), 8 cores shared with a layout run of 4 threads and a synthesis run the whole time: 93 min 25 s wall, 408 CPU-minutes (399 user, 9 system); lint 182 s (70 checks pass), test 3,738 s wall and 19,010 s CPU (56 builds 8,284 s, seeds 10,723 s; 258 passed, 0 failed, 1 known-fail), elab 555 s (pass), coverage 25 s (pass), formal 185 s (14 proofs pass), mutants 912 s (**failed**: 2 rows whose lines had been rewritten, moved after the run). Both aims **missed**: 93 min against 30 on 8 cores (on a loaded machine); about 205 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on commit fd7cf4e (the RTL and tests of this README's tree; only documents changed after it), 8 cores shared with a layout run of two units at a time and Baseband-DFE synthesis, CI reniced below them for its last 50 minutes: 93 min 32 s wall, 410 CPU-minutes (401 user, 9 system); lint 257 s (72 checks pass), test 2,920 s wall and 18,859 s CPU (58 builds 7,280 s, seeds 11,577 s; 264 passed, 0 failed, 2 known-fail), elab 1,326 s (pass), coverage 22 s (pass), formal 169 s (14 proofs pass), mutants 919 s (30 killed): 6 passed, 0 failed. Both time aims **missed**: 93 min against 30 on 8 cores (on a loaded machine); about 205 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
 
-Baseband-DFE synthesis, unit by unit (`make synth CONFIG=bbdfe`, ASAP7 RVT, slow corner, before
-placement; worst setup slack against 2,000 ps for lclk and aclk and 10,000 ps for pclk and sbclk).
-The first six units are of one commit (854f952, one run); the other four did not finish in that
-run and their figures are of earlier commits (`syn/README.rst`):
+Baseband-DFE synthesis, unit by unit under the unit-boundary budgets (`make synth CONFIG=bbdfe`,
+ASAP7 RVT, before placement; worst setup slack at the slow corner against 2,000 ps for lclk and
+aclk, 10,000 ps for pclk and sbclk; `syn/README.rst`, section "Unit flow under the unit-boundary
+budgets", names each row's commit and run):
 
-| Unit | Cells | Area (um2) | Flip-flops | Worst setup slack (ps) | Commit |
+| Unit | Cells | Flip-flops | Macros | Worst setup slack (ps) | RTL |
 |---|---|---|---|---|---|
-| ltsm | 15,832 | 2,203 | 2,761 | +395.3 | 854f952 |
-| regs | 13,633 | 2,094 | 2,987 | +996.6 | 854f952 |
-| sideband | 24,647 | 4,114 | 6,265 | +1,058.5 | 854f952 |
-| phy_tx | 70,479 | 10,025 | 9,783 | +661.0 | 854f952 |
-| packer | 111,891 | 14,288 | 13,175 | +160.1 | 854f952 |
-| tx_bridge | 167,922 | 33,310 | 46,866 | +289.0 | 854f952 |
-| rx_bridge | 381,347 | 81,148 | 60,583 | +136.2 | earlier |
-| unpacker | 194,048 | 23,188 | 12,895 | +690.2 | earlier |
-| adapter | 256,261 | 47,720 | 36,258 | +517.3 | earlier |
-| phy_rx | 413,562 | 56,354 | 64,911 | +594.1 | earlier (before the bit aligner of 14-cycle latency) |
+| tx_bridge | 192,261 | 50,482 | 19 | +136.6 | this tree |
+| rx_bridge | 367,069 | 72,006 | 131 | +55.9 | this tree |
+| packer | 117,105 | 13,176 | 0 | +62.9 | 54e8c62 (same files) |
+| unpacker | 189,787 | 12,989 | 0 | +111.5 | 54e8c62 (same files) |
+| adapter | 334,484 | 51,272 | 8 | +125.7 | 54e8c62 (files changed since) |
+| phy_tx | 79,513 | 9,785 | 0 | +178.2 | this tree |
+| phy_rx | 589,554 | 75,666 | 36 | +246.9 | this tree |
+| ltsm | 16,942 | 2,819 | 0 | +198.4 | this tree |
+| sideband | 26,616 | 6,781 | 0 | +158.5 | this tree |
+| regs | 17,811 | 3,713 | 0 | +278.7 | this tree |
+| top (the top's own logic) | 650 | 53 | 0 | +78.9 | this tree |
 
-Every unit meets setup with no negative slack; no latch, no unmapped cell; the RAM wrappers' macros
-as intended (131 in rx_bridge, 19 in tx_bridge, 8 in the adapter). The RTL of this README's tree
-adds the FEC path, the margin engine, module failover and a new bit-lock rule, none of them
-synthesized yet (known issues).
+Every unit meets setup; the hold violations before layout are those of a pin or register
+straight into a memory macro's data input (down to -42.2 ps in the TX bridge), left to the
+layout's hold repair. Three paths that failed were fixed in the RTL this way: the RX bridge's
+dequeue tag into the reorder buffer's head slot (-355.8 ps before), the receive PHY's margin
+controls into the margin results memory (-326.6 ps) and the top's event merges (-120.5 ps).
 
 The last full `make test` (the `.ci/run` above, CI seed tier, instrumented builds) closed with
-`258 passed, 0 failed` and 1 known-fail (`wconv_perf`, the mixed-pair throughput miss);
-`dv/tests/known_failing.txt` lists `wconv_perf` with its reason.
+`264 passed, 0 failed` and 2 known-fail (`wconv_perf`, the mixed-pair throughput miss, and
+`sb_overflow`, the receive-queue capacity); `dv/tests/known_failing.txt` lists both with their
+reasons.
 
 ## Known issues
 
 - **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
-  Baseband-DFE units to meet timing under the unit-boundary budgets (two fail), the mixed-pair
-  throughput target to be met and CI to fit a 2-core machine; each is open below.
-  The gate-level checks pass and no known-failing test but `wconv_perf` remains.
+  Baseband-DFE synthesis of the three units still of an older tree, the gate-level checks on a
+  netlist of this tree, the mixed-pair throughput target and CI to fit a 2-core machine; each is
+  open below. The known-failing tests are `wconv_perf` (the throughput target) and `sb_overflow`
+  (a receive-queue capacity that disagrees with the specification).
 - **Layout: one unit of RF-control signs off under the constraints of this tree**
   (`make pnr CONFIG=rfctl`, `make pnr-report CONFIG=rfctl`, `syn/README.rst`, section
   "Layout"): the logical PHY transmit (9,655 cells) has no negative setup or hold slack at WC and
@@ -321,23 +325,19 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   (the bridges, 40,593 and 80,145 cells in the unit flow) may need to be split to fit the
   machine's memory. This target has been attempted three times: listed, not
   closed.
-- **Unit-boundary budgets and the synthesis of this tree** (`make synth CONFIG=rfctl
-  SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`): every RF-control unit and the
-  top's own logic meet setup at WC under the exact budgets (worst +43.5 ps, the top's event merge
-  into the register block; units +163 to +377 ps); their pre-layout hold violations (pins and a flop
-  straight into memory macros, up to -42.2 ps) are left to the layout's hold repair. Baseband-DFE
-  under the same SDC: the TX bridge (+143.2 ps), the packer (+62.9 ps), the unpacker (+111.5 ps),
-  the adapter (+125.7 ps) and the logical PHY transmit (+178.2 ps) meet setup; the logical PHY
-  receive fails by **-326.6 ps** from the margin control field of the register block into the read
-  enables of the margin results memory's 64 macros (the controls are not registered at the unit's
-  input; not fixed); the RX bridge fails by **-355.8 ps** (TNS -148,153.7 ps) on a register path
-  inside the unit, the R return's dequeue tag into the reorder buffer's head slot (aclk), not fixed
-  in the RTL; the LTSM (+200.3 ps), the sideband controller (+158.5 ps), the register block (+278.7
-  ps) and the top's own logic (+43.5 ps) of Baseband-DFE meet setup (about 1.93 million cells in
-  all). The unit netlists are of tree 27fb22f except the TX bridge and the sideband controller: the
-  F68 receive ring, the merged error counts, the clock-lock register and the lost-response answer of
-  this tree are not synthesized. The RX bridge path is one inverter driving 152 loads (a trial
-  resizer repair gave +181.8 ps).
+- **Synthesis under the unit-boundary budgets, what is not of this tree** (`make synth
+  CONFIG=rfctl SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`, section "Unit flow
+  under the unit-boundary budgets"): every unit of both configurations and the top's own logic
+  meet setup at WC before layout (Baseband-DFE table above; RF-control +106.0 to +376.9 ps). The
+  Baseband-DFE packer, unpacker and adapter are from the runs of tree 54e8c62 (the packer's and
+  the unpacker's files are unchanged since, the adapter's are not: the LSM's error merges and the
+  F68 receive ring of 16 words are not synthesized in Baseband-DFE; their run was stopped for the
+  machine's memory); the RF-control LTSM, register block and top's own logic are from the
+  layout run's synthesis, the others from runs of this tree's commits. Tight budgets: the
+  Baseband-DFE RX bridge's `link.link_up` into a stream ingress read pointer (+55.9 ps), the
+  packer's message ready (+62.9 ps), the top's event merges (+78.9 ps). Pre-layout hold
+  violations (pins and a flop straight into memory macros, down to -42.2 ps) are left to the
+  layout's hold repair.
 - **RF-control area: 304,988 cells against the goal of under 200,000** (`make synth
   CONFIG=rfctl`, commit d53eaca, best figure after two attempts: crossing queues 4 deep, then a
   clock gate per entry in every flop array through `dnb_clk_gate`, 343,743 before it). The flop
@@ -352,9 +352,9 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   in time. Each direction of that test shows one SLVERR, which the reference model predicts (the
   test passes); an RTL run of the same seed was not compared.
 - **Coverage, what is not reached** (`make coverage SEEDS=ci`, in `make ci`): the targets are
-  met over the RTL (95.2 % lines, 93.3 % branches), but `lsm` (73.0 % / 73.1 %: the PM drain,
+  met over the RTL (95.0 % lines, 93.7 % branches), but `lsm` (71.6 % / 74.0 %: the PM drain,
   wake and parameter timeouts' paths and the LSM package's state-name functions) and `pkg`
-  (80.6 % / 87.5 %: two scrambler functions no unit calls) stay below 90 %. 36 cover-point bins
+  (80.6 % / 87.5 %: two scrambler functions no unit calls) stay below 90 %. 34 cover-point bins
   are listed gaps in `dv/coverage/known_gaps.txt`, each with its reason: TRAINERROR from 10 LTSM
   states; rate x width x format outcomes no test trains (Raw at most rates, F256 at half width or
   2 GT/s); INCR bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a
@@ -513,7 +513,7 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   asserted again before the power-on reset is released as no PLL reset.
 - **CI time over both aims after three attempts; a 2-core machine would not finish CI:** the
   last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim
-  30) and 408 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's
+  30) and 410 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's
   120-minute stop (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow",
   "CPU budget" (one seed of the target tests in CI, one Yosys read per elaboration target, the
   unmutated two-die runs of the mutants taken from the test run's pass records, ccache for the
@@ -527,17 +527,10 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
   30 CPU-minutes; taking it needs the knobs moved out of the interface and every top-level test
   run again. The
   instrumented two-die builds (about 110 CPU-minutes) are the rest; that chapter has the figures.
-- **Last CI run: mutants failed on two moved lines, and the tree changed after it:** in the
-  `.ci/run` above the old texts of m14 (`rtl/regs/dnb_regs_ferr.sv`) and m28
-  (`rtl/rx_bridge/dnb_rx_evt_cdc.sv`) were not found, since the first-error changes had
-  rewritten their lines (m14 realigned, m28's increment one bit wider); both rows now sit on the
-  rewritten lines with the same fault, and `scripts/mutants.py --locate` finds all 30. Run alone
-  after it: m14 killed. `scripts/mutants.py` now refuses an anchor found more than once within
-  its 60-line window; the four rows whose old text was there more than once (m01, m07, m09, m25)
-  name the next line as well (the table's context column), which puts each on its drawn line,
-  and all four were run alone and killed (m07 and m09 had been running on other lines of their
-  files). `scripts/coverage_report.py` still places an exclusion at the nearest match of its
-  text: two exclusions have theirs twice within the window (`default: k = 1'b0;` in
-  `rtl/pkg/dnb_phy_pkg.sv`, `default: ;` in `rtl/ltsm/dnb_ltsm_fsm_link.sv`).
+- **Mutant and exclusion anchors:** `scripts/mutants.py` refuses an anchor found more than once
+  within its 60-line window, and `scripts/coverage_report.py` an exclusion likewise; four mutant
+  rows (m01, m07, m09, m25) and two exclusions name a neighbouring line as well to be unique (m07
+  and m09 had been running on other lines of their files before). Ten exclusions have drifted
+  from the line numbers their reasons give and are still found by their text.
 - **Specification, not recomputed:** the CRC-32C Hamming distance at the F256 length is cited
   from the literature.
