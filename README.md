@@ -26,10 +26,12 @@ and AXI4-Stream traffic through the data-width converters (its throughput target
 known issues). Three test configurations of the parameter range (four 16-lane modules, one
 64-lane module, two 16-lane modules without spares) are linted, elaborated and run at the top
 level. CI (`make ci`) runs lint, test, elab, coverage, the formal proofs and the planted faults
-(mutants); the constraints give every port a minimum delay and every unit boundary an exact
-budget, the layout is timed with extracted parasitics, one unit of RF-control signs off under
-them, and the gate-level checks of RF-control pass on an earlier netlist (known issues). This is not a release: release 1.0 waits for the layout of
-every RF-control unit, the mixed-pair throughput target and a CI that fits a 2-core machine
+(mutants) and passes. Every unit of both configurations meets setup in synthesis under constraints
+that give every port a minimum delay and every unit boundary an exact budget (three Baseband-DFE
+units from an older tree); in layout, timed with the extracted parasitics, three units
+of RF-control sign off, and the gate-level checks of RF-control pass on an earlier netlist. This is
+not a release: release 1.0 waits for the layout of every RF-control unit, the gate-level checks on
+this tree, the mixed-pair throughput target and a CI that fits a 2-core machine
 (known issues). Three next-release features run at the top level: module failover, forward
 error correction on the F256 flit (selected by register) and margin sweeps with link-health
 monitoring on the lanes that carry no data; 16 GT/s with 32-bit lane words, the latency-
@@ -270,7 +272,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.0 % lines, 93.7 % branches over `rtl/` (the CI seed tier; the known-failing tests write none); per unit `lsm` 71.6 % / 74.0 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 34 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
-| Layout of RF-control, unit by unit, WC and BC, with the extracted parasitics under `syn/dnb_d2d.sdc` of this tree | `phy_tx` (routed on commit 27fb22f; `rtl/phy_tx` unchanged since): 9,655 cells, 44.5 % utilization, setup +161.8 ps (WC) and +326.6 ps (BC), hold +82.4 and +30.4 ps, no DRC violation, no unrouted net: **pass**; `sideband` (routed on 27fb22f, before its receive-head slices): 25,999 cells, 50.0 %, setup **-467.5 ps** (WC) and **-19.3 ps** (BC), hold +57.8 and +16.2 ps, no DRC violation, no unrouted net: fails (the path fixed since, not laid out again); the other nine units not laid out under these constraints | `make pnr CONFIG=rfctl`, then `make pnr-report CONFIG=rfctl` |
+| Layout of RF-control, unit by unit, WC and BC, with the extracted parasitics under `syn/dnb_d2d.sdc` of this tree | `phy_tx` 8,567 cells, 41.4 % utilization, setup +52.5 ps (WC) and +419.9 ps (BC), hold +56.4 and +23.4 ps: **pass**; `ltsm` 8,753 cells, 42.7 %, setup +117.8 and +292.6 ps, hold +51.0 and +27.5 ps: **pass**; top's own logic 985 cells, setup +54.5 and +133.7 ps, hold +66.9 and +26.9 ps: **pass**; all three with no DRC violation and no unrouted net; `sideband` and `packer` stopped in detailed routing; the other units not laid out (known issues) | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
 | CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on commit fd7cf4e (the RTL and tests of this README's tree; only documents changed after it), 8 cores shared with a layout run of two units at a time and Baseband-DFE synthesis, CI reniced below them for its last 50 minutes: 93 min 32 s wall, 410 CPU-minutes (401 user, 9 system); lint 257 s (72 checks pass), test 2,920 s wall and 18,859 s CPU (58 builds 7,280 s, seeds 11,577 s; 264 passed, 0 failed, 2 known-fail), elab 1,326 s (pass), coverage 22 s (pass), formal 169 s (14 proofs pass), mutants 919 s (30 killed): 6 passed, 0 failed. Both time aims **missed**: 93 min against 30 on 8 cores (on a loaded machine); about 205 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
@@ -312,19 +314,22 @@ reasons.
   netlist of this tree, the mixed-pair throughput target and CI to fit a 2-core machine; each is
   open below. The known-failing tests are `wconv_perf` (the throughput target) and `sb_overflow`
   (a receive-queue capacity that disagrees with the specification).
-- **Layout: one unit of RF-control signs off under the constraints of this tree**
-  (`make pnr CONFIG=rfctl`, `make pnr-report CONFIG=rfctl`, `syn/README.rst`, section
-  "Layout"): the logical PHY transmit (9,655 cells) has no negative setup or hold slack at WC and
-  BC with the extracted parasitics, no router DRC violation and no unrouted net. The sideband
-  controller was routed (no DRC violation, no unrouted net) before its receive-head register
-  slices and fails setup on the receive queue heads (-467.5 ps WC, -19.3 ps BC); the fixed RTL
-  was not laid out. The earlier layouts of the LTSM and of the PHY transmit were timed without
-  parasitics and without minimum port delays, and are superseded. The other nine units,
-  including the top's own logic, have not been laid out under these constraints: the last layout
-  run, on the shared machine, routed two units in 4 h 45 min; the largest units
-  (the bridges, 40,593 and 80,145 cells in the unit flow) may need to be split to fit the
-  machine's memory. This target has been attempted three times: listed, not
-  closed.
+- **Layout: three of the eleven RF-control units sign off, the others missed after two
+  attempts** (`make pnr CONFIG=rfctl`, `syn/README.rst`, section "Layout"): the logical PHY
+  transmit, the LTSM and the top's own logic have no negative setup or hold slack at WC and BC
+  with the extracted parasitics, no router DRC violation and no unrouted net (worst setup +52.5
+  ps, `phy_tx`; worst hold +23.4 ps at BC). The sideband controller and the packer were still in
+  detailed routing when the run was stopped (the sideband at 30 % of its second pass with 3,812
+  violations, the packer at 80 % of its first), so neither has a timed layout. The register block
+  was stopped in placement for memory, and the two bridges, the unpacker, the adapter and the
+  logical PHY receive (35,000 to 80,000 cells each) were not started: on this shared machine the
+  8,500-cell units took 45 min (LTSM) to 2 h (PHY transmit) from floorplan to the final report,
+  and the 21,600- and 25,500-cell sideband and packer had not finished after 3 h 40 min; the
+  largest units may need more memory than 24 GB leaves beside other work (split them, or lay out
+  on a larger machine). Unit-facing port
+  delays take the clock's arrival at a reference register of the unit, so the clock-tree step
+  does not charge the whole insertion delay to every unit input as hold buffers (section "Unit
+  mode and the unit-boundary budgets" of `syn/README.rst`).
 - **Synthesis under the unit-boundary budgets, what is not of this tree** (`make synth
   CONFIG=rfctl SYNTH_FLOW=units`, `make synth CONFIG=bbdfe`; `syn/README.rst`, section "Unit flow
   under the unit-boundary budgets"): every unit of both configurations and the top's own logic
@@ -370,7 +375,8 @@ reasons.
   enumeration (`scripts/bit_lock_enum.py`): lock failure 1.6e-4 at 4 % word errors on 6 marker
   words (8.4e-4 before), false lock 1.5e-7; a lane at true offset 1 or 2 whose marker shows one
   or two bits early is still hurt (2.3e-4 on 6 words); the figure on 8 marker words is a lower
-  bound. The aligner's hunt stage gained about two gate levels and was not synthesized.
+  bound. The aligner's hunt stage gained about two gate levels; the receive PHY of this tree
+  meets timing with it (synthesis, +246.9 ps in both configurations).
 - **Escalation right after a partner's retrain:** a die whose partner has just left ACTIVE can
   escalate once before it learns of the retrain; that escalation only asks for the retrain
   already under way (specified; the tests show one retrain per die).
@@ -390,13 +396,11 @@ reasons.
   260 s of CPU time.
 - **Replay start** is 5 cycles after a nak is decoded against a budget of 2 (chapter "Retry
   engine" gives the reason).
-- **Baseband-DFE synthesis, limits:** six units are of one commit (854f952); rx_bridge, phy_rx,
-  the adapter and the unpacker did not finish in that run and their figures are of earlier
-  commits (phy_rx before its 14-cycle bit aligner). The RTL added since (FEC path with a CRC
-  checker stage about 5 XOR levels deeper and 2,048-bit bypass multiplexers, the margin engine
-  and link-health counters, failover's 9-input de-striping multiplexer, the new bit-lock rule)
-  is not synthesized or timed. The whole configuration has not been synthesized as one design
-  (its units alone are about 1.7 million cells). Timing is before placement.
+- **Baseband-DFE synthesis, limits:** the whole configuration has not been synthesized as one
+  design (its units alone are about 1.9 million cells); the units are timed before placement
+  with ideal clocks, and the adapter's row is of the runs of 54e8c62, so the adapter RTL added
+  since (the LSM's error merges, the 16-word F68 receive ring) is not synthesized in
+  Baseband-DFE.
 - **Retrain margin on four modules:** the `m4x16` retrain that repairs a lane takes 3,667 cycles
   against the 4,000 target (Baseband-DFE 3,055); the cause of the difference is not known.
 - **Sideband receive queues hold 10 messages in the TRAIN and LINKMGMT classes, not 8**
@@ -450,8 +454,12 @@ reasons.
   ever marked degrading and the repair action only keeps a marked spare out of later repairs;
   a lane receiving zeros passes the self-synchronizing PRBS check, so a dead spare, or a
   partner with `TX_PRBS` off, looks healthy; a margin compare clears every per-lane error
-  counter; no top-level test aborts a sweep (a listed coverage gap); the health monitor's
-  per-lane counters (about 2,300 flip-flops in Baseband-DFE) are not synthesized.
+  counter; no top-level test aborts a sweep (a listed coverage gap). The margin
+  results memory is in banks of 8 lanes with a read register each; a results read takes 3 cycles,
+  which the register block's fixed read pipeline meets by analysis with no cycle to spare for the
+  earliest following access from the other host (no test issues it); each 16-bit word takes a
+  64-bit macro row (the RAM wrapper has no bit write mask), so three quarters of the macros' bits
+  are unused.
 - **Module failover, limits** (chapter "Link training state machine", "Module failover", FO8):
   a failed clock, track or valid lane in MBINIT.REPAIRCLK or REPAIRVAL of a first training is
   still TRAINERROR (such a module fails over only from the first retrain on); every retrain
@@ -471,7 +479,11 @@ reasons.
   (a CRED weight above 1 beside short messages) gets what the limits allow and the excess goes
   to the next class. The reset weights are 1 for every class (4/4/4/1 raised the credit round
   trip by 5 to 8 cycles).
-- **Bridges:** at most 16 writes wait on `m_axi` for their W beats; the first beat of a read
+- **Bridges:** the RX bridge's dequeue now reads a one-hot copy of the active read tag and a
+  registered head slot; the other binary tags that select 64-entry vectors through multiplexers
+  (the B and R picks' tags, the queue heads' tags, the staged read's tag) meet timing in
+  Baseband-DFE but are the next such paths (found by reading). At most 16 writes wait on `m_axi`
+  for their W beats; the first beat of a read
   behind another active burst bypasses the reorder buffer only when no other read is ready and
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
 - **Lost handshake responses, limits:** after a lost final LINKINIT response one die is in
@@ -480,7 +492,8 @@ reasons.
   but the partner may capture `ERR_REPLAY_TIMEOUT` or a stale parameter answer first
   (`train_lost_rsp_retrain_rfctl`, `train_lost_rsp_rfctl` allow it). One answer slot: a second
   resent request waits until the first answer is out. The added acceptance compares are in the
-  LTSM's message pop decision and were not synthesized.
+  LTSM's message pop decision; the LTSM of this tree meets timing with them (Baseband-DFE
+  synthesis +198.4 ps, RF-control layout +117.8 ps).
 - **First-error capture, limits:** the count of merged reports adds up to three 8-bit saturating
   adds in series on the adapter's error path before the register block's input register (not
   synthesized). The merges in the retry engine, the adapter, the LSM's link-error unit, the LTSM's
@@ -499,8 +512,8 @@ reasons.
   a partner's new `LM_PARAM_REQ` at the queue head is not examined (in RESET.ACTIVATE it is
   answered with the agreed format without checking its offer), and a request that arrives in
   LINKERROR is dropped on the way to RESET.IDLE, not kept for the next exchange (found by
-  reading, no test). The 7- and 8-bit report counts saturate (the capture and the counter then fall short
-  alike).
+  reading, no test). The 7- and 8-bit report counts saturate (the capture and the counter then
+  fall short alike).
 - **F68 receive ring, sizing:** the backlog bound (chapter "Die-to-die adapter", TG6; unit chapter
   "Die-to-die adapter and link state manager", "Ring sizing") assumes a word every cycle, so 128-
   and 256-byte words take a 16-word ring where the unit bench never held more than 6 words on
