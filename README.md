@@ -246,14 +246,14 @@ Each figure names the command that measured it, on this repository at the state 
 | What | Figure | Command |
 |---|---|---|
 | Bring-up, two Baseband-DFE dies, lane skew up to 159 UI, test-length timers | 6,713 to 6,717 link-clock cycles from `LINK_EN` to link up, full width, 8 GT/s, F256 | `make test TESTS=bringup_bbdfe` |
-| Bring-up, two RF-control dies | 6,530 to 6,534 link-clock cycles on die A (6,460 to 6,464 before the sideband receive-head slices; the cause of the difference is not found) | `make test TESTS=bringup_rfctl` |
+| Bring-up, two RF-control dies | 6,530 to 6,534 link-clock cycles on die A, 6,464 on die B (seed 1); why die A takes 66 cycles more than die B is not traced | `make test TESTS=bringup_rfctl` |
 | 4 KB writes both ways, W beats per cycle of the sending die's aclk (target 0.9, enforced) | A to B 0.958, B to A 0.994 (seeds 1, 2) | `make test TESTS=wr_4k_throughput` |
 | 4 KB writes and saturated stream both ways, payload of raw lane bandwidth (target 85 %, enforced) | 89.6 to 89.7 % per direction; W 0.934 to 0.936, stream 0.856 to 0.857 beats per cycle (seeds 1, 2) | `make test TESTS=perf_stream` |
 | Stream beat `s_axis` to `m_axis`, idle link, 6-cycle channel (target 32, enforced) | 25.06 to 25.54 link-clock cycles | `make test TESTS=perf_stream` |
 | Stream beat FDI to FDI, idle link, 6-cycle channel (target 14, enforced) | 14 cycles, idle and under load | `make test TESTS=perf_stream` |
 | Credit round trip per pool, 6-cycle channel (budget 47) | 42.7 to 44.8 cycles mean (WREQ_DATA, RSP_HDR, STRM_DATA); 63.6 to 65.1 with the bring-up lane skew | `make test TESTS=perf_stream`, `TESTS=wr_4k_throughput` |
 | Throughput cost of one corrupted flit in 10,000, 4 KB writes both ways (target 3 %, enforced) | 0.32 to 0.34 % per direction scaled from 31 to 38 corruptions at one in 400 strobes (about 32 link-clock cycles lost per corruption, error bound 0.04 to 0.05 %); a direct run at one in 10,000: 0.09 to 0.54 % from 1 to 3 corruptions (seeds 1, 2) | `make test TESTS=err_cost_f256` |
-| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,055 cycles; RF-control 3,143 and 3,172 (after the sideband receive-head slices); four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
+| Retrain that repairs one lane, RETRAIN to ACTIVE (target 4,000 cycles, enforced) | Baseband-DFE 3,055 cycles; RF-control 3,143 and 3,172; four 16-lane modules 3,667; one 64-lane module 2,735 to 2,736 | `make test TESTS=train_retrain_repair`, `TESTS=train_retrain_lane` |
 | Nak decision to first replayed flit | 5 cycles without stalls (budget 2) | `make test TESTS=f256_lossy` |
 | NAK_SENT ended on an idle link after a corrupted NOP or last payload flit (bound 96 cycles, enforced) | RF-control, F68: 62 to 64 cycles; Baseband-DFE, F256: 52 to 53 cycles | `make test TESTS="err_nop_idle_f68 err_nop_idle_f256" SEEDS=all` |
 | Partner reset to LINK_DOWN on the other die (bound 300 link-clock cycles from the release of the reset, enforced) | RF-control 163 to 164 cycles; Baseband-DFE 164 (seed 1) | `make test TESTS="die_reset die_reset_bbdfe" SEEDS=all` |
@@ -264,7 +264,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Module failover, Baseband-DFE, from ACTIVE under traffic | ACTIVE on one module about 3,180 cycles after a forwarded-clock loss and 3,610 after five stuck lanes; rejoin by command and at a retrain | `make test TESTS=failover_bbdfe` |
 | After failover to one module, 4 KB writes and saturated stream (targets 85 % payload of the remaining lanes, 32 AXI to AXI, enforced) | payload 90.5 % both ways, AXI to AXI 26.1 cycles idle; FDI to FDI 15 cycles (printed; the 14-cycle target is the full link's) | `make test TESTS=perf_failover_bbdfe` |
 | Margin sweep in ACTIVE on the spare lanes under AXI traffic (W rate within 5 %, each margin within one step of the channel's eye, enforced) | W beats per cycle before / during the sweep: RF-control 0.252 / 0.248, 0.249 / 0.249, 0.240 / 0.243; Baseband-DFE 0.806 / 0.804, 0.807 / 0.805; every margin equal to the model's eye | `make test TESTS="margin_active_rfctl margin_active_bbdfe" SEEDS=all` |
-| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 89 to 94 link-clock cycles, with data 129 to 134 (seed 1, both dies; one cycle more than before the receive-head register slices of the sideband controller) | `make test TESTS=regs_loopback` |
+| Sideband message, one way, near-end loopback (100 MHz sbclk, 500 MHz lclk) | header only 89 to 94 link-clock cycles, with data 129 to 134 (seed 1, both dies; the receive-head register slice of the sideband controller takes one cycle of it) | `make test TESTS=regs_loopback` |
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 72 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
