@@ -173,6 +173,7 @@ module dnb_lsm_px #(
 
   lsm_act_t act_param;
   logic     fmt_head_err;
+  logic     resends_out;
   logic     param_timeout;
 
   // The phase's two error rows, in the order of the transition table: no common format (the
@@ -185,7 +186,8 @@ module dnb_lsm_px #(
   // RSP received in the cycle the resends run out is taken first and the timeout holds in the
   // next cycle (the handshake timer's expiry goes before it).
   assign fmt_head_err  = st.h_param_req && (head_sel == '0) && !(partner_valid && own_rsp);
-  assign param_timeout = st.lsm_expired || (st.resend_expired && !own_rsp && !st.resend_left);
+  assign resends_out   = st.resend_expired && !own_rsp && !st.resend_left;
+  assign param_timeout = st.lsm_expired || resends_out;
 
   always_comb begin
     act_param     = '0;
@@ -231,18 +233,16 @@ module dnb_lsm_px #(
         // The partner is in RESET.ACTIVATE: it has the answer to this die's request, whose
         // own answer (behind this message in the queue, or lost) is implied.
         a_own_rsp = 1'b1;
-      end else if (st.resend_expired && !own_rsp) begin
-        if (!st.resend_left) begin
-          act_param.le         = 1'b1;
-          act_param.le_report  = 1'b1;
-          act_param.le_code    = ERR_PARAM_TIMEOUT;
-          act_param.le_ctx_msg = lm_idx(LM_PARAM_REQ);
-        end else if (st.can_send && !paused) begin
-          act_param.snd     = 1'b1;
-          act_param.snd_msg = lm_idx(LM_PARAM_REQ);
-          act_param.snd_sel = SD_OFFER;
-          act_param.resend  = 1'b1;
-        end
+      end else if (resends_out) begin
+        act_param.le         = 1'b1;
+        act_param.le_report  = 1'b1;
+        act_param.le_code    = ERR_PARAM_TIMEOUT;
+        act_param.le_ctx_msg = lm_idx(LM_PARAM_REQ);
+      end else if (st.resend_expired && !own_rsp && st.can_send && !paused) begin
+        act_param.snd     = 1'b1;
+        act_param.snd_msg = lm_idx(LM_PARAM_REQ);
+        act_param.snd_sel = SD_OFFER;
+        act_param.resend  = 1'b1;
       end
     end
   end
