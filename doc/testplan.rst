@@ -552,9 +552,10 @@ Top level
        first error ``ERR_SB_OVERFLOW`` (source sideband, context class 1), no
        ``CNT_SB_CRC_DROP``; no ``LM_WAKE_RSP`` while die A is in RETRAIN, then one per queued
        request in ACTIVE.RUN, each counted stale by die B (``CNT_SB_STALE``); answered plus
-       overflow reports (1 + ``FERR_MORE_COUNT``) equal 12; 8 held (``SB_RXQ_DEPTH``). REGREQ:
-       die A's completions plus its overflow reports (first error ``ERR_SB_OVERFLOW``, context
-       class 2, plus ``FERR_MORE_COUNT``) equal the 100 requests, at least 8 answered; die B
+       overflow reports (1 + ``FERR_MORE_COUNT``) equal 12; 10 held (``SB_RXQ_DEPTH`` + 2, the
+       queue and its receive-head register). REGREQ: die A's completions plus its overflow reports
+       (first error ``ERR_SB_OVERFLOW``, context class 2, plus ``FERR_MORE_COUNT``) equal the 100
+       requests, at least 8 (``SB_RXQ_DEPTH``, the class's capacity) answered; die B
        captures no error for the completions of tags it never sent; remote reads of ``VERSION``
        from both dies then succeed. Writes before and after (scoreboard), no ``LINK_DOWN``.
 

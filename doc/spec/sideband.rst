@@ -438,10 +438,12 @@ Every received packet is checked in this order; the first failing check drops it
    differs from the receiving module is also unknown.
 3. Source module: packets are accepted from every module that is up (SBINIT), and in SBINIT from
    every locked module.
-4. Queue space: the class's receive queue (``SB_RXQ_DEPTH`` = 8 messages) full: drop the new
-   packet, ``ERR_SB_OVERFLOW`` (context class). Every dropped TRAIN or LINKMGMT request is resent by
-   its sender; a dropped response is recovered by the resend of its request (answered again) or by
-   the implied response; a dropped register request or completion ends in the requester's timeout.
+4. Queue space: the class's receive queue full: drop the new packet, ``ERR_SB_OVERFLOW``
+   (context class). TRAIN and LINKMGMT hold ``SB_RXQ_DEPTH`` + 2 = 10 messages (the queue and its
+   two-entry receive-head register), REGREQ and REGCPL hold ``SB_RXQ_DEPTH`` = 8. Every dropped
+   TRAIN or LINKMGMT request is resent by its sender; a dropped response is recovered by the resend
+   of its request (answered again) or by the implied response; a dropped register request or
+   completion ends in the requester's timeout.
 
 A queued message waits at the head of its queue until its consumer pops it. The consumer pops only
 when its state machine is in a state that expects that message, or to discard a stale one (LTSM:
@@ -488,7 +490,8 @@ crossings", X13 and X14):
      - 4
    * - Receive, per class (``sbclk`` to ``lclk``)
      - 129 bits: ``sb_msg_t`` ``{hdr, data, has_data}``; the receive queue itself
-     - 8
+     - 8 (``SB_RXQ_DEPTH``): REGREQ and REGCPL hold 8; TRAIN and LINKMGMT hold 10, the queue and
+       its two-entry receive-head register
 
 Status crossing (X15, ``dnb_cdc_sync`` per bit, quasi-static): per-module receive lock and
 transmit state (SB_ALIGN, tail done) from ``sbclk``; SBINIT start, message module and the

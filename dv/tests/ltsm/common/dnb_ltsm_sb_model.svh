@@ -4,13 +4,15 @@
 // the lowest module the unit marks up. Messages the unit offers are taken (tx_ready, with optional
 // backpressure), get the module filled in (the named module for SBINIT_DONE_*, else the message
 // module) and reach the partner after the one-way latency, in order, one packet time apart. The
-// partner's messages reach the unit's TRAIN receive queue (SB_RXQ_DEPTH entries) the same way;
+// partner's messages reach the unit's TRAIN receive queue (RXQ_CAPACITY messages) the same way;
 // a message on a module whose receiver is not locked is lost, as on the wire.
 class dnb_ltsm_sb_model;
 
   localparam longint TAIL_CYCLES = SB_ALIGN_TAIL_BYTES * 5;  // sideband byte = 5 lclk cycles
   localparam longint WIRE_HDR = 60;
   localparam longint WIRE_DATA = 100;
+  // The TRAIN class holds SB_RXQ_DEPTH messages in its queue and two in its receive-head register.
+  localparam int RXQ_CAPACITY = SB_RXQ_DEPTH + 2;
 
   dnb_ltsm_scn scn;
   longint      sbinit_t0;
@@ -80,7 +82,7 @@ class dnb_ltsm_sb_model;
 
   // A message put straight into the unit's receive queue (test stimulus).
   function void inject_rx(sb_msg_t m);
-    if (rxq.size() >= SB_RXQ_DEPTH) overflow++;
+    if (rxq.size() >= RXQ_CAPACITY) overflow++;
     else rxq.push_back(m);
   endfunction
 

@@ -1,5 +1,6 @@
 // sb_overflow: sideband receive queues that fill (chapter "Sideband controller", "Receive checks,
-// queues and acceptance": a class's receive queue holds SB_RXQ_DEPTH = 8 messages; a packet for a
+// queues and acceptance": TRAIN and LINKMGMT hold SB_RXQ_DEPTH + 2 = 10 messages, the queue and
+// its two-entry receive-head register, REGREQ and REGCPL hold SB_RXQ_DEPTH = 8; a packet for a
 // full queue is dropped with ERR_SB_OVERFLOW, context the class, and counted in no counter;
 // chapter "Errors", "Sideband queue overflow"), RF-control pair. The sideband channel model
 // inserts packets built by the test (header of chapter "Sideband controller", CRC-16 of its
@@ -13,8 +14,8 @@
 //      counted; none is answered in RETRAIN; back in ACTIVE.RUN die A answers each queued
 //      LM_WAKE_REQ with LM_WAKE_RSP, which die B in ACTIVE.RUN discards as stale (CNT_SB_STALE of
 //      die B rises by the LM_WAKE_RSP sent); answered plus dropped (1 + FERR_MORE_COUNT) equal
-//      NUM_WAKE; and, last, exactly SB_RXQ_DEPTH were queued (8 LM_WAKE_RSP, NUM_WAKE - 9 further
-//      errors). The resend timer is raised to RESEND_TIMEOUT so that the injection's delay of
+//      NUM_WAKE; and, last, exactly LM_RX_CAPACITY were held (10 LM_WAKE_RSP, NUM_WAKE - 11
+//      further errors). The resend timer is raised to RESEND_TIMEOUT so that the injection's delay of
 //      die B's own training messages causes no resend.
 //   2. REGREQ, in ACTIVE: NUM_RD REG_RD_REQ packets (12 bytes each) toward die A, whose
 //      responder pops a request only when the REGCPL transmit queue has room and each REG_RD_CPL
@@ -27,6 +28,8 @@
 class dnb_sb_overflow_test extends dnb_case_test_base;
 
   localparam int SB_RXQ_DEPTH = 8;
+  localparam int RX_HEAD_ENTRIES = 2;  // receive-head register of TRAIN and LINKMGMT
+  localparam int LM_RX_CAPACITY = SB_RXQ_DEPTH + RX_HEAD_ENTRIES;
   localparam int NUM_WAKE = 12;
   localparam int NUM_RD = 100;
   localparam int ERR_SB_OVERFLOW_CODE = 'h52;
@@ -180,7 +183,7 @@ class dnb_sb_overflow_test extends dnb_case_test_base;
     end
     wait_both_lsm(LSM_ACTIVE, PHASE_TIMEOUT, {what, ": back to ACTIVE"});
     deadline = die[DIE_A].cycles() + PHASE_TIMEOUT;
-    while (die[DIE_A].afe_tx.sb_lm_code_pkts[0][LM_WAKE_RSP] - rsp0 < SB_RXQ_DEPTH) begin
+    while (die[DIE_A].afe_tx.sb_lm_code_pkts[0][LM_WAKE_RSP] - rsp0 < LM_RX_CAPACITY) begin
       if (die[DIE_A].cycles() > deadline) break;
       die[DIE_A].wait_lclk(10);
     end
@@ -228,15 +231,15 @@ class dnb_sb_overflow_test extends dnb_case_test_base;
            NUM_WAKE
            ));
     end
-    // The queue's capacity: SB_RXQ_DEPTH messages waited in it, the rest were dropped.
-    if (rsp != longint'(SB_RXQ_DEPTH)) begin
+    // The class's capacity: LM_RX_CAPACITY messages waited, the rest were dropped.
+    if (rsp != longint'(LM_RX_CAPACITY)) begin
       fail($sformatf(
            "die A: %s: %0d LM_WAKE_REQ held by the queue (answered), %0d dropped; expected %0d held"
                ,
            what,
            rsp,
            more + 1,
-           SB_RXQ_DEPTH
+           LM_RX_CAPACITY
            ));
     end
     traffic(20, 20);

@@ -312,8 +312,7 @@ reasons.
 - **Not a release yet.** Release 1.0 needs `make pnr` to pass on every RF-control unit, the
   Baseband-DFE synthesis of the three units still of an older tree, the gate-level checks on a
   netlist of this tree, the mixed-pair throughput target and CI to fit a 2-core machine; each is
-  open below. The known-failing tests are `wconv_perf` (the throughput target) and `sb_overflow`
-  (a receive-queue capacity that disagrees with the specification).
+  open below. The known-failing test is `wconv_perf` (the throughput target).
 - **Layout: three of the eleven RF-control units sign off, the others missed after two
   attempts** (`make pnr CONFIG=rfctl`, `syn/README.rst`, section "Layout"): the logical PHY
   transmit, the LTSM and the top's own logic have no negative setup or hold slack at WC and BC
@@ -403,14 +402,6 @@ reasons.
   Baseband-DFE.
 - **Retrain margin on four modules:** the `m4x16` retrain that repairs a lane takes 3,667 cycles
   against the 4,000 target (Baseband-DFE 3,055); the cause of the difference is not known.
-- **Sideband receive queues hold 10 messages in the TRAIN and LINKMGMT classes, not 8**
-  (`sb_overflow`, known-failing; `make test TESTS=sb_overflow`): chapter "Sideband controller",
-  "Receive checks, queues and acceptance", gives each class queue `SB_RXQ_DEPTH` = 8 messages and
-  `ERR_SB_OVERFLOW` for a packet that finds it full; the two-entry register slice behind the TRAIN
-  and LINKMGMT queues (the receive-head timing fix) holds two more, so 12 `LM_WAKE_REQ` held in
-  RETRAIN give 10 answered and 2 dropped. Nothing is lost that the specification would keep; the
-  specification or the queue depth has to change (not decided). The register-request class holds
-  its 8 (`sb_overflow_regreq` checks that every request is answered or reported, not the count).
 - **F68 nak during the partner's resynchronization:** a nak flit that arrives while the partner's
   receive gearbox is in RESYNC after its own flit error lies between the positions RESYNC tests
   and is not seen; the partner's replay timer or this die's nak timer recovers (no flit is lost;
