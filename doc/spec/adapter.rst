@@ -325,10 +325,14 @@ TR12. At return to ACTIVE after a retrain (or an L1 exit) the transmitter replay
 ``out > 0`` (first flit explicit in F68; this resumption does not count toward escalation), and then
 continues with new flits. The receiver restarts its gearbox at offset 0 and, in F68, waits for a SEQ
 flit. A die may return to ACTIVE (after a retrain, an L1 or an L2 exit) up to one sideband message
-transit before its partner (TR7, escalation hold), and the partner takes no flit until its own
-return: the flits sent in that time are replayed. A sequence gap (``ERR_SEQ_GAP``; in F68 it may
-be ``ERR_CRC``), a nak and a replay counted just after a return to ACTIVE are therefore expected
-on a clean channel; no flit is lost.
+transit before its partner, or up to one ``TMR_RESEND_TIMEOUT`` when its final training response to
+the partner's request was lost (the partner resends the request: chapter "Link training state
+machine", H2); the escalation hold (TR7) covers either wait while ``TMR_LSM_TIMEOUT`` exceeds
+``TMR_RESEND_TIMEOUT``, as at the reset and test-length values. The partner takes no flit until its
+own return: the flits sent in that time are replayed. A sequence gap (``ERR_SEQ_GAP``; in F68 it
+may be ``ERR_CRC``), a nak and a replay counted just after a return to ACTIVE are therefore
+expected on a clean channel, and after a lost final training response also ``ERR_REPLAY_TIMEOUT``
+at the die back first; no flit is lost.
 
 TR13. Power-management entry requires ``out = 0`` (retry buffer empty), receiver state NORMAL, no
 ack pending (every received flit acknowledged to the partner) and no nak answer due (every nak of

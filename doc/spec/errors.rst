@@ -21,8 +21,11 @@ Duplicate flits dropped by the retry receiver (TR8) are normal go-back-N behavio
 errors. A sequence gap reported just after a return to ACTIVE (the end of a retrain, an L1 or L2
 exit; in F68 it may be a CRC error), with its nak (``CNT_NAK_TX``) and the partner's replay
 (``CNT_NAK_RX``, ``CNT_REPLAY``), is expected on a clean channel: a die may return up to one
-sideband message transit after its partner and takes no flit until then, and the flits the partner
-sent meanwhile are replayed (TR12).
+sideband message transit after its partner, or up to one ``TMR_RESEND_TIMEOUT`` when the final
+training response to its own request was lost (it resends the request: chapter "Link training
+state machine", H2), and takes no flit until then; the flits the partner sent meanwhile are
+replayed (TR12). After such a lost response the partner's ``ERR_REPLAY_TIMEOUT`` is expected
+beside the sequence gap.
 
 .. list-table::
    :header-rows: 1

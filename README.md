@@ -477,10 +477,9 @@ reasons.
   for their W beats; the first beat of a read
   behind another active burst bypasses the reorder buffer only when no other read is ready and
   no other first beat is staged (else up to 2 aclk cycles of R are lost).
-- **Lost handshake responses, limits:** after a lost final LINKINIT response one die is in
-  ACTIVE up to one `TMR_RESEND_TIMEOUT` before its partner (1,000 cycles with the test-length
-  timers, 50,000 at reset values); the flits it sends meanwhile are replayed and nothing is lost,
-  but the partner may capture `ERR_REPLAY_TIMEOUT` or a stale parameter answer first
+- **Lost handshake responses, limits:** after a lost final LINKINIT response the dies return to
+  ACTIVE up to one `TMR_RESEND_TIMEOUT` apart, as chapter "Die-to-die adapter", TR12, allows;
+  a die may then capture `ERR_REPLAY_TIMEOUT` or a stale parameter answer first
   (`train_lost_rsp_retrain_rfctl`, `train_lost_rsp_rfctl` allow it). One answer slot: a second
   resent request waits until the first answer is out. The added acceptance compares are in the
   LTSM's message pop decision; the LTSM of this tree meets timing with them (Baseband-DFE
