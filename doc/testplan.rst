@@ -1174,12 +1174,11 @@ The cover points read:
      - every cycle
      - AXI waits and W before AW; FDI stalls; PM entry and exit steps
 
-What was run (coverage). ``make ci`` on a fresh clone (``.ci/run``, 8 cores, machine otherwise
-idle): ``make test COVERAGE=1 SEEDS=ci`` built the suite once, instrumented, and ran the CI seed
-tier (228 seeds passed, 4 known-fail); ``make coverage SEEDS=ci`` on that build folder merged the
-228 data files of 152 tests (the failed seeds of the known-failing tests write none and are not
-counted). The figures below are of that data, read again with the report of this tree after two
-exclusions were moved to their lines:
+What was run (coverage). ``make ci`` on a fresh clone of commit 84d95df (``.ci/run``, 6 cores,
+beside a second CI run on the machine's other 2): ``make test COVERAGE=1 SEEDS=ci`` built the suite
+once, instrumented, and ran the CI seed tier (265 seeds passed, 1 known-fail); ``make coverage
+SEEDS=ci`` on that build folder merged the 265 data files of 191 tests (the failed seed of the
+known-failing test writes none and is not counted). The figures below are of that report:
 
 .. list-table::
    :header-rows: 1
@@ -1192,53 +1191,53 @@ exclusions were moved to their lines:
      - 69 of 69 (100.0 %)
      - 98 of 98 (100.0 %)
    * - ``crc``
-     - 24 of 24 (100.0 %)
-     - 26 of 26 (100.0 %)
+     - 25 of 25 (100.0 %)
+     - 32 of 32 (100.0 %)
    * - ``fec``
-     - 17 of 17 (100.0 %)
-     - 22 of 22 (100.0 %)
+     - 21 of 21 (100.0 %)
+     - 26 of 26 (100.0 %)
    * - ``lsm``
-     - 178 of 245 (72.7 %)
-     - 376 of 525 (71.6 %)
+     - 185 of 257 (72.0 %)
+     - 416 of 556 (74.8 %)
    * - ``ltsm``
-     - 257 of 259 (99.2 %)
-     - 514 of 528 (97.3 %)
+     - 298 of 300 (99.3 %)
+     - 574 of 587 (97.8 %)
    * - ``packer``
-     - 133 of 134 (99.3 %)
-     - 169 of 175 (96.6 %)
+     - 138 of 139 (99.3 %)
+     - 180 of 188 (95.7 %)
    * - ``phy_rx``
-     - 191 of 192 (99.5 %)
-     - 355 of 360 (98.6 %)
+     - 241 of 243 (99.2 %)
+     - 450 of 456 (98.7 %)
    * - ``phy_tx``
-     - 98 of 101 (97.0 %)
-     - 106 of 109 (97.2 %)
+     - 101 of 105 (96.2 %)
+     - 107 of 111 (96.4 %)
    * - ``pkg``
      - 25 of 31 (80.6 %)
      - 14 of 16 (87.5 %)
    * - ``regs``
-     - 92 of 92 (100.0 %)
-     - 148 of 151 (98.0 %)
+     - 102 of 102 (100.0 %)
+     - 185 of 188 (98.4 %)
    * - ``retry``
-     - 84 of 84 (100.0 %)
-     - 154 of 157 (98.1 %)
+     - 85 of 85 (100.0 %)
+     - 157 of 160 (98.1 %)
    * - ``rx_bridge``
-     - 221 of 225 (98.2 %)
-     - 299 of 315 (94.9 %)
+     - 230 of 233 (98.7 %)
+     - 314 of 329 (95.4 %)
    * - ``sideband``
      - 107 of 109 (98.2 %)
-     - 237 of 242 (97.9 %)
+     - 238 of 242 (98.3 %)
    * - ``top``
-     - 10 of 10 (100.0 %)
-     - 9 of 9 (100.0 %)
+     - 9 of 10 (90.0 %)
+     - 8 of 9 (88.9 %)
    * - ``tx_bridge``
-     - 171 of 171 (100.0 %)
-     - 239 of 240 (99.6 %)
+     - 172 of 172 (100.0 %)
+     - 248 of 249 (99.6 %)
    * - ``unpacker``
-     - 72 of 77 (93.5 %)
-     - 67 of 73 (91.8 %)
+     - 74 of 79 (93.7 %)
+     - 69 of 75 (92.0 %)
    * - whole RTL
-     - 1,750 of 1,840 (95.1 %)
-     - 2,834 of 3,046 (93.0 %)
+     - 1,882 of 1,980 (95.1 %)
+     - 3,116 of 3,322 (93.8 %)
 
 .. list-table::
    :header-rows: 1
@@ -1249,17 +1248,23 @@ exclusions were moved to their lines:
    * - ``cg_ack``
      - 4 of 4
    * - ``cg_burst``
-     - 138 of 147 (41 excluded)
+     - 140 of 147 (41 excluded)
    * - ``cg_credit_level``
      - 24 of 24
    * - ``cg_dir``
      - 18 of 18
+   * - ``cg_failover``
+     - 7 of 9
    * - ``cg_format``
      - 3 of 3
    * - ``cg_irq``
-     - 12 of 12
+     - 16 of 16
    * - ``cg_keep``
      - 13 of 13 (1 excluded)
+   * - ``cg_margin_end``
+     - 2 of 3
+   * - ``cg_margin_summary``
+     - 20 of 20
    * - ``cg_mbox``
      - 14 of 14
    * - ``cg_occupancy``
@@ -1279,19 +1284,21 @@ exclusions were moved to their lines:
    * - ``cg_stop``
      - 3 of 3
    * - cover properties
-     - 25 of 26 (1 excluded)
+     - 26 of 27 (1 excluded)
 
 The line and branch targets of 90 % are met over the RTL; below 90 % per unit: ``lsm`` (the PM
 drain, wake and parameter timeouts' paths, ``LM_PARAM_REQ`` in L2_ACTIVATE and L2_WAKE, resend
 exhaustion, parts of the error-context selection and the state-name functions of
-``dnb_lsm_pkg``) and ``pkg`` (two scrambler functions no RTL module calls, ``scr_next`` and
-``prbs_check``). Every bin is hit, excluded with its reason (``dv/coverage/exclusions.txt``) or
-one of the 33 listed gaps of ``dv/coverage/known_gaps.txt``, each with its reason: transitions
+``dnb_lsm_pkg``), ``pkg`` (two scrambler functions no RTL module calls, ``scr_next`` and
+``prbs_check``) and ``top`` (branches: the event merges' saturation of the backlog). Every bin is hit, excluded with its reason (``dv/coverage/exclusions.txt``) or
+one of the 34 listed gaps of ``dv/coverage/known_gaps.txt``, each with its reason: transitions
 to TRAINERROR from ten LTSM states; rate x width x format combinations no test trains; INCR
 bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a late response;
 a full retry buffer; both dies asking for PM entry at once (``cg_pm`` PM_DRAIN to PM_REMOTE);
 the cover property ``u_s_axi_checker.c_w_before_aw`` (offered by the manager agent in
-``wr_random_both``, never hit, not investigated). ``cg_pm`` samples the phase left and the phase
+``wr_random_both``, never hit, not investigated); an aborted margin sweep; a failover for a
+valid lane alone, and for a valid lane found by the partner (``failover_bbdfe`` reads that reason
+from the register, yet the bin is not hit: its sampling point is suspect, not investigated). ``cg_pm`` samples the phase left and the phase
 entered in the checker's clocked block before the phase register updates.
 
 What was run

@@ -269,7 +269,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
 | Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived, waived or in error, every anchor found once (`scripts/mutants.py --locate`); 919 s wall, 3,333 s CPU on 8 jobs in the CI run below | `make mutants` |
-| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.0 % lines, 93.7 % branches over `rtl/` (the CI seed tier; the known-failing tests write none); per unit `lsm` 71.6 % / 74.0 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 34 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
+| Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.1 % lines, 93.8 % branches over `rtl/` (the CI seed tier; the known-failing tests write none); per unit `lsm` 72.0 % / 74.8 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 34 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
 | Layout of RF-control, unit by unit, WC and BC, with the extracted parasitics under `syn/dnb_d2d.sdc` of this tree | `phy_tx` 8,567 cells, 41.4 % utilization, setup +52.5 ps (WC) and +419.9 ps (BC), hold +56.4 and +23.4 ps: **pass**; `ltsm` 8,753 cells, 42.7 %, setup +117.8 and +292.6 ps, hold +51.0 and +27.5 ps: **pass**; top's own logic 985 cells, setup +54.5 and +133.7 ps, hold +66.9 and +26.9 ps: **pass**; all three with no DRC violation and no unrouted net; `sideband` and `packer` stopped in detailed routing; the other units not laid out (known issues) | `make pnr CONFIG=rfctl` |
@@ -303,9 +303,8 @@ dequeue tag into the reorder buffer's head slot (-355.8 ps before), the receive 
 controls into the margin results memory (-326.6 ps) and the top's event merges (-120.5 ps).
 
 The last full `make test` (the `.ci/run` above, CI seed tier, instrumented builds) closed with
-`264 passed, 0 failed` and 2 known-fail (`wconv_perf`, the mixed-pair throughput miss, and
-`sb_overflow`, the receive-queue capacity); `dv/tests/known_failing.txt` lists both with their
-reasons.
+`265 passed, 0 failed` and 1 known-fail (`wconv_perf`, the mixed-pair throughput miss);
+`dv/tests/known_failing.txt` lists it with its reason.
 
 ## Known issues
 
@@ -356,9 +355,10 @@ reasons.
   in time. Each direction of that test shows one SLVERR, which the reference model predicts (the
   test passes); an RTL run of the same seed was not compared.
 - **Coverage, what is not reached** (`make coverage SEEDS=ci`, in `make ci`): the targets are
-  met over the RTL (95.0 % lines, 93.7 % branches), but `lsm` (71.6 % / 74.0 %: the PM drain,
-  wake and parameter timeouts' paths and the LSM package's state-name functions) and `pkg`
-  (80.6 % / 87.5 %: two scrambler functions no unit calls) stay below 90 %. 34 cover-point bins
+  met over the RTL (95.1 % lines, 93.8 % branches), but `lsm` (72.0 % / 74.8 %: the PM drain,
+  wake and parameter timeouts' paths and the LSM package's state-name functions), `pkg`
+  (80.6 % / 87.5 %: two scrambler functions no unit calls) and the top's own logic (90.0 % /
+  88.9 %: the event merges' saturation of the backlog) stay below 90 %. 34 cover-point bins
   are listed gaps in `dv/coverage/known_gaps.txt`, each with its reason: TRAINERROR from 10 LTSM
   states; rate x width x format outcomes no test trains (Raw at most rates, F256 at half width or
   2 GT/s); INCR bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a
