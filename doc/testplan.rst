@@ -1288,18 +1288,19 @@ known-failing test writes none and is not counted). The figures below are of tha
 
 The line and branch targets of 90 % are met over the RTL; below 90 % per unit: ``lsm`` (the PM
 drain, wake and parameter timeouts' paths, ``LM_PARAM_REQ`` in L2_ACTIVATE and L2_WAKE, resend
-exhaustion, parts of the error-context selection and the state-name functions of
-``dnb_lsm_pkg``), ``pkg`` (two scrambler functions no RTL module calls, ``scr_next`` and
-``prbs_check``) and ``top`` (branches: the event merges' saturation of the backlog). Every bin is hit, excluded with its reason (``dv/coverage/exclusions.txt``) or
-one of the 34 listed gaps of ``dv/coverage/known_gaps.txt``, each with its reason: transitions
-to TRAINERROR from ten LTSM states; rate x width x format combinations no test trains; INCR
-bursts of 17 to 256 beats at some sizes; 16 or more writes outstanding behind a late response;
-a full retry buffer; both dies asking for PM entry at once (``cg_pm`` PM_DRAIN to PM_REMOTE);
-the cover property ``u_s_axi_checker.c_w_before_aw`` (offered by the manager agent in
-``wr_random_both``, never hit, not investigated); an aborted margin sweep; a failover for a
-valid lane alone, and for a valid lane found by the partner (``failover_bbdfe`` reads that reason
-from the register, yet the bin is not hit: its sampling point is suspect, not investigated). ``cg_pm`` samples the phase left and the phase
-entered in the checker's clocked block before the phase register updates.
+exhaustion, parts of the error-context selection and the state-name functions of ``dnb_lsm_pkg``),
+``pkg`` (two scrambler functions no RTL module calls, ``scr_next`` and ``prbs_check``) and ``top``
+(branches: the event merges' saturation of the backlog). Every bin is hit, excluded with its reason
+(``dv/coverage/exclusions.txt``) or one of the 34 listed gaps of ``dv/coverage/known_gaps.txt``,
+each with its reason: transitions to TRAINERROR from ten LTSM states; rate x width x format
+combinations no test trains; INCR bursts of 17 to 256 beats at some sizes; 16 or more writes
+outstanding behind a late response; a full retry buffer; both dies asking for PM entry at once
+(``cg_pm`` PM_DRAIN to PM_REMOTE); the cover property ``u_s_axi_checker.c_w_before_aw`` (offered by
+the manager agent in ``wr_random_both``, never hit, not investigated); an aborted margin sweep; a
+failover for a valid lane alone, and for a valid lane found by the partner (``failover_bbdfe`` reads
+that reason from the register, yet the bin is not hit: its sampling point is suspect, not
+investigated). ``cg_pm`` samples the phase left and the phase entered in the checker's clocked block
+before the phase register updates.
 
 What was run
 ------------

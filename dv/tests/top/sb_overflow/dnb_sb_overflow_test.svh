@@ -15,8 +15,8 @@
 //      LM_WAKE_REQ with LM_WAKE_RSP, which die B in ACTIVE.RUN discards as stale (CNT_SB_STALE of
 //      die B rises by the LM_WAKE_RSP sent); answered plus dropped (1 + FERR_MORE_COUNT) equal
 //      NUM_WAKE; and, last, exactly LM_RX_CAPACITY were held (10 LM_WAKE_RSP, NUM_WAKE - 11
-//      further errors). The resend timer is raised to RESEND_TIMEOUT so that the injection's delay of
-//      die B's own training messages causes no resend.
+//      further errors). The resend timer is raised to RESEND_TIMEOUT so that the injection's
+//      delay of die B's own training messages causes no resend.
 //   2. REGREQ, in ACTIVE: NUM_RD REG_RD_REQ packets (12 bytes each) toward die A, whose
 //      responder pops a request only when the REGCPL transmit queue has room and each REG_RD_CPL
 //      takes 20 bytes on the wire, so the REGREQ queue fills. Expected: every request is either
