@@ -410,15 +410,16 @@ CPU-minutes (10,200 CPU-seconds), which leaves a margin for the cores' idle mome
 tests. CPU time is the user and system time of all processes of a target, as ``scripts/ci.sh``
 prints it.
 
-What the CI command costs now. The last ``.ci/run`` with its figures (README, "Measured results":
-commit 5819497, 8 jobs, the shared machine running a layout and a synthesis beside it) took 408
-CPU-minutes: ``make test`` 19,010 CPU-seconds (56 builds 8,284, of which the six two-die builds
-are about 6,500 on the reference run's shares below; 258 seeds 10,723, of which the top-level
-seeds about 10,100), ``make mutants`` 2,932, and ``make lint``, ``make elab``, ``make coverage``
-and ``make formal`` 2,538 together (measured alone on the earlier tree below at a load of 25 to
-38: lint 350, elab 773, formal 219; coverage 11). At two busy cores that is about 204 minutes:
-**over** the 100-minute limit and CI's 120-minute stop. ``taskset -c 0,1 bash .ci/run`` was not
-run (the shared machine cannot give it two idle cores).
+What the CI command costs now, on a machine otherwise idle. ``taskset -c 0,1 bash .ci/run`` on
+commit b3e986b (2 cores, 2 jobs) took 101 min 1 s of wall time and 196 CPU-minutes: ``make lint``
+275 CPU-seconds, ``make test`` 9,273 (58 builds 3,504, 266 seeds 5,767), ``make elab`` 576,
+``make coverage`` 11, ``make formal`` 85, ``make mutants`` 1,566; the two cores were busy
+throughout but in the mutants (1.75 on average). That is **over** the 100-minute limit by about
+one minute, inside CI's 120-minute stop. On 6 cores (``taskset -c 2-7``, commit 84d95df, beside
+a 2-core run on the other two) it took 37 min 9 s and 184 CPU-minutes. The earlier figures of
+about 400 CPU-minutes were of runs on a machine loaded with layout and synthesis, where the same
+work costs about twice the CPU time; the levers below were measured under such load, side by
+side, so their percentages hold and their CPU-seconds do not.
 
 Levers measured for the two-core figure (shared 8-core machine, load 17 to 24 throughout, each
 pair of runs side by side at the same moment with 2 jobs each, but where a row says otherwise;
@@ -513,11 +514,9 @@ same load, so only runs side by side compare):
        against 43.4, ``pm_l2`` 52.0 against 67.9 CPU-seconds.
      - the largest lever left (below); not taken in this change
 
-Projection for two cores, from the last run's figures with none of the levers above taken: about
-400 CPU-minutes, about 200 minutes of wall time, twice the limit. The two-jobs build of the
-RF-control testbench took 509 CPU-seconds in this change against 527 in the reference run on 8
-idle cores (4 compile groups per kind instead of 16), so the two-die builds may cost somewhat
-less on two cores than the last run's 8-job figure; that does not close the gap.
+Two cores: the run above misses the limit by about one minute of wall time, about 2 CPU-minutes
+with both cores busy; the AFE-knob lever below is projected at 10 to 20 of the 96 CPU-minutes
+of seeds (not taken, not measured on this tree).
 
 What remains, largest first:
 

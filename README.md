@@ -275,7 +275,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Layout of RF-control, unit by unit, WC and BC, with the extracted parasitics under `syn/dnb_d2d.sdc` of this tree | `phy_tx` 8,567 cells, 41.4 % utilization, setup +52.5 ps (WC) and +419.9 ps (BC), hold +56.4 and +23.4 ps: **pass**; `ltsm` 8,753 cells, 42.7 %, setup +117.8 and +292.6 ps, hold +51.0 and +27.5 ps: **pass**; top's own logic 985 cells, setup +54.5 and +133.7 ps, hold +66.9 and +26.9 ps: **pass**; all three with no DRC violation and no unrouted net; `sideband` and `packer` stopped in detailed routing; the other units not laid out (known issues) | `make pnr CONFIG=rfctl` |
 | F256 FEC codec units alone (not in the block), slow corner | encoder 20,533 cells, +1,161 ps; decoder 49,085 cells, +1,171 ps | `syn/README.rst`, section "FEC units" |
 | Synthesis of Baseband-DFE unit by unit, slow corner, lclk and aclk 500 MHz | see the table below | `make synth CONFIG=bbdfe` |
-| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `.ci/run` on commit fd7cf4e (the RTL and tests of this README's tree; only documents changed after it), 8 cores shared with a layout run of two units at a time and Baseband-DFE synthesis, CI reniced below them for its last 50 minutes: 93 min 32 s wall, 410 CPU-minutes (401 user, 9 system); lint 257 s (72 checks pass), test 2,920 s wall and 18,859 s CPU (58 builds 7,280 s, seeds 11,577 s; 264 passed, 0 failed, 2 known-fail), elab 1,326 s (pass), coverage 22 s (pass), formal 169 s (14 proofs pass), mutants 919 s (30 killed): 6 passed, 0 failed. Both time aims **missed**: 93 min against 30 on 8 cores (on a loaded machine); about 205 minutes on 2 cores by the CPU time, not run with `taskset` | `.ci/run` (`make ci`) |
+| CI run, fresh clone, empty HOME (aim 30 min on 8 cores; limit 100 min on 2 cores) | `taskset -c 0,1 .ci/run` on commit b3e986b (this README's RTL and tests; only documents after it), machine otherwise idle: **101 min 1 s** wall, 196 CPU-minutes; lint 141 s (72 checks pass), test 4,641 s wall and 9,273 s CPU (58 builds 3,504 s, seeds 5,767 s; 265 passed, 0 failed, 1 known-fail), elab 306 s (pass), coverage 11 s (pass), formal 66 s (14 proofs pass), mutants 895 s (30 killed): 6 passed, 0 failed. On 6 cores (`taskset -c 2-7`, commit 84d95df, beside a 2-core run on the other two): 37 min 9 s, 184 CPU-minutes, 6 passed. Both time aims **missed**: 101 min against the 100-minute limit on 2 cores (inside CI's 120-minute stop); the 8-core run was not made, 37 min on 6 against the 30-minute aim | `.ci/run` (`make ci`) |
 
 Baseband-DFE synthesis, unit by unit under the unit-boundary budgets (`make synth CONFIG=bbdfe`,
 ASAP7 RVT, before placement; worst setup slack at the slow corner against 2,000 ps for lclk and
@@ -514,22 +514,22 @@ The last full `make test` (the `.ci/run` above, CI seed tier, instrumented build
 - **Testbench front-end model:** in near-end loopback the scoreboard's summary lines keep their
   "A->B" and "B->A" labels (the counts and checks are right). The PLL model treats a link reset
   asserted again before the power-on reset is released as no PLL reset.
-- **CI time over both aims after three attempts; a 2-core machine would not finish CI:** the
-  last `.ci/run` (above) took 93 minutes on 8 cores shared with a layout and a synthesis run (aim
-  30) and 410 CPU-minutes, about 205 minutes on 2 cores, over the 100-minute limit and CI's
-  120-minute stop (not run with `taskset -c 0,1`). The cuts of chapter "Build and check flow",
-  "CPU budget" (one seed of the target tests in CI, one Yosys read per elaboration target, the
-  unmutated two-die runs of the mutants taken from the test run's pass records, ccache for the
-  mutant builds) took about 43 CPU-minutes off the tree they were measured on, and the tests of
-  the three next-release features added more than that back. Measured since, side by side: clang
+- **CI time over both aims after three attempts:** `.ci/run` on 2 idle cores (`taskset -c 0,1`)
+  took 101 minutes (196 CPU-minutes), 1 minute over the 100-minute limit and inside CI's
+  120-minute stop; on 6 cores 37 minutes against the 30-minute aim on 8 (measured above). The
+  earlier figure of about 205 minutes was projected from CPU time on a machine loaded with layout
+  and synthesis, which about doubles the CPU time of the same work. The cuts of chapter "Build
+  and check flow", "CPU budget" (one seed of the target tests in CI, one Yosys read per
+  elaboration target, the unmutated two-die runs of the mutants taken from the test run's pass
+  records, ccache for the mutant builds) are in place. Measured since, side by side: clang
   instead of gcc, one class for both dies of a pair and other optimization levels gain nothing,
   no coverage kind is left to drop and no two builds differ by defines alone; none is taken. The
   largest lever left: Verilator's value-change triggers on the AFE interface knobs that the test
   classes write through the virtual interface (18 to 29 % of a seed in perf profiles; cut by
-  hand from the generated C++, 13 to 23 % less CPU time for five RF-control seeds), about 20 to
-  30 CPU-minutes; taking it needs the knobs moved out of the interface and every top-level test
-  run again. The
-  instrumented two-die builds (about 110 CPU-minutes) are the rest; that chapter has the figures.
+  hand from the generated C++, 13 to 23 % less CPU time for five RF-control seeds), about 10 to
+  20 of the 96 CPU-minutes of seeds on 2 idle cores (a projection); taking it needs the knobs
+  moved out of the interface and every top-level test run again. The 58 instrumented builds (58
+  CPU-minutes) are the rest; that chapter has the figures.
 - **Mutant and exclusion anchors:** `scripts/mutants.py` refuses an anchor found more than once
   within its 60-line window, and `scripts/coverage_report.py` an exclusion likewise; four mutant
   rows (m01, m07, m09, m25) and two exclusions name a neighbouring line as well to be unique (m07
