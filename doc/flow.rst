@@ -418,8 +418,8 @@ throughout but in the mutants (1.75 on average). That is **over** the 100-minute
 one minute, inside CI's 120-minute stop. On 6 cores (``taskset -c 2-7``, commit 84d95df, beside
 a 2-core run on the other two) it took 37 min 9 s and 184 CPU-minutes. The earlier figures of
 about 400 CPU-minutes were of runs on a machine loaded with layout and synthesis, where the same
-work costs about twice the CPU time; the levers below were measured under such load, side by
-side, so their percentages hold and their CPU-seconds do not.
+work costs about twice the CPU time; the levers below were measured under such load, each pair
+side by side: their CPU-seconds are those of the loaded machine.
 
 Levers measured for the two-core figure (shared 8-core machine, load 17 to 24 throughout, each
 pair of runs side by side at the same moment with 2 jobs each, but where a row says otherwise;
