@@ -268,7 +268,7 @@ Each figure names the command that measured it, on this repository at the state 
 | Lint, both configurations, the test configurations and the testbench | Verilator `-Wall`, slang and Verible pass, 72 checks, including the refusal of a configuration whose RDI word exceeds the flit datapath | `make lint` |
 | Elaboration, both configurations and the three test configurations, flattened and with the hierarchy kept | no latch outside the clock-gate wrapper, no combinational loop, undriven or multiply driven net | `make elab` |
 | Formal proofs of the common cells and the retry pointer logic | 14 proofs in prove mode (k-induction or PDR), all PASS | `make formal` |
-| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived, waived or in error, every anchor found once (`scripts/mutants.py --locate`); 919 s wall, 3,333 s CPU on 8 jobs in the CI run below | `make mutants` |
+| Planted faults (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 of 30 killed, none survived, waived or in error, every anchor found once (`scripts/mutants.py --locate`); 895 s wall, 1,566 s CPU on 2 jobs in the CI run below | `make mutants` |
 | Coverage of the RTL and the test plan's cover points (target 90 % lines, 90 % branches, every bin) | 95.1 % lines, 93.8 % branches over `rtl/` (the CI seed tier; the known-failing tests write none); per unit `lsm` 72.0 % / 74.8 %, `pkg` 80.6 % / 87.5 % and the top's own logic 90.0 % / 88.9 % below 90, every other unit above; every cover-point bin hit, excluded with its reason or one of 34 listed gaps (known issues): PASS | `make test COVERAGE=1 SEEDS=ci`, `make coverage SEEDS=ci` (in `make ci`) |
 | Synthesis of RF-control, ASAP7, before placement | 316,143 cells, 59,084 um2, 55,707 flip-flops, 281 clock gates, 45 RAM macros; worst setup slack at the slow corner +491.9 ps at 500 MHz; no latch but the clock gates' (commit 854f952; goal under 200,000 cells: **missed**) | `make synth CONFIG=rfctl` |
 | Gate-level checks of that RF-control netlist | Icarus, one die from X: all 23 control outputs (95 bits) known on every checked edge after reset: PASS; Verilator, two netlist dies: bring-up in 6,464 cycles and 24 writes each way checked against the reference model (`f68_wr_rfctl` seed 1; two of its four C++ compile units were compiled by hand with the script's make file to finish in time, `syn/README.rst`): PASS | `make gates CONFIG=rfctl` |
